@@ -1,0 +1,404 @@
+// =============================================================================
+// sdr_switch.sv : Schedar-TSN switch core, one build per configuration
+// =============================================================================
+
+module sdr_switch
+  import sdr_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    parameter type mac_beat_t = sdr_mac_beat_t,
+    parameter type cpu_rx_beat_t = sdr_cpu_rx_beat_t,
+    parameter type cpu_tx_beat_t = sdr_cpu_tx_beat_t,
+    parameter type axil_req_t = sdr_axil_req_t,
+    parameter type axil_rsp_t = sdr_axil_rsp_t,
+    localparam int unsigned NMAC = CFG.num_mac_ports
+) (
+    input  logic                 clk,
+    input  logic                 rst_core_n,
+    input  logic                 rst_host_n,
+    // MAC receive, express and preemptable
+    input  mac_beat_t [NMAC-1:0] rx_exp_i,
+    output logic      [NMAC-1:0] rx_exp_tready_o,
+    input  mac_beat_t [NMAC-1:0] rx_pre_i,
+    output logic      [NMAC-1:0] rx_pre_tready_o,
+    // MAC transmit, express and preemptable
+    output mac_beat_t [NMAC-1:0] tx_exp_o,
+    input  logic      [NMAC-1:0] tx_exp_tready_i,
+    output mac_beat_t [NMAC-1:0] tx_pre_o,
+    input  logic      [NMAC-1:0] tx_pre_tready_i,
+    // MAC merge
+    output logic      [NMAC-1:0] hold_req_o,
+    input  logic      [NMAC-1:0] pmac_active_i,
+    // CPU port
+    input  cpu_rx_beat_t         cpu_rx_i,
+    output logic                 cpu_rx_tready_o,
+    output cpu_tx_beat_t         cpu_tx_o,
+    input  logic                 cpu_tx_tready_i,
+    // host
+    input  axil_req_t            axil_req_i,
+    output axil_rsp_t            axil_rsp_o,
+    output logic                 irq_o
+);
+
+  localparam int unsigned NCTX = CFG.num_ctx;
+  localparam int unsigned NQ = CFG.num_queues;
+  localparam int unsigned NLANES = 4 + CFG.num_ports;
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  logic core_rst_n;
+  logic host_rst_n;
+  logic core_fence;
+  logic host_fence;
+
+  sdr_rst_ctrl u_rst_ctrl (
+      .clk         (clk),
+      .rst_core_ni (rst_core_n),
+      .rst_host_ni (rst_host_n),
+      .core_rst_no (core_rst_n),
+      .host_rst_no (host_rst_n),
+      .core_fence_o(core_fence),
+      .host_fence_o(host_fence)
+  );
+
+  // ===========================================================================
+  // Unit interconnect
+  // ===========================================================================
+
+  sdr_rcfg_t rcfg;
+  sdr_now_t now;
+  sdr_tctl_t tctl;
+  sdr_cnt_evt_t [NLANES-1:0] cnt_evt;
+
+  logic fdb_init_done;
+  logic buf_init_done;
+  logic regs_init_done;
+  logic init_done;
+
+  // cells and buffer writes
+  logic free_valid;
+  logic [SDR_CELL_W-1:0] free_cell;
+  logic free_take;
+  logic wr_valid;
+  logic wr_ready;
+  sdr_wr_beat_t wr_beat;
+  logic link_valid;
+  logic link_ready;
+  sdr_link_t link;
+  logic rel_valid;
+  logic rel_ready;
+  sdr_release_t rel;
+
+  // descriptors and the commit token
+  logic desc_valid;
+  logic desc_ready;
+  sdr_desc_t desc;
+  logic commit_req;
+  logic commit_ack;
+  logic commit_done;
+
+  logic sb_in_valid;
+  logic sb_in_ready;
+  sdr_cdesc_t sb_in;
+  logic sb_valid;
+  logic sb_ready;
+  sdr_cdesc_t sb_out;
+
+  logic fdb_in_valid;
+  logic fdb_in_ready;
+  logic fdb_res_valid;
+  logic fdb_res_ready;
+  sdr_fdb_res_t fdb_res;
+
+  logic vd_valid;
+  logic vd_ready;
+  sdr_verdict_t verdict;
+
+  // host tables
+  logic fdb_stage_valid;
+  logic fdb_stage_ready;
+  sdr_stage_t fdb_stage;
+  logic fdb_hrd_valid;
+  logic fdb_hrd_ready;
+  sdr_tbl_rd_req_t fdb_hrd;
+  logic fdb_hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t fdb_hrd_rsp;
+
+  // queues, dispatch and egress
+  logic [NQ-1:0] hoq_valid;
+  sdr_hoq_t [NQ-1:0] hoq;
+  logic deq_valid;
+  logic deq_ready;
+  sdr_deq_t deq;
+  logic [NCTX-1:0] ctx_idle;
+  logic rd_valid;
+  sdr_rd_beat_t rd_beat;
+  logic [NCTX-1:0] eg_credit;
+  logic [NCTX-1:0] tx_done;
+  sdr_gate_t [NMAC-1:0] gate;
+  logic [SDR_CELL_CNT_W-1:0] free_cells;
+
+  assign init_done = fdb_init_done && buf_init_done && regs_init_done;
+
+  // ===========================================================================
+  // Receive
+  // ===========================================================================
+
+  sdr_ingress #(
+      .CFG       (CFG),
+      .mac_beat_t(mac_beat_t),
+      .cpu_beat_t(cpu_rx_beat_t)
+  ) u_ingress (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .init_done_i    (init_done),
+      .rcfg_i         (rcfg),
+      .now_i          (now),
+      .rx_exp_i       (rx_exp_i),
+      .rx_exp_tready_o(rx_exp_tready_o),
+      .rx_pre_i       (rx_pre_i),
+      .rx_pre_tready_o(rx_pre_tready_o),
+      .cpu_rx_i       (cpu_rx_i),
+      .cpu_rx_tready_o(cpu_rx_tready_o),
+      .free_valid_i   (free_valid),
+      .free_cell_i    (free_cell),
+      .free_take_o    (free_take),
+      .wr_valid_o     (wr_valid),
+      .wr_ready_i     (wr_ready),
+      .wr_o           (wr_beat),
+      .link_valid_o   (link_valid),
+      .link_ready_i   (link_ready),
+      .link_o         (link),
+      .rel_valid_o    (rel_valid),
+      .rel_ready_i    (rel_ready),
+      .rel_o          (rel),
+      .desc_valid_o   (desc_valid),
+      .desc_ready_i   (desc_ready),
+      .desc_o         (desc),
+      .commit_req_i   (commit_req),
+      .commit_ack_o   (commit_ack),
+      .cnt_o          (cnt_evt[0])
+  );
+
+  // ===========================================================================
+  // Classification: stream branch and FDB, joined in order
+  // ===========================================================================
+
+  // every descriptor enters both branches in the same cycle
+  assign desc_ready = sb_in_ready && fdb_in_ready;
+  assign sb_in_valid = desc_valid && fdb_in_ready;
+  assign fdb_in_valid = desc_valid && sb_in_ready;
+  assign sb_in = '{desc: desc, stream: '0};
+
+  // Stream identification, PSFP and FRER are not built yet, so descriptors
+  // take the stream branch as no-stream frames through this FIFO. It is deep
+  // enough to cover the FDB latency at one descriptor every four cycles.
+  sdr_fifo #(
+      .T    (sdr_cdesc_t),
+      .DEPTH(8)
+  ) u_stream_branch (
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (sb_in_valid),
+      .in_ready_o (sb_in_ready),
+      .in_data_i  (sb_in),
+      .out_valid_o(sb_valid),
+      .out_ready_i(sb_ready),
+      .out_data_o (sb_out),
+      .count_o    ()
+  );
+
+  sdr_fdb #(
+      .CFG(CFG)
+  ) u_fdb (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .init_done_o    (fdb_init_done),
+      .rcfg_i         (rcfg),
+      .desc_valid_i   (fdb_in_valid),
+      .desc_ready_o   (fdb_in_ready),
+      .desc_i         (desc),
+      .res_valid_o    (fdb_res_valid),
+      .res_ready_i    (fdb_res_ready),
+      .res_o          (fdb_res),
+      .stage_valid_i  (fdb_stage_valid),
+      .stage_ready_o  (fdb_stage_ready),
+      .stage_i        (fdb_stage),
+      .hrd_valid_i    (fdb_hrd_valid),
+      .hrd_ready_o    (fdb_hrd_ready),
+      .hrd_i          (fdb_hrd),
+      .hrd_rsp_valid_o(fdb_hrd_rsp_valid),
+      .hrd_rsp_o      (fdb_hrd_rsp),
+      .cnt_o          (cnt_evt[1])
+  );
+
+  sdr_join #(
+      .CFG(CFG)
+  ) u_join (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .rcfg_i       (rcfg),
+      .sb_valid_i   (sb_valid),
+      .sb_ready_o   (sb_ready),
+      .sb_i         (sb_out),
+      .fdb_valid_i  (fdb_res_valid),
+      .fdb_ready_o  (fdb_res_ready),
+      .fdb_i        (fdb_res),
+      .vd_valid_o   (vd_valid),
+      .vd_ready_i   (vd_ready),
+      .vd_o         (verdict),
+      .commit_done_o(commit_done),
+      .cnt_o        (cnt_evt[2])
+  );
+
+  // ===========================================================================
+  // Shared buffer
+  // ===========================================================================
+
+  sdr_buf #(
+      .CFG(CFG)
+  ) u_buf (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .init_done_o (buf_init_done),
+      .rcfg_i      (rcfg),
+      .free_valid_o(free_valid),
+      .free_cell_o (free_cell),
+      .free_take_i (free_take),
+      .wr_valid_i  (wr_valid),
+      .wr_ready_o  (wr_ready),
+      .wr_i        (wr_beat),
+      .link_valid_i(link_valid),
+      .link_ready_o(link_ready),
+      .link_i      (link),
+      .rel_valid_i (rel_valid),
+      .rel_ready_o (rel_ready),
+      .rel_i       (rel),
+      .vd_valid_i  (vd_valid),
+      .vd_ready_o  (vd_ready),
+      .vd_i        (verdict),
+      .hoq_valid_o (hoq_valid),
+      .hoq_o       (hoq),
+      .deq_valid_i (deq_valid),
+      .deq_ready_o (deq_ready),
+      .deq_i       (deq),
+      .ctx_idle_o  (ctx_idle),
+      .rd_valid_o  (rd_valid),
+      .rd_o        (rd_beat),
+      .eg_credit_i (eg_credit),
+      .free_cells_o(free_cells),
+      .cnt_o       (cnt_evt[3])
+  );
+
+  // ===========================================================================
+  // Scheduling and transmit
+  // ===========================================================================
+
+  // The gate engine is not built yet: every gate is open with an unbounded
+  // time to close, and no hold is requested.
+  for (genvar p = 0; p < NMAC; p++) begin : g_gate
+    assign gate[p] = '{open: '1, ttc: '1, hold: 1'b0};
+  end
+
+  sdr_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .rcfg_i       (rcfg),
+      .now_i        (now),
+      .hoq_valid_i  (hoq_valid),
+      .hoq_i        (hoq),
+      .gate_i       (gate),
+      .pmac_active_i(pmac_active_i),
+      .deq_valid_o  (deq_valid),
+      .deq_ready_i  (deq_ready),
+      .deq_o        (deq),
+      .ctx_idle_i   (ctx_idle),
+      .tx_done_i    (tx_done),
+      .hold_req_o   (hold_req_o)
+  );
+
+  sdr_egress #(
+      .CFG       (CFG),
+      .mac_beat_t(mac_beat_t),
+      .cpu_beat_t(cpu_tx_beat_t)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .rcfg_i         (rcfg),
+      .rd_valid_i     (rd_valid),
+      .rd_i           (rd_beat),
+      .eg_credit_o    (eg_credit),
+      .tx_exp_o       (tx_exp_o),
+      .tx_exp_tready_i(tx_exp_tready_i),
+      .tx_pre_o       (tx_pre_o),
+      .tx_pre_tready_i(tx_pre_tready_i),
+      .cpu_tx_o       (cpu_tx_o),
+      .cpu_tx_tready_i(cpu_tx_tready_i),
+      .tx_done_o      (tx_done),
+      .cnt_o          (cnt_evt[NLANES-1:4])
+  );
+
+  // ===========================================================================
+  // Time base and host
+  // ===========================================================================
+
+  sdr_time #(
+      .CFG(CFG)
+  ) u_time (
+      .clk   (clk),
+      .rst_n (core_rst_n),
+      .tctl_i(tctl),
+      .now_o (now)
+  );
+
+  sdr_regs #(
+      .CFG       (CFG),
+      .NLANES    (NLANES),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs (
+      .clk                (clk),
+      .core_rst_n         (core_rst_n),
+      .host_rst_n         (host_rst_n),
+      .core_fence_i       (core_fence),
+      .host_fence_i       (host_fence),
+      .axil_req_i         (axil_req_i),
+      .axil_rsp_o         (axil_rsp_o),
+      .irq_o              (irq_o),
+      .init_done_o        (regs_init_done),
+      .core_ready_i       (init_done),
+      .rcfg_o             (rcfg),
+      .tctl_o             (tctl),
+      .now_i              (now),
+      .commit_req_o       (commit_req),
+      .commit_ack_i       (commit_ack),
+      .commit_done_i      (commit_done),
+      .fdb_stage_valid_o  (fdb_stage_valid),
+      .fdb_stage_ready_i  (fdb_stage_ready),
+      .fdb_stage_o        (fdb_stage),
+      .fdb_hrd_valid_o    (fdb_hrd_valid),
+      .fdb_hrd_ready_i    (fdb_hrd_ready),
+      .fdb_hrd_o          (fdb_hrd),
+      .fdb_hrd_rsp_valid_i(fdb_hrd_rsp_valid),
+      .fdb_hrd_rsp_i      (fdb_hrd_rsp),
+      .free_cells_i       (free_cells),
+      .cnt_i              (cnt_evt)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_fork_together :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      desc_valid && desc_ready |-> sb_in_valid && sb_in_ready && fdb_in_valid && fdb_in_ready)
+  else $error("sdr_switch: descriptor entered one branch only");
+`endif
+
+endmodule
