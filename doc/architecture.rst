@@ -1,0 +1,329 @@
+======================================
+Schedar-TSN Microarchitecture
+======================================
+
+1 Design
+========
+
+Schedar-TSN stores every received frame once in a shared buffer of 8,192
+cells of 64 bytes and forwards it after its last beat has arrived. A frame's
+descriptor then runs through one in-order classification pipeline: stream
+identification, stream filtering and policing, redundancy and the FDB lookup.
+Its copies are admitted against the buffer thresholds and queued per
+destination port and class. Per port, a gate engine and a scheduler choose
+frames for the express and preemptable egress contexts, which read the cells
+back and edit the tags on the way out.
+
+The core has one clock, clk, targeted at 575 MHz (1.739 ns) on ASAP7 at the
+slow corner, and two reset domains, core and host. All sizes live in one
+configuration struct, sdr_cfg_t, with one constant per build. sdr_switch takes
+it as a parameter, and sdr_switch_zone and sdr_switch_backbone fix it. The
+two builds are listed below.
+
+==========  ======================================  ========  ======  ========
+Build       MAC ports                               CPU port  Queues  Contexts
+==========  ======================================  ========  ======  ========
+zone        8 x 1 GbE (0 to 7), 2 x 10 GbE (8, 9)   10        88      21
+backbone    4 x 10 GbE (0 to 3)                     4         40      9
+==========  ======================================  ========  ======  ========
+
+2 Units
+=======
+
+The units and their traffic are listed below.
+
+==============  ==================================================  ============================================
+Unit            Holds                                               Passes on
+==============  ==================================================  ============================================
+sdr_ingress     receive contexts (express and preemptable per MAC   256-bit write beats, cell links and
+                port, one for the CPU), parser, packer, descriptor  releases to sdr_buf; descriptors and the
+                arbiter                                             commit token to classification
+sdr_streamid    256 sets x 4 ways and a 32-entry CAM                stream handle
+sdr_psfp        512 filters, 256 stream gates with 64-entry admin   filter, gate and meter verdict, IPV
+                and oper lists, 512 meters
+sdr_frer        FRER map (512), 256 generators, 256 recovery        verdict, sequence number, tag actions,
+                functions                                           split mask
+sdr_fdb         2,048 sets x 4 ways, learning, aging                destination mask
+sdr_join        order check of the two branches                     verdict with destination set and class
+sdr_buf         cell store (data RAM, link RAM, free list, read     head-of-queue status, read beats
+                engines) and queue manager (admission, queues,
+                frame metadata, reference counts)
+sdr_gcl         one gate engine per MAC port                        gate states, time to close, hold events
+sdr_sched       express and preemptable dispatcher per port,        dequeue requests, hold request
+                shapers, overrun check
+sdr_egress      per context beat FIFO, tag editor, 256 to 64-bit    MAC transmit beats, timestamp requests
+                unpacker
+sdr_time        PTP, schedule and monotonic time, timestamp FIFOs   time to every unit, step events
+sdr_regs        AXI4-Lite slave, register file, staging, commit     configuration, staged entries, commit
+                engine, counter RAMs, interrupt                     request
+==============  ==================================================  ============================================
+
+Shared modules sit in their own files: sdr_pkg, the RAM wrappers sdr_ram_sp
+and sdr_ram_1r1w, sdr_fifo, sdr_rr_arb, sdr_rst_sync and sdr_rst_ctrl.
+
+3 Data flow
+===========
+
+3.1 Ingress
+-----------
+
+Each receive context takes one 64-bit beat per cycle. It parses the header,
+packs beats into 256-bit words and writes each word to the buffer as soon as
+it is full, so the head of a frame is stored before its tail arrives. A
+context keeps one spare cell, so it never waits at a cell boundary, and takes
+new cells from the allocation cache of sdr_buf. When a context opens a cell
+other than the head, it writes the link of the previous cell, so every link
+of a frame is in place before the frame ends.
+
+At the last beat the context issues a descriptor (ports, head and tail cell,
+cell count, length, parsed fields, timestamps, CPU metadata). The ingress
+timestamp is taken at the first beat, and the schedule and monotonic times at
+the last beat. A frame that fails an ingress check gets no descriptor, and its
+chain of cells goes back to the free list as one release. The descriptor
+arbiter serves the contexts round-robin and issues at most one descriptor or
+commit token every 4 cycles.
+
+3.2 Classification
+------------------
+
+In sdr_switch every descriptor enters the stream branch and sdr_fdb in the
+same cycle, and sdr_join pops one result from each, in order. Both results
+are tokens or both are frames, which sdr_join asserts. The join forms the
+destination set (CPU mask, split mask, CPU port for PTP, or FDB mask, then
+limited to the build and without the source port) and the class (CPU class,
+IPV, or the PCP map).
+
+Every unit has four slots of each RAM per descriptor interval. A lookup, a
+second lookup, a state write-back and background or commit work fit beside
+each other. Background work (aging, gate walkers, recovery timeouts and latent
+error tests) runs through the same read-modify-write path as frames, so it
+never races them. Stream gates and meters are evaluated at the frame's last
+beat time carried in the descriptor, so waits in the arbiter or behind a
+commit never change a verdict.
+
+3.3 Buffer
+----------
+
+The cell store owns the data RAM (16,384 words of 256 bits, one port, read
+latency 3) and its arbiter, which grants first beats of express frames first,
+then other express reads, then ingress writes, then all other reads. It also
+owns the link RAM with its own per-cycle arbiter, the allocation cache, the
+fresh-cell pointer that hands out cells 0 to 8,191 after reset before the
+free list is used, the release FIFO and one read engine per context. Read
+engines fetch the successor link when they start a cell and more of the frame
+remains, and they read against credits from the egress FIFO of their
+context, so a stalled context simply stops reading and resumes in place.
+Free plus used cells equal 8,192 in every cycle, which the cell store
+asserts.
+
+The queue manager owns admission, the usage counters per port and per (port,
+class), the frame metadata RAM indexed by head cell, the reference count RAM,
+the queue entry RAMs (next and frame, 8,192 x 13 each, with a free-entry
+cache) and head, tail and depth per queue, with a head-of-queue cache for
+the scheduler. A unicast frame is released when its only copy is read. A
+frame with several copies carries a reference count, and copy-done events go
+through one merging read-modify-write engine that bypasses a write still in
+flight.
+
+3.4 Scheduling and egress
+-------------------------
+
+Each gate engine walks its oper list ahead of time into a queue of gate and
+hold events. It compares the next event time one cycle early and registers the
+result, so gates change on the programmed cycle without a 64-bit compare in
+one cycle. For each open class it searches forward for the next close, one
+entry per cycle, and reports the span covered so far as a lower bound until
+the search ends.
+
+The express and preemptable dispatchers of a port share one wire-free time,
+so frames from the two sides are never both fitted into the same gap. The
+preemptable dispatcher yields while an express frame is eligible, and a
+class changes side only with none of its frames in flight. The egress context
+edits tags, unpacks to 64 bits and presents beats to the MAC. A preempted
+frame keeps its FIFO and read position and continues when tready returns.
+
+4 Unit boundaries
+=================
+
+Every interface between units is valid/ready. A transfer happens when both
+are high, valid never depends on ready, and ready depends only on state, so
+forks and joins form no combinational loop. Payload holds while valid is high
+and ready is low. The boundaries are listed below.
+
+=======================  ====================================================================
+Boundary                 Rule
+=======================  ====================================================================
+free cells               sdr_buf presents the head of its allocation cache, and ingress
+                         pops it with free_take only while it is valid.
+write beats              {address, data} in frame order, in the RAM within 2 cycles of
+                         acceptance. Address = cell x 2 + beat.
+links                    {cell, next}, written when a context opens a non-head cell. A
+                         descriptor is issued only after all its writes and links are
+                         accepted.
+releases                 {head, tail, ncells} of an already linked chain, from ingress
+                         drops and from the queue manager, appended to the free list.
+descriptor and token     commit_req (level) asks for a token, and the arbiter acknowledges
+                         in the cycle the token is accepted.
+FDB result               one per descriptor, in order. The token passes after the staged
+                         entries up to the marker have been applied.
+verdict                  one per classified frame, in pipeline order, with the drop flag,
+                         cells, class, destination set and frame metadata.
+head of queue            valid while the queue holds a frame and the head is cached. Low
+                         from the cycle after a dequeue until the new head is cached.
+dequeue                  {queue, context}, only while the head is valid and the context
+                         idle. The context stays busy until its last beat read is issued.
+read beats               one shared bus, one beat per cycle at most, with sof (metadata
+                         valid) and eof. Each context has CFG.eg_fifo_beats credits,
+                         returned one per beat leaving its egress FIFO.
+staging                  {marker, index, data}. Ready while the unit holds fewer data
+                         entries than its depth. One slot is kept for the marker.
+host reads               {index} request, exactly one response per request, in order.
+counter events           one per lane and cycle, RX, TX, DROP or LEARN_FAIL.
+=======================  ====================================================================
+
+Ingress and classification drops count against the ingress port and
+admission drops against the egress port. Each drop is counted by the unit
+that makes it.
+
+5 Commits
+=========
+
+Host writes to the FDB, stream identification, stream filters, meters and
+FRER tables enter a staging FIFO of 64 entries in the owning unit. Gate list
+and gate parameter writes go straight into the admin bank of the port or
+stream gate and mark it written. Class map writes are held in sdr_regs.
+
+A commit request pushes a marker into every staging FIFO and latches the
+written banks. The descriptor arbiter then places a token between two
+descriptors. Each unit, when the token reaches its lookup stage, holds the
+descriptors behind it, applies its entries up to the marker at one per cycle
+and passes the token on, so every frame sees the whole old or the whole new
+configuration. When the token leaves the join the version increments and
+the commit is done. Each latched gate bank then starts a config change at the
+first boundary at or after the commit time plus the config-change lead, found
+by a sequential shift-subtract unit started when the base and cycle time are
+written. Until the new list's first events are known, the time to close on a
+changing port is capped at the change time.
+
+One commit runs at a time. A requested commit belongs to the core domain,
+which completes it or, on a core reset, aborts it whole.
+
+6 Reset
+=======
+
+The two reset pins go through sdr_rst_ctrl. Each pin is synchronized, the
+domain's outgoing signals are fenced for one cycle so the other domain ignores
+them, and then the domain reset is driven from a flop. Both pins low together
+reset both domains at once. After a core reset, sdr_fdb and the other table
+owners invalidate their entries in a sweep, and no port takes a beat until
+every sweep is done. The buffer needs no sweep because of the fresh-cell
+pointer. A host reset clears only the AXI4-Lite slave, host status and the
+staged entries that no commit owns yet.
+
+7 RAMs
+======
+
+The RAMs behind the wrappers are listed below. Arrays over 4,096 bits map to
+one-port ASAP7 fakeram macros without write mask.
+
+=============================  ===============================  ======================================
+RAM                            Size                             Port use
+=============================  ===============================  ======================================
+cell data                      16,384 x 256 (64 macros)         one access per cycle
+cell link                      8,192 x 13                       own arbiter, at most 61% of cycles
+frame metadata                 8,192 x about 100                enqueue write, dequeue read
+reference count                8,192 x 4                        multicast frames only, read and write
+                                                                alternating
+queue entry next and frame     8,192 x 13 each                  one access each per enqueue and
+                                                                dequeue, plus the free list on next
+FDB                            4 x 2,048 x 75                   4 slots per descriptor
+stream identification          4 x 256 x 71, CAM 32 x 71 flops  4 slots per descriptor
+stream filters, meters         512 entries each                 4 slots per descriptor
+stream gate lists              256 x 64 x 2 x 39                walker
+gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
+port gate lists                per MAC port 512 x 42            walker and close search
+counters                       343,168 bits                     one event per bank every two cycles
+=============================  ===============================  ======================================
+
+The counter RAMs hold 22 port counters per port (15,488 bits in the zone
+build), 8 per recovery function (131,072 bits) and 6 per stream filter
+(196,608 bits).
+
+8 Budgets
+=========
+
+8.1 Bandwidth and rates
+-----------------------
+
+The worst case for cell packing is a 65-byte client frame: 3 beats for 89
+wire bytes with FCS, preamble and gap, or 42.1 M beats/s per 10 Gb/s
+direction. The worst frame rate is a 60-byte frame, 84 wire bytes, or 14.88 M
+frames/s per 10 Gb/s. The CPU port counts as a 10 GbE port, so the backbone
+build carries 50 Gb/s and the zone build 38 Gb/s in each direction. The
+targets at 575 MHz are listed below.
+
+=================================  =============  =================  =================
+Resource                           Capacity       Backbone demand    Zone demand
+=================================  =============  =================  =================
+buffer port, beats/s               575 M          421 M (73%)        320 M (56%)
+classification, descriptors/s      143.75 M       74.4 M (52%)       56.5 M (39%)
+link RAM, operations/s             575 M          351 M (61%)        267 M (46%)
+queue entry next RAM, ops/s        575 M          298 M (52%)        226 M (39%)
+queue entry frame RAM, ops/s       575 M          149 M (26%)        113 M (20%)
+reference count engine, updates/s  287.5 M        at most 74.4 M     at most 56.5 M
+counter bank, events/s             287.5 M        split to fit       split to fit
+=================================  =============  =================  =================
+
+The buffer path carries 256 bits x 575 MHz = 147.2 Gb/s. The link RAM
+figure counts five operations per 65-byte frame (two cache refills, one link
+write, one successor read, one release) at 14.05 M frames/s per 10 Gb/s. The
+queue entry figures count four operations on the next RAM and two on the
+frame RAM per copy, and copies are bounded by the egress frame rate because
+no egress is oversubscribed.
+
+8.2 Latency
+-----------
+
+The target for a 64-byte express frame on an idle path is at most 64 cycles
+from last beat in to first beat out. Its split is listed below.
+
+=============================================  ======
+Stage                                          Cycles
+=============================================  ======
+ingress, last beat to descriptor issued        6
+stream branch (6 + 8 + 6), FDB in parallel     20
+join, admission, enqueue, head cache valid     6
+select and dequeue                             3
+read engine, port arbitration, RAM, mux        7
+edit, unpack, output register                  5
+total                                          47
+=============================================  ======
+
+From an eligible express queue to its first beat takes at most 15 cycles
+alone, and 15 + (E - 1) cycles when E express first beats are requested in
+one cycle. E is 11 in the zone build (ten MAC ports and the CPU port) and 5
+in the backbone build, giving 25 and 19 cycles. A minimum fragment at 10 GbE
+(64 bytes plus 8 bytes of preamble) lasts 57.6 ns or 33 cycles, so an express
+frame behind a preemptable one waits less than the minimum fragment plus 16
+cycles.
+
+8.3 Descriptor age
+------------------
+
+A descriptor reaches the stream gate stage at most 4,096 cycles after its last
+beat. That covers the ingress stage, a full arbiter round of 21 contexts (84
+cycles), the holds of one commit in stream identification and in the stream
+filter unit (64 cycles each) and the backlog that builds behind them. The minimum stream gate interval of 10,000
+ns and the walker round of 2,048 cycles both exceed it.
+
+9 Timing
+========
+
+At the slow corner a 32-bit add takes about 1.1 ns and a 16 x 16 multiply
+about 1.5 ns, against 1.739 ns. These paths are pipelined by design: the
+64-macro read multiplexer, the time accumulators, every 64-bit time compare,
+the CAM compare and priority encode, the 4-way FDB and stream compares with
+the learning way choice, the meter multiply, the transmission-time multiply
+(made when a queue head changes), the buffer port arbiter over up to 42
+requestors and the descriptor arbiter. No divide operator is used on signals,
+and the config change uses a shift-subtract unit.
