@@ -215,17 +215,13 @@ package sdr_pkg;
 
   function automatic logic [10:0] sdr_fdb_hash(input logic [SDR_MAC_W-1:0] mac,
                                                input logic [SDR_VID_W-1:0] vid);
-    logic [15:0] crc;
-    crc = sdr_crc16({4'h0, vid, mac});
-    return crc[10:0];
+    return 11'(sdr_crc16({4'h0, vid, mac}));
   endfunction
 
   function automatic logic [7:0] sdr_sid_hash(input logic [SDR_MAC_W-1:0] mac,
                                               input logic [SDR_VID_W-1:0] vid,
                                               input logic source);
-    logic [15:0] crc;
-    crc = sdr_crc16({3'h0, source, vid, mac});
-    return crc[7:0];
+    return 8'(sdr_crc16({3'h0, source, vid, mac}));
   endfunction
 
   // ===========================================================================
@@ -432,6 +428,7 @@ package sdr_pkg;
   typedef struct packed {
     logic token;
     logic hit;
+    logic is_static;
     logic [SDR_MAX_PORTS-1:0] dst_mask;
   } sdr_fdb_res_t;
 

@@ -22,18 +22,21 @@ module sdr_ram_sp #(
   // ===========================================================================
 
   localparam int unsigned BITS = WIDTH * DEPTH;
-  localparam bit USE_MACROS =
+  localparam bit MACROS_ENABLED =
 `ifdef SYNTHESIS
-      (BITS > 4096);
+      1'b1;
 `elsif SDR_RAM_MACROS
-      (BITS > 4096);
+      1'b1;
 `else
       1'b0;
 `endif
+  localparam bit USE_MACROS = MACROS_ENABLED && (BITS > 4096);
 
-  // wide words use the 256-bit macro, narrow deep ones the 2,048 x 39 macro
-  localparam int unsigned MACRO_W = (WIDTH > 64) ? 256 : (DEPTH >= 2048) ? 39 : 32;
-  localparam int unsigned MACRO_D = (WIDTH > 64) ? 256 : (DEPTH >= 2048) ? 2048 : 256;
+  // deep arrays up to four macros wide use the 2,048 x 39 macro, other wide
+  // words the 256-bit one
+  localparam bit DEEP = (DEPTH >= 2048) && (WIDTH <= 4 * 39);
+  localparam int unsigned MACRO_W = DEEP ? 39 : (WIDTH > 64) ? 256 : 32;
+  localparam int unsigned MACRO_D = DEEP ? 2048 : 256;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;

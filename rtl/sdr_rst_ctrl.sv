@@ -77,8 +77,10 @@ module sdr_rst_ctrl #(
     end
   end
 
-  assign core_rst_no  = rst_n_q[0];
-  assign host_rst_no  = rst_n_q[1];
+  // The power-on reset also reaches the domains directly, so both are held
+  // in reset while both pins are low whatever state the flops came up in.
+  assign core_rst_no  = rst_n_q[0] && por_n;
+  assign host_rst_no  = rst_n_q[1] && por_n;
   assign core_fence_o = fence_q[0];
   assign host_fence_o = fence_q[1];
 
