@@ -1,0 +1,299 @@
+// =============================================================================
+// sdr_buf_port.sv : cell data RAM and buffer port arbiter
+// =============================================================================
+
+module sdr_buf_port
+  import sdr_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned NCTX = CFG.num_ctx
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    // ingress writes
+    input  logic                                        wr_valid_i,
+    output logic                                        wr_ready_o,
+    input  sdr_wr_beat_t                                wr_i,
+    // read engine requests
+    input  logic         [NCTX-1:0]                     rd_req_i,
+    input  logic         [NCTX-1:0]                     rd_first_i,
+    input  logic         [NCTX-1:0]                     rd_eof_i,
+    input  logic         [NCTX-1:0][SDR_BUF_ADDR_W-1:0] rd_addr_i,
+    input  logic         [NCTX-1:0][               4:0] rd_last_bytes_i,
+    input  sdr_meta_t    [NCTX-1:0]                     rd_meta_i,
+    output logic         [NCTX-1:0]                     rd_gnt_o,
+    // read beats to egress
+    output logic                                        rd_valid_o,
+    output sdr_rd_beat_t                                rd_o
+);
+
+  // express contexts are the even ones, the CPU context included
+  localparam int unsigned NEXP = (NCTX + 1) / 2;
+  localparam int unsigned NPRE = NCTX / 2;
+  localparam int unsigned DEPTH = SDR_NUM_CELLS * SDR_BEATS_PER_CELL;
+  localparam int unsigned RAM_LATENCY = 3;
+
+  function automatic logic [NCTX-1:0] even_mask();
+    logic [NCTX-1:0] mask;
+    for (int c = 0; c < NCTX; c++) begin
+      mask[c] = (c % 2 == 0);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NCTX-1:0] EXP_MASK = even_mask();
+
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Request levels
+  // ===========================================================================
+
+  logic [NEXP-1:0] first_req;
+  logic [NEXP-1:0] other_req;
+  logic [NPRE-1:0] pre_req;
+
+  for (genvar i = 0; i < NEXP; i++) begin : g_exp_req
+    assign first_req[i] = rd_req_i[2*i] && rd_first_i[2*i];
+    assign other_req[i] = rd_req_i[2*i] && !rd_first_i[2*i];
+  end
+
+  for (genvar i = 0; i < NPRE; i++) begin : g_pre_req
+    assign pre_req[i] = rd_req_i[2*i+1];
+  end
+
+  // ===========================================================================
+  // Level choice
+  // ===========================================================================
+
+  // A write is taken only in a cycle with no express request, and then owns
+  // the port in the next cycle, so an accepted write is never held back.
+  logic exp_any;
+  logic first_go;
+  logic other_go;
+  logic wr_go;
+  logic pre_go;
+
+  assign exp_any = (first_req != '0) || (other_req != '0);
+  assign wr_ready_o = run_q && !exp_any;
+  assign wr_go = wr_valid_i && wr_ready_o;
+  assign first_go = (first_req != '0);
+  assign other_go = !first_go && (other_req != '0);
+  assign pre_go = !exp_any && !wr_go && (pre_req != '0);
+
+  // ===========================================================================
+  // Round robin within each level
+  // ===========================================================================
+
+  logic [NEXP-1:0] first_gnt;
+  logic [NEXP-1:0] other_gnt;
+  logic [NPRE-1:0] pre_gnt;
+
+  // the levels are chosen from the request vectors, so index and valid are unused
+  /* verilator lint_off PINCONNECTEMPTY */
+  sdr_rr_arb #(
+      .N(NEXP)
+  ) u_first_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (first_req),
+      .take_i     (first_go),
+      .gnt_o      (first_gnt),
+      .gnt_idx_o  (),
+      .gnt_valid_o()
+  );
+
+  sdr_rr_arb #(
+      .N(NEXP)
+  ) u_other_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (other_req),
+      .take_i     (other_go),
+      .gnt_o      (other_gnt),
+      .gnt_idx_o  (),
+      .gnt_valid_o()
+  );
+
+  sdr_rr_arb #(
+      .N(NPRE)
+  ) u_pre_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (pre_req),
+      .take_i     (pre_go),
+      .gnt_o      (pre_gnt),
+      .gnt_idx_o  (),
+      .gnt_valid_o()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  for (genvar i = 0; i < NEXP; i++) begin : g_exp_gnt
+    assign rd_gnt_o[2*i] = (first_go && first_gnt[i]) || (other_go && other_gnt[i]);
+  end
+
+  for (genvar i = 0; i < NPRE; i++) begin : g_pre_gnt
+    assign rd_gnt_o[2*i+1] = pre_go && pre_gnt[i];
+  end
+
+  // ===========================================================================
+  // Granted read
+  // ===========================================================================
+
+  logic rd_go;
+  logic [SDR_BUF_ADDR_W-1:0] sel_addr;
+  logic [SDR_CTX_W-1:0] sel_ctx;
+  logic sel_sof;
+  logic sel_eof;
+  logic [4:0] sel_last_bytes;
+
+  assign rd_go = first_go || other_go || pre_go;
+
+  // one-hot select keeps the context choice flat
+  always_comb begin
+    sel_addr = '0;
+    sel_ctx = '0;
+    sel_sof = 1'b0;
+    sel_eof = 1'b0;
+    sel_last_bytes = '0;
+    for (int c = 0; c < NCTX; c++) begin
+      if (rd_gnt_o[c]) begin
+        sel_addr |= rd_addr_i[c];
+        sel_ctx |= SDR_CTX_W'(c);
+        sel_sof |= rd_first_i[c];
+        sel_eof |= rd_eof_i[c];
+        sel_last_bytes |= rd_last_bytes_i[c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RAM input stage
+  // ===========================================================================
+
+  logic ram_req_q;
+  logic ram_we_q;
+  logic [SDR_BUF_ADDR_W-1:0] ram_addr_q;
+  logic [SDR_BEAT_W-1:0] ram_wdata_q;
+  logic [SDR_BEAT_W-1:0] ram_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_req_q <= 1'b0;
+      ram_we_q  <= 1'b0;
+    end else begin
+      ram_req_q <= wr_go || rd_go;
+      ram_we_q  <= wr_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_go) begin
+      ram_addr_q  <= wr_i.addr;
+      ram_wdata_q <= wr_i.data;
+    end else if (rd_go) begin
+      ram_addr_q <= sel_addr;
+    end
+  end
+
+  sdr_ram_sp #(
+      .WIDTH       (SDR_BEAT_W),
+      .DEPTH       (DEPTH),
+      .READ_LATENCY(RAM_LATENCY)
+  ) u_data_ram (
+      .clk    (clk),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Beat tags alongside the RAM
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [SDR_CTX_W-1:0] ctx;
+    logic sof;
+    logic eof;
+    logic [4:0] last_bytes;
+  } tag_t;
+
+  logic [RAM_LATENCY:0] tag_valid_q;
+  tag_t [RAM_LATENCY:0] tag_q;
+  sdr_meta_t [RAM_LATENCY:1] meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[RAM_LATENCY-1:0], rd_go};
+    end
+  end
+
+  // The frame record is picked up one cycle after the grant, off the path
+  // of the arbiter. The engine keeps it until well after the first beat.
+  always_ff @(posedge clk) begin
+    tag_q[0] <= '{ctx: sel_ctx, sof: sel_sof, eof: sel_eof, last_bytes: sel_last_bytes};
+    for (int s = 1; s <= RAM_LATENCY; s++) begin
+      tag_q[s] <= tag_q[s-1];
+    end
+    meta_q[1] <= rd_meta_i[tag_q[0].ctx];
+    for (int s = 2; s <= RAM_LATENCY; s++) begin
+      meta_q[s] <= meta_q[s-1];
+    end
+  end
+
+  assign rd_valid_o = tag_valid_q[RAM_LATENCY];
+  assign rd_o = '{
+          ctx: tag_q[RAM_LATENCY].ctx,
+          sof: tag_q[RAM_LATENCY].sof,
+          eof: tag_q[RAM_LATENCY].eof,
+          last_bytes: tag_q[RAM_LATENCY].last_bytes,
+          data: ram_rdata,
+          meta: meta_q[RAM_LATENCY]
+      };
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_gnt_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_gnt_o))
+  else $error("sdr_buf_port: more than one read granted");
+  a_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> rd_gnt_o == '0)
+  else $error("sdr_buf_port: write and read in one cycle");
+  a_first_beat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_req != '0 |-> (rd_gnt_o & rd_req_i & rd_first_i & EXP_MASK) != '0)
+  else $error("sdr_buf_port: express first beat not served first");
+  a_express_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_any |-> !wr_ready_o && (rd_gnt_o != '0))
+  else $error("sdr_buf_port: express read waiting behind another access");
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_i != '0 |-> rd_go || wr_go)
+  else $error("sdr_buf_port: port idle with a read pending");
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(
+      wr_i
+  ))
+  else $error("sdr_buf_port: write withdrawn or changed while waiting");
+  a_wr_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> 32'(wr_i.addr) < DEPTH)
+  else $error("sdr_buf_port: write address out of range");
+`endif
+
+endmodule
