@@ -1,0 +1,191 @@
+// =============================================================================
+// sdr_regs_commit.sv : commit engine, markers and preemptable class maps
+// =============================================================================
+
+module sdr_regs_commit
+  import sdr_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned NPORTS = CFG.num_ports
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    // a host reset drops what was staged after the last request
+    input  logic                                                  host_fence_i,
+    // request, accepted only while not busy
+    input  logic                                                  start_i,
+    output logic                                                  busy_o,
+    output logic                                                  marker_pending_o,
+    // no room for another entry ahead of the next marker
+    output logic                                                  stage_full_o,
+    output logic                                                  done_o,
+    output logic       [               31:0]                      version_o,
+    // staged FDB entries from the host, pushed only while no marker waits
+    input  logic                                                  data_valid_i,
+    input  sdr_stage_t                                            data_i,
+    output logic                                                  fdb_stage_valid_o,
+    input  logic                                                  fdb_stage_ready_i,
+    output sdr_stage_t                                            fdb_stage_o,
+    // commit token
+    output logic                                                  commit_req_o,
+    input  logic                                                  commit_ack_i,
+    input  logic                                                  commit_done_i,
+    // preemptable class maps
+    input  logic                                                  map_we_i,
+    input  logic       [     SDR_PORT_W-1:0]                      map_port_i,
+    input  logic       [SDR_NUM_CLASSES-1:0]                      map_i,
+    output logic       [         NPORTS-1:0][SDR_NUM_CLASSES-1:0] map_staged_o,
+    output logic       [         NPORTS-1:0][SDR_NUM_CLASSES-1:0] map_oper_o
+);
+
+  // ===========================================================================
+  // Commit sequence
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_MARKER,
+    COMMIT_TOKEN,
+    COMMIT_DRAIN
+  } commit_state_e;
+
+  commit_state_e state_q;
+  logic [31:0] version_q;
+  logic done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= COMMIT_IDLE;
+      version_q <= '0;
+      done_q    <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (state_q)
+        COMMIT_IDLE: begin
+          if (start_i) begin
+            state_q <= COMMIT_MARKER;
+          end
+        end
+        COMMIT_MARKER: begin
+          if (fdb_stage_ready_i) begin
+            state_q <= COMMIT_TOKEN;
+          end
+        end
+        COMMIT_TOKEN: begin
+          if (commit_ack_i) begin
+            state_q <= COMMIT_DRAIN;
+          end
+        end
+        default: begin
+          if (commit_done_i) begin
+            state_q   <= COMMIT_IDLE;
+            version_q <= version_q + 32'd1;
+            done_q    <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign busy_o = (state_q != COMMIT_IDLE);
+  assign marker_pending_o = (state_q == COMMIT_MARKER);
+  assign done_o = done_q;
+  assign version_o = version_q;
+  assign commit_req_o = (state_q == COMMIT_TOKEN);
+
+  // At most stage_fdb entries go in between two markers, so the slot that
+  // the FDB keeps for a marker is never taken by an entry.
+  localparam int unsigned SEG_W = $clog2(CFG.stage_fdb + 1);
+
+  logic [SEG_W-1:0] seg_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_count_q <= '0;
+    end else if (state_q == COMMIT_MARKER || host_fence_i) begin
+      seg_count_q <= '0;
+    end else if (data_valid_i) begin
+      seg_count_q <= seg_count_q + SEG_W'(1);
+    end
+  end
+
+  assign stage_full_o = (seg_count_q == SEG_W'(CFG.stage_fdb)) || !fdb_stage_ready_i;
+
+  // the marker goes ahead of every later host write
+  always_comb begin
+    if (state_q == COMMIT_MARKER) begin
+      fdb_stage_valid_o = 1'b1;
+      fdb_stage_o       = '{marker: 1'b1, index: '0, data: '0};
+    end else begin
+      fdb_stage_valid_o = data_valid_i;
+      fdb_stage_o       = data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Class maps: staged, latched by a request, in operation after it
+  // ===========================================================================
+
+  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] staged_q;
+  logic [NPORTS-1:0] written_q;
+  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] latched_q;
+  logic [NPORTS-1:0] latched_written_q;
+  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] oper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q          <= '0;
+      written_q         <= '0;
+      latched_q         <= '0;
+      latched_written_q <= '0;
+      oper_q            <= '0;
+    end else begin
+      for (int p = 0; p < NPORTS; p++) begin
+        if (start_i && !busy_o) begin
+          latched_q[p]         <= staged_q[p];
+          latched_written_q[p] <= written_q[p];
+          written_q[p]         <= 1'b0;
+        end else if (host_fence_i) begin
+          staged_q[p]  <= oper_q[p];
+          written_q[p] <= 1'b0;
+        end else if (map_we_i && (map_port_i == SDR_PORT_W'(p))) begin
+          staged_q[p]  <= map_i;
+          written_q[p] <= 1'b1;
+        end
+        if (done_q && latched_written_q[p]) begin
+          oper_q[p]            <= latched_q[p];
+          latched_written_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign map_staged_o = staged_q;
+  assign map_oper_o   = oper_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !busy_o)
+  else $error("sdr_regs_commit: commit started while busy");
+  a_no_data_behind_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !marker_pending_o)
+  else $error("sdr_regs_commit: staged write while a marker waits");
+  a_data_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !stage_full_o)
+  else $error("sdr_regs_commit: staged write without room");
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ack_i |-> commit_req_o)
+  else $error("sdr_regs_commit: commit acknowledged without a request");
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done_i |-> (state_q == COMMIT_DRAIN))
+  else $error("sdr_regs_commit: commit done without a token in flight");
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_req_o && !commit_ack_i |=> commit_req_o)
+  else $error("sdr_regs_commit: commit request withdrawn");
+`endif
+
+endmodule
