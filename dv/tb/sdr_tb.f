@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/sdr_tb_if.sv
+dv/tb/sdr_tb_pkg.sv
+dv/tb/sdr_tb_top.sv

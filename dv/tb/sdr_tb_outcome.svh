@@ -1,0 +1,23 @@
+// =============================================================================
+// sdr_tb_outcome.svh : one allowed forwarding outcome of a frame
+// =============================================================================
+
+class sdr_tb_outcome;
+
+  bit          [SDR_MAX_PORTS-1:0] dest;
+  bit          [SDR_MAX_PORTS-1:0] deliver;
+  int                              cls;
+  sdr_reason_e                     reason;
+  sdr_drop_e                       drop;
+  sdr_drop_e                       refused [SDR_MAX_PORTS];
+
+  function bit same(sdr_tb_outcome other);
+    if (dest != other.dest || deliver != other.deliver || cls != other.cls) return 1'b0;
+    if (reason != other.reason || drop != other.drop) return 1'b0;
+    for (int p = 0; p < SDR_MAX_PORTS; p++) begin
+      if (refused[p] != other.refused[p]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+endclass

@@ -1,0 +1,122 @@
+// =============================================================================
+// sdr_tb_pkg.sv : testbench classes, register map and build constants
+// =============================================================================
+
+package sdr_tb_pkg;
+
+  import sdr_pkg::*;
+
+  // ===========================================================================
+  // Build
+  // ===========================================================================
+
+`ifdef SDR_TB_BACKBONE
+  localparam sdr_cfg_t TB_CFG = SDR_CFG_BACKBONE;
+  localparam string TB_BUILD = "backbone";
+`else
+  localparam sdr_cfg_t TB_CFG = SDR_CFG_ZONE;
+  localparam string TB_BUILD = "zone";
+`endif
+
+  localparam int TB_NMAC = TB_CFG.num_mac_ports;
+  localparam int TB_NPORTS = TB_CFG.num_ports;
+  localparam int TB_CPU = TB_CFG.cpu_port;
+  localparam bit [SDR_MAX_PORTS-1:0] TB_ALL_PORTS = SDR_MAX_PORTS'((1 << TB_NPORTS) - 1);
+  localparam longint TB_PERIOD_PS = 1739;
+  localparam bit [1:0] TB_RESP_ABORTED = 2'b11;
+  localparam real TB_INCR_NS = 1.0 + real'(32'hBD37_A6F5) / 4294967296.0;
+  localparam longint TB_TS_SLACK_NS = 12;
+  localparam int TB_RESET_ENTRY_EDGES = 5;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam bit [19:0] TB_REG_ID = 20'h0_0000;
+  localparam bit [19:0] TB_REG_BUILD = 20'h0_0004;
+  localparam bit [19:0] TB_REG_STATUS = 20'h0_0008;
+  localparam bit [19:0] TB_REG_COMMIT_CTRL = 20'h0_0010;
+  localparam bit [19:0] TB_REG_COMMIT_STATUS = 20'h0_0014;
+  localparam bit [19:0] TB_REG_CONFIG_VERSION = 20'h0_0018;
+  localparam bit [19:0] TB_REG_CONFIG_LEAD = 20'h0_001C;
+  localparam bit [19:0] TB_REG_IRQ_STATUS = 20'h0_0020;
+  localparam bit [19:0] TB_REG_IRQ_MASK = 20'h0_0024;
+  localparam bit [19:0] TB_REG_ERR_STATUS = 20'h0_0028;
+  localparam bit [19:0] TB_REG_MAX_FRAME_LEN = 20'h0_0030;
+  localparam bit [19:0] TB_REG_RTAG_ETYPE = 20'h0_0034;
+  localparam bit [19:0] TB_REG_AGING_PERIOD = 20'h0_0038;
+  localparam bit [19:0] TB_REG_POOL_LIMIT = 20'h0_003C;
+  localparam bit [19:0] TB_REG_PCP_CLASS = 20'h0_0040;
+  localparam bit [19:0] TB_REG_FREE_CELLS = 20'h0_0044;
+  localparam bit [19:0] TB_REG_TIME_NS = 20'h0_0058;
+  localparam bit [19:0] TB_REG_PORTS = 20'h0_1000;
+  localparam bit [19:0] TB_REG_COUNTERS = 20'h1_0000;
+  localparam bit [19:0] TB_REG_FDB = 20'h2_0000;
+
+  localparam int TB_PORT_CTRL = 'h00;
+  localparam int TB_PORT_LATENCY = 'h04;
+  localparam int TB_PORT_INGRESS_LIMIT = 'h08;
+  localparam int TB_PORT_EGRESS_LIMIT = 'h0C;
+  localparam int TB_PORT_CLASS_LIMIT = 'h10;
+  localparam int TB_PORT_PREEMPT_MAP = 'h30;
+  localparam int TB_PORT_PREEMPT_OPER = 'h34;
+  localparam int TB_PORT_PS_PER_BYTE = 'h38;
+
+  localparam int TB_CNT_RX_FRAMES = 0;
+  localparam int TB_CNT_RX_BYTES = 1;
+  localparam int TB_CNT_TX_FRAMES = 2;
+  localparam int TB_CNT_TX_BYTES = 3;
+  localparam int TB_CNT_LEARN_FAIL = 4;
+  localparam int TB_CNT_DROP = 8;
+
+  function automatic string counter_name(int id);
+    sdr_drop_e drop;
+    case (id)
+      TB_CNT_RX_FRAMES:  return "RX_FRAMES";
+      TB_CNT_RX_BYTES:   return "RX_BYTES";
+      TB_CNT_TX_FRAMES:  return "TX_FRAMES";
+      TB_CNT_TX_BYTES:   return "TX_BYTES";
+      TB_CNT_LEARN_FAIL: return "LEARN_FAIL";
+      default: begin
+        drop = sdr_drop_e'(id - TB_CNT_DROP);
+        return drop.name();
+      end
+    endcase
+  endfunction
+
+  typedef virtual sdr_tb_if sdr_tb_vif;
+
+  // ===========================================================================
+  // Classes
+  // ===========================================================================
+
+  `include "sdr_tb_report.svh"
+  `include "sdr_tb_axil_op.svh"
+  `include "sdr_tb_outcome.svh"
+  `include "sdr_tb_frame.svh"
+  `include "sdr_tb_model.svh"
+  `include "sdr_tb_scoreboard.svh"
+  `include "sdr_tb_host.svh"
+  `include "sdr_tb_rx_port.svh"
+  `include "sdr_tb_tx_port.svh"
+  `include "sdr_tb_env.svh"
+  `include "sdr_tb_test.svh"
+  `include "sdr_tb_test_smoke.svh"
+  `include "sdr_tb_test_learn.svh"
+  `include "sdr_tb_test_static.svh"
+  `include "sdr_tb_test_burst.svh"
+  `include "sdr_tb_test_lengths.svh"
+  `include "sdr_tb_test_limits.svh"
+  `include "sdr_tb_test_backpressure.svh"
+  `include "sdr_tb_test_preempt.svh"
+  `include "sdr_tb_test_cpu.svh"
+  `include "sdr_tb_test_reset_core.svh"
+  `include "sdr_tb_test_reset_host.svh"
+  `include "sdr_tb_test_commit_reset.svh"
+  `include "sdr_tb_test_throughput.svh"
+  `include "sdr_tb_test_latency.svh"
+  `include "sdr_tb_test_commit_drain.svh"
+  `include "sdr_tb_test_reset_cut.svh"
+  `include "sdr_tb_test_reset_fence.svh"
+
+endpackage

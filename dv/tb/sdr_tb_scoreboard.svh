@@ -1,0 +1,294 @@
+// =============================================================================
+// sdr_tb_scoreboard.svh : frame matching, order and completeness checks
+// =============================================================================
+
+class sdr_tb_scoreboard;
+
+  localparam int NP = TB_NPORTS;
+  localparam int RECENT_CYCLES = 300;
+
+  sdr_tb_report report;
+  sdr_tb_model  model;
+
+  sdr_tb_frame  frames[int unsigned];
+  bit           unresolved[int unsigned];
+  sdr_tb_frame  recent                   [   $];
+  int           next_order;
+  int           epoch;
+  int           last_order               [2*NP] [NP][8];
+
+  // statistics for the figures
+  longint       rx_frames;
+  longint       tx_copies;
+  longint       rx_wire                  [  NP];
+  longint       tx_wire                  [  NP];
+  longint       latency_min;
+  longint       latency_max;
+  longint       last_tx_cycle;
+  bit           time_known;
+  longint       time_zero_cycle;
+
+  function new(sdr_tb_report report, sdr_tb_model model);
+    this.report = report;
+    this.model  = model;
+    clear_order();
+    latency_min = -1;
+  endfunction
+
+  function void clear_order();
+    for (int s = 0; s < 2 * NP; s++) begin
+      for (int d = 0; d < NP; d++) begin
+        for (int c = 0; c < 8; c++) last_order[s][d][c] = -1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Ingress
+  // ===========================================================================
+
+  function void rx_done(sdr_tb_frame frame, longint cycle);
+    frame.last_cycle = cycle;
+    frame.order      = next_order++;
+    frame.epoch      = epoch;
+    frames[frame.id] = frame;
+    rx_frames++;
+    rx_wire[frame.src_port] += frame.len() + SDR_WIRE_OVERHEAD;
+    void'(model.receive(frame));
+    update(frame);
+    while (recent.size() > 0 && recent[0].last_cycle < cycle - RECENT_CYCLES) begin
+      void'(recent.pop_front());
+    end
+    recent.push_back(frame);
+  endfunction
+
+  function void commit_request(longint cycle);
+    model.commit_request();
+    foreach (recent[i]) begin
+      if (recent[i].last_cycle >= cycle - RECENT_CYCLES) begin
+        model.widen(recent[i]);
+        update(recent[i]);
+      end
+    end
+  endfunction
+
+  // Every frame not yet complete is lost, and so are the counters.
+  function void core_reset();
+    foreach (unresolved[id]) frames[id].lost = 1'b1;
+    foreach (frames[id]) frames[id].lost = 1'b1;
+    unresolved.delete();
+    recent.delete();
+    epoch++;
+    model.reset_core();
+    clear_order();
+  endfunction
+
+  // ===========================================================================
+  // Egress
+  // ===========================================================================
+
+  function int extract_id(const ref byte unsigned bytes[$]);
+    int offset = 12;
+    if (bytes.size() < 20) return -1;
+    if ({bytes[12], bytes[13]} == SDR_TPID_CTAG) offset = 16;
+    if (offset + 1 < bytes.size() && {bytes[offset], bytes[offset+1]} == model.rtag_etype) begin
+      offset += SDR_RTAG_BYTES;
+    end
+    offset += 2;
+    if (offset + 4 > bytes.size() || bytes[offset] != 8'h5D) return -1;
+    return int'({bytes[offset+1], bytes[offset+2], bytes[offset+3]});
+  endfunction
+
+  function void tx_done(int port, bit preemptable, const ref byte unsigned bytes[$],
+                        sdr_cpu_tx_user_t user, longint first_cycle, longint cycle);
+    int           id;
+    sdr_tb_frame  frame;
+    byte unsigned wanted      [$];
+    bit           allowed;
+    bit           reason_ok;
+    int           key_class;
+    int           key_context;
+    longint       latency;
+
+    last_tx_cycle = cycle;
+    tx_copies++;
+    tx_wire[port] += bytes.size() + SDR_WIRE_OVERHEAD;
+    id = extract_id(bytes);
+    if (id < 0 || !frames.exists(id)) begin
+      report.fail($sformatf("port %0d sent an unknown frame of %0d bytes", port, bytes.size()));
+      return;
+    end
+    frame = frames[id];
+    if (frame.lost) begin
+      report.fail($sformatf("%s left port %0d after a core reset cut it", frame.describe(), port));
+      return;
+    end
+    if (frame.ingress_drop != SDR_DROP_NONE) begin
+      report.fail($sformatf(
+                  "%s left port %0d although ingress drops it as %s",
+                  frame.describe(),
+                  port,
+                  frame.ingress_drop.name()
+                  ));
+      return;
+    end
+    if (frame.delivered[port]) begin
+      report.fail($sformatf("%s left port %0d twice", frame.describe(), port));
+      return;
+    end
+    allowed   = 1'b0;
+    reason_ok = 1'b0;
+    foreach (frame.outcomes[i]) begin
+      if (frame.outcomes[i].deliver[port]) begin
+        allowed = 1'b1;
+        if (user.reason == frame.outcomes[i].reason) reason_ok = 1'b1;
+      end
+    end
+    if (!allowed) begin
+      report.fail($sformatf(
+                  "%s left port %0d, outside its destination set %0h",
+                  frame.describe(),
+                  port,
+                  frame.outcomes[0].deliver
+                  ));
+      return;
+    end
+
+    // contents after the tag edits
+    model.edit(frame, port, wanted);
+    if (wanted != bytes) begin
+      report.fail($sformatf(
+                  "%s left port %0d with %0d bytes that differ from the %0d expected",
+                  frame.describe(),
+                  port,
+                  bytes.size(),
+                  wanted.size()
+                  ));
+      return;
+    end
+
+    // egress side and CPU metadata
+    if (port == TB_CPU) begin
+      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok || user.handle_valid) begin
+        report.fail($sformatf(
+                    "%s reached the CPU with src_port %0d, reason %s, handle_valid %0b",
+                    frame.describe(),
+                    user.src_port,
+                    user.reason.name(),
+                    user.handle_valid
+                    ));
+        return;
+      end
+      check_timestamp(frame, user.rx_ts);
+    end else if (!model.preempt_changing[port] &&
+                 preemptable != model.preempt_oper[port][frame.cls]) begin
+      report.fail($sformatf(
+                  "%s of class %0d left port %0d on the %s side",
+                  frame.describe(),
+                  frame.cls,
+                  port,
+                  preemptable ? "preemptable" : "express"
+                  ));
+      return;
+    end
+
+    // order within one receive context, egress port and class
+    key_class   = frame.cls;
+    key_context = 2 * frame.src_port + int'(frame.src_pre);
+    if (last_order[key_context][port][key_class] > frame.order) begin
+      report.fail(
+          $sformatf(
+          "%s overtook a later frame of class %0d on port %0d", frame.describe(), key_class, port));
+      return;
+    end
+    last_order[key_context][port][key_class] = frame.order;
+
+    frame.delivered[port] = 1'b1;
+    model.delivered(frame, port, bytes.size());
+    latency = first_cycle - frame.last_cycle;
+    if (latency_min < 0 || latency < latency_min) latency_min = latency;
+    if (latency > latency_max) latency_max = latency;
+    update(frame);
+  endfunction
+
+  // The time base starts at 0 when the core domain leaves reset, 3 edges
+  // after the pin rises, and advances by the reset increment. The stamp is
+  // taken back to the wire by the port's receive latency.
+  function void check_timestamp(sdr_tb_frame frame, bit [31:0] stamp);
+    longint expected;
+    longint seen;
+    longint error;
+    if (!time_known) return;
+    expected = longint'(real'(frame.first_cycle - time_zero_cycle) * TB_INCR_NS) -
+        longint'(model.rx_latency[frame.src_port]);
+    if (expected < 0) expected += 64'd4 * 64'd1_000_000_000;
+    seen = longint'(stamp[31:30]) * 64'd1_000_000_000 + longint'(stamp[29:0]);
+    expected = expected % (64'd4 * 64'd1_000_000_000);
+    error = seen - expected;
+    if (error < -TB_TS_SLACK_NS || error > TB_TS_SLACK_NS) begin
+      report.error($sformatf(
+                   "%s reached the CPU with rx_ts %0d ns, expected about %0d ns",
+                   frame.describe(),
+                   seen,
+                   expected
+                   ));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+
+  function bit settled(sdr_tb_frame frame);
+    if (frame.lost || frame.ingress_drop != SDR_DROP_NONE) return 1'b1;
+    foreach (frame.outcomes[i]) begin
+      if (frame.outcomes[i].deliver == frame.delivered) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void update(sdr_tb_frame frame);
+    if (settled(frame)) unresolved.delete(frame.id);
+    else unresolved[frame.id] = 1'b1;
+  endfunction
+
+  function int pending();
+    return unresolved.num();
+  endfunction
+
+  function string pending_text();
+    foreach (unresolved[id]) begin
+      return $sformatf(
+          "%s reached ports %0h of %0h",
+          frames[id].describe(),
+          frames[id].delivered,
+          frames[id].outcomes[0].deliver
+      );
+    end
+    return "none";
+  endfunction
+
+  // settle the outcome-dependent counters of every frame
+  function void final_check();
+    foreach (frames[id]) begin
+      sdr_tb_frame frame = frames[id];
+      bit          found = 1'b0;
+      if (frame.lost || frame.ingress_drop != SDR_DROP_NONE) continue;
+      foreach (frame.outcomes[i]) begin
+        if (!found && frame.outcomes[i].deliver == frame.delivered) begin
+          model.settle(frame, frame.outcomes[i]);
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        report.error($sformatf(
+                     "%s reached ports %0h, expected %0h",
+                     frame.describe(),
+                     frame.delivered,
+                     frame.outcomes[0].deliver
+                     ));
+      end
+    end
+  endfunction
+
+endclass

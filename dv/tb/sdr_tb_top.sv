@@ -1,0 +1,180 @@
+// =============================================================================
+// sdr_tb_top.sv : top-level testbench of the switch core
+// =============================================================================
+
+`ifdef SDR_TB_BACKBONE
+`define SDR_TB_DUT sdr_switch_backbone
+`else
+`define SDR_TB_DUT sdr_switch_zone
+`endif
+
+module sdr_tb_top;
+
+  import sdr_pkg::*;
+  import sdr_tb_pkg::*;
+
+  localparam int unsigned NMAC = TB_CFG.num_mac_ports;
+
+  // ===========================================================================
+  // Clock
+  // ===========================================================================
+
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #870 clk = 1'b1;
+      #869 clk = 1'b0;
+    end
+  end
+
+  sdr_tb_if tb_if (.clk(clk));
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  `SDR_TB_DUT u_dut (
+      .clk            (clk),
+      .rst_core_n     (tb_if.rst_core_n),
+      .rst_host_n     (tb_if.rst_host_n),
+      .rx_exp_i       (tb_if.rx_exp[NMAC-1:0]),
+      .rx_exp_tready_o(tb_if.rx_exp_tready[NMAC-1:0]),
+      .rx_pre_i       (tb_if.rx_pre[NMAC-1:0]),
+      .rx_pre_tready_o(tb_if.rx_pre_tready[NMAC-1:0]),
+      .tx_exp_o       (tb_if.tx_exp[NMAC-1:0]),
+      .tx_exp_tready_i(tb_if.tx_exp_tready[NMAC-1:0]),
+      .tx_pre_o       (tb_if.tx_pre[NMAC-1:0]),
+      .tx_pre_tready_i(tb_if.tx_pre_tready[NMAC-1:0]),
+      .hold_req_o     (tb_if.hold_req[NMAC-1:0]),
+      .pmac_active_i  (tb_if.pmac_active[NMAC-1:0]),
+      .cpu_rx_i       (tb_if.cpu_rx),
+      .cpu_rx_tready_o(tb_if.cpu_rx_tready),
+      .cpu_tx_o       (tb_if.cpu_tx),
+      .cpu_tx_tready_i(tb_if.cpu_tx_tready),
+      .axil_req_i     (tb_if.axil_req),
+      .axil_rsp_o     (tb_if.axil_rsp),
+      .irq_o          (tb_if.irq)
+  );
+
+  // unused MAC slots of the smaller build stay quiet
+  if (NMAC < SDR_MAX_MAC_PORTS) begin : g_spare
+    assign tb_if.rx_exp_tready[SDR_MAX_MAC_PORTS-1:NMAC] = '0;
+    assign tb_if.rx_pre_tready[SDR_MAX_MAC_PORTS-1:NMAC] = '0;
+    assign tb_if.tx_exp[SDR_MAX_MAC_PORTS-1:NMAC]        = '0;
+    assign tb_if.tx_pre[SDR_MAX_MAC_PORTS-1:NMAC]        = '0;
+    assign tb_if.hold_req[SDR_MAX_MAC_PORTS-1:NMAC]      = '0;
+  end
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+
+  initial begin
+    string        name;
+    int unsigned  seed;
+    sdr_tb_report report;
+    sdr_tb_env    env;
+    sdr_tb_test   test;
+
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    report = new(name, seed);
+    env    = new(tb_if, report);
+
+    case (name)
+      "smoke": begin
+        sdr_tb_test_smoke t;
+        t    = new(env);
+        test = t;
+      end
+      "learn": begin
+        sdr_tb_test_learn t;
+        t    = new(env);
+        test = t;
+      end
+      "static": begin
+        sdr_tb_test_static t;
+        t    = new(env);
+        test = t;
+      end
+      "burst": begin
+        sdr_tb_test_burst t;
+        t    = new(env);
+        test = t;
+      end
+      "lengths": begin
+        sdr_tb_test_lengths t;
+        t    = new(env);
+        test = t;
+      end
+      "limits": begin
+        sdr_tb_test_limits t;
+        t    = new(env);
+        test = t;
+      end
+      "backpressure": begin
+        sdr_tb_test_backpressure t;
+        t    = new(env);
+        test = t;
+      end
+      "preempt": begin
+        sdr_tb_test_preempt t;
+        t    = new(env);
+        test = t;
+      end
+      "cpu": begin
+        sdr_tb_test_cpu t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_core": begin
+        sdr_tb_test_reset_core t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_host": begin
+        sdr_tb_test_reset_host t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_reset": begin
+        sdr_tb_test_commit_reset t;
+        t    = new(env);
+        test = t;
+      end
+      "throughput": begin
+        sdr_tb_test_throughput t;
+        t    = new(env);
+        test = t;
+      end
+      "latency": begin
+        sdr_tb_test_latency t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_drain": begin
+        sdr_tb_test_commit_drain t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_cut": begin
+        sdr_tb_test_reset_cut t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_fence": begin
+        sdr_tb_test_reset_fence t;
+        t    = new(env);
+        test = t;
+      end
+      default: begin
+        report.fail($sformatf("unknown test %s", name));
+      end
+    endcase
+    if (test != null) test.run();
+  end
+
+endmodule
