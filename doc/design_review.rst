@@ -29,7 +29,7 @@ findings are listed below.
      - The link RAM gets its own per-cycle arbiter. Opening any non-head cell
        writes the link of its predecessor. Every release, including drops,
        goes through a release FIFO drained in idle link cycles.
-     - not yet written
+     - Top-level test lengths (every length 60 to 2,048 with every ingress drop reason, both builds); sdr_buf unit tests lengths and tail_cell; the free-plus-used invariant is a concurrent assertion in sdr_buf_alloc checked in every test.
    * - 2
      - A 60-byte broadcast from a 1 GbE port to ten ports makes ten
        decrements of one reference count word in ten cycles on a one-port
@@ -40,7 +40,7 @@ findings are listed below.
        read-modify-write engine with a bypass. Queue entries are split into
        next and frame RAMs with a free-entry cache. Counter banks take one
        event every two cycles behind merging FIFOs.
-     - not yet written
+     - Top-level test burst (broadcast and multicast bursts of minimum frames at full rate, both builds, counters checked); sdr_buf unit test mcast_burst.
    * - 3
      - With preemption not active, the express and preemptable dispatchers
        of one port each fitted a frame before the same close and started
@@ -50,7 +50,7 @@ findings are listed below.
      - Both dispatchers share a wire-free time per port. Without active
        preemption one frame starts at a time. With it, the express check
        adds the preemptable side's non-preemptable remainder.
-     - not yet written
+     - Without active preemption: top-level test preempt and backpressure (one frame at a time per port). Gate windows are not built, so the close check is not yet written.
    * - 4
      - A 1 GbE list of 64 slots of 488 ns keeps class 0 open across 56 of
        them. A 16-entry lookahead capped its time to close at 7.8 us, so a
@@ -59,7 +59,7 @@ findings are listed below.
      - A close search per class walks the list one entry per cycle up to the
        longest frame time and reports the span covered as a lower bound
        until it finds the close.
-     - not yet written
+     - Not yet written: the gate engine is not built.
    * - 5
      - A commit with 300 staged entries held descriptors for about 520 ns.
        A frame received inside its stream gate window met the gate closed,
@@ -69,7 +69,7 @@ findings are listed below.
      - Stream gates and meters are evaluated at the frame's own reception
        time. Gate records keep the previous state, and the descriptor age
        at the gate is bounded below the minimum stream gate interval.
-     - not yet written
+     - Not yet written: stream gates and meters are not built.
    * - 6
      - A new list closes an always-open class at the first boundary after a
        short lead. A 1,522-byte frame dispatched under the old list ran about
@@ -80,7 +80,7 @@ findings are listed below.
        the dispatch latency, the hold advance and the computation. From the
        commit on, the time to close on a changing port is capped at the
        change time.
-     - not yet written
+     - Not yet written: the gate engine is not built.
    * - 7
      - The host stages new entries while a commit drains unit by unit. The
        FRER unit took a map entry meant for the next commit after stream
@@ -89,7 +89,7 @@ findings are listed below.
      - high
      - Every commit pushes a marker into each staging FIFO and latches the
        written admin banks. A write to a latched bank returns SLVERR.
-     - not yet written
+     - Top-level test commit_drain (host writes to the FDB while a commit drains under traffic, both builds). Admin banks are not built.
    * - 8
      - A host reset cleared the staged entries of a commit halfway through
        stream identification, while the version still incremented, so a
@@ -99,7 +99,7 @@ findings are listed below.
      - A requested commit owns its entries in the core domain and completes
        or aborts whole. A host reset clears only entries behind the last
        marker. A core reset flushes all staging and reports the abort.
-     - not yet written
+     - Top-level tests commit_reset, reset_host and reset_core (each reset alone in mid-commit and mid-traffic, then a commit and an access in the first cycle after it, both builds).
    * - 9
      - A commit maps a new stream numbered from 0 onto a recovery function
        at sequence 40,000. With the history kept, every frame of the new
@@ -110,7 +110,7 @@ findings are listed below.
        mapped handle before the commit starts with take-any, and software
        moves a stream to a fresh function by unmapping it in one commit and
        mapping it in a later one.
-     - not yet written
+     - Not yet written: FRER is not built.
    * - 10
      - A time step of -300 us with a stream gate at phase 100 us of a 1 ms
        cycle. The gate record said open until its next change, so frames
@@ -120,7 +120,7 @@ findings are listed below.
      - A step marks every stream gate record stale, and frames that meet a
        stale gate are dropped and counted as gate-realigning. All gates
        realign within 32,768 cycles (57 us).
-     - not yet written
+     - Not yet written: stream gates are not built.
    * - 11
      - Ten zone ports start express frames in one cycle. Round-robin express
        reads delayed the last first beat by 9 cycles, and a preemptable frame
@@ -131,85 +131,87 @@ findings are listed below.
        express reads, and the preemptable dispatcher starts nothing while an
        express frame is eligible on the port. The express path is at most
        15 + (E - 1) cycles, 25 in the zone build counting the CPU port.
-     - not yet written
+     - Partly: top-level test preempt measures express frames behind preemptable ones; synchronized express openings need the gate engine and are not yet written.
 
 2 Second review of the plan
 ===========================
 
-A second pass over the fixed plan worked six more cases. None of the six
-held for the plan, and each is settled in the interface specification. They
-are listed below.
+A second reading of the fixed plan against the requirements found six more
+cases, listed below. Each held for the plan as written, and each is settled in
+the interface specification. Where the unit is not built yet, the case is in
+the test plan (doc/test_plan.rst).
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 8 10 26 16
+   :widths: 4 38 8 30 20
 
    * - No.
      - Failing case
      - Severity
-     - Held for the plan
      - Fix
      - Test or run
    * - 1
-     - A commit adds a third member stream to a recovery function that
-       already serves two. The plan reset the function to take-any because
-       its mapped handles changed, so the next duplicate from an existing
-       path was released.
+     - A recovery function serves stream handles 1 and 2, and sequence 100
+       has passed on handle 1. A commit adds handle 3 to the function, so the
+       plan reset it to take any number, and the copy of 100 arriving on
+       handle 2 afterwards was released a second time.
      - high
-     - no
-     - A function keeps its history when its handles or parameters change.
-       Only a function with no mapped handle before the commit starts with
-       take-any.
-     - not yet written
+     - A function keeps its history of seen numbers through any change of
+       its handles or parameters. Only a function that had no mapped handle
+       before the commit starts by taking any number.
+     - Not yet written: FRER is not built. Listed in the test plan.
    * - 2
-     - A forward time step of 1 s. The plan refilled meters by the schedule
-       time, so every meter gained a full burst at once, and a backward step
-       stopped refilling until the time caught up.
-     - medium
-     - no
-     - Meters refill by the monotonic time, which steps and sets never
-       change, sampled at the frame's last beat.
-     - not yet written
+     - Meters refilled by ingress time in schedule time. After a backward
+       step of 10 s every frame looked older than the meter's last update, so
+       no tokens were earned, and a conforming 100 Mb/s stream was dropped
+       as red for about 10 s once its bucket ran dry.
+     - high
+     - Meters refill by a monotonic time that steps and sets never change,
+       carried in the descriptor (rx_mono).
+     - Not yet written: meters are not built. Listed in the test plan.
    * - 3
-     - A commit latches a list whose base time lies weeks ahead. The plan
-       allowed admin writes again after the commit, so a list edited while
-       pending went live half-written, and a wrong pending change could not
-       be withdrawn.
+     - A committed port gate list waits in its admin bank for a base time
+       1 s ahead. Host writes to the bank were accepted again after the
+       commit, so a list half rewritten for the next commit went live at the
+       change time.
      - high
-     - no
-     - Writes to a latched admin bank return SLVERR until its list has taken
-       over and the bank has been refilled. GATE_CMD.CANCEL withdraws a
-       pending change.
-     - not yet written
+     - Writes to a committed admin bank return SLVERR until its list has
+       taken over, and a host command cancels a pending change. Stream gate
+       lists follow the same rule.
+     - Not yet written: gate lists are not built. Listed in the test plan.
    * - 4
-     - A 2,048-byte frame at 1 GbE takes 16.6 us to arrive. With gates and
-       meters evaluated at the first-beat time, its age at the stream gate
-       exceeded the 10 us minimum gate interval, so its gate record no
-       longer covered it.
-     - medium
-     - no
-     - Stream gates and meters use the schedule and monotonic times sampled
-       at the last beat. PTP timestamps keep the first-beat time.
-     - not yet written
+     - The ingress time was taken at the first beat. A preemptable frame held
+       for 300 us by its sender reached the stream gate lookup far older than
+       the gate record covers, and even a 1,522-byte frame at 1 GbE is 12 us
+       old at its last beat, so its gate state and IPV were wrong.
+     - high
+     - A second time is sampled at the last beat (rx_sched, rx_mono) and used
+       for stream gates and meters. PTP timestamps keep the first-beat time.
+     - The descriptor fields are built in sdr_ingress and checked by the
+       ingress scratch tests only. The gate and meter cases are not yet
+       written. Listed in the test plan.
    * - 5
-     - A core reset in mid-frame. On receive, the context took the next beat
-       of the cut frame as a frame start and parsed payload as addresses. On
-       transmit, the MAC still had the cut frame open and appended the next
-       frame to it.
+     - A core reset cut a frame in reception. After the reset the context
+       took the next beat of the cut frame as a new frame start, parsed
+       payload as addresses, flooded it and learned a false station. On
+       transmit the MAC never saw the end of a stalled frame and appended the
+       next frame to it.
      - high
-     - no
-     - tuser.sof marks every first beat in both directions. After a reset a
-       receive context discards beats until sof, and a sof in mid-frame ends
-       the open frame as cut. Every transmitted first beat carries sof, so
-       the MAC aborts any frame left open.
-     - not yet written
+     - tuser.sof marks every first beat in both directions. A receive context
+       discards beats until sof after a reset and counts the remainder as
+       DROP_CUT, and every transmitted first beat carries sof so the MAC
+       aborts an open frame.
+     - Top-level test reset_cut, both builds.
    * - 6
-     - rst_host_n is asserted asynchronously while a staging write is in
-       flight. Core flops sampled a valid from host flops that were being
-       reset in the same cycle and took a corrupt entry.
+     - rst_host_n fell just before a clock edge while the host wrote the time
+       increment. The core flops of the increment saw strobe and data change
+       inside their setup window, so the time base could run at a corrupt
+       rate, and neither simulation nor timing analysis shows it.
      - high
-     - no
-     - Each reset pin is synchronized, the domain's outputs are fenced for a
-       cycle so the other domain ignores them, and then the domain reset is
-       driven from a flop. Both pins low together reset both at once.
-     - not yet written
+     - Each reset pin is synchronized, the domain's outgoing signals are
+       fenced, and only then is its asynchronous reset asserted from a flop.
+       The fence is released after the reset ends. Both pins low together
+       reset both domains at once.
+     - Top-level test reset_fence (host reset at ten phases around a
+       TIME_INCR_NS write, core reset around host register writes, both
+       builds), and the assertions of sdr_rst_ctrl in every test.

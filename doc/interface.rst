@@ -294,8 +294,9 @@ An aging sweep visits sets in order 0 to 2,047 and repeats, one set every
 AGING_PERIOD cycles. A visit increments AGE of every valid dynamic entry in the
 set and invalidates one that already had AGE = 3. A dynamic entry is
 therefore removed between 3 and 4 sweeps after its last refresh. At the reset
-value a sweep takes 100 s. AGING_PERIOD = 0 stops the sweep, and the next
-nonzero write restarts it at the set where it stopped.
+value a sweep takes 100 s. Values from 1 to 7 act as 8, the shortest spacing
+of visits that the lookup slots allow. AGING_PERIOD = 0 stops the sweep, and
+the next nonzero write restarts it at the set where it stopped.
 
 5.5 Static and host entries
 ---------------------------
@@ -690,8 +691,8 @@ latches the high word.
 ----------------------
 
 The ingress timestamp of a frame is the PTP time in the cycle its first beat
-is accepted, plus RX_LATENCY ns of its port with a carry into the seconds at
-10^9. It travels with the frame as {seconds[1:0], ns[29:0]} and reaches the
+is accepted, minus RX_LATENCY ns of its port with a borrow from the seconds
+below zero, so that it refers to the wire. It travels with the frame as {seconds[1:0], ns[29:0]} and reaches the
 CPU in tuser.rx_ts. PTP timestamps therefore use the first-beat time, while
 stream gates and meters use the schedule and monotonic times of the last beat
 (rx_sched and rx_mono).
@@ -1066,6 +1067,11 @@ sdr_streamid           stream identification              64
 sdr_psfp               stream filters, meters             64
 sdr_frer               FRER map, generators, recovery     64
 =====================  =================================  ================================
+
+Each FIFO holds 64 data entries and one marker in all, counting the entries
+of a commit that is still being applied. A write that finds 64 data entries
+staged since the last marker, or the FIFO full while a commit drains it,
+returns SLVERR with ERR_STATUS.STAGE_FULL.
 
 Gate lists have 8-byte entries: entry i lies at base + i x 8, word 1 goes to
 the holding register and a write of word 0 writes the entry into the admin

@@ -1,0 +1,127 @@
+=========================
+Schedar-TSN Test Plan
+=========================
+
+1 Approach
+==========
+
+The block is verified at the top level of both builds by one class-based
+testbench (dv/tb) with a transaction-level reference model written from
+doc/interface.rst. A scoreboard checks that every accepted frame reaches each
+port of its destination set exactly once, with only the specified edits and in
+order, or is counted in exactly one drop counter, and every test ends by
+reading all counters through AXI4-Lite and comparing them with the model.
+sdr_buf, the hardest unit, also has a testbench of its own (dv/buf) with a
+model of cell ownership, queues and admission.
+
+Every test runs from random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``) with assertions on, under a cycle watchdog, on a
+fixed seed listed in dv/tests/list.txt.
+
+2 Tests
+=======
+
+The tests that exist are listed below. Each runs in both builds unless noted.
+
+================  ===========================================================
+Test              What it exercises
+================  ===========================================================
+smoke             identity registers, host errors with their sticky bits,
+                  unicast after learning
+learn             flooding, learning, station moves, aging, learn failure
+static            static and multicast FDB entries committed under traffic
+burst             broadcast and multicast bursts of minimum frames at full
+                  rate, no cell or queue entry lost
+lengths           every client length 60 to 2,048 with every ingress drop
+                  reason mixed in (FCS, runt, oversize, no cell)
+limits            egress, class and pool admission thresholds, exact counts
+backpressure      random transmit backpressure on every port
+preempt           preemptable frames in pieces, MAC merge pauses, preemption
+cpu               CPU port metadata in both directions
+reset_core        core reset alone in mid-traffic, first access after it
+reset_host        host reset alone in mid-traffic, first access after it
+commit_reset      each reset alone in the middle of a commit
+commit_drain      host writes while a commit drains under traffic
+reset_cut         frames cut by a core reset on receive and transmit
+reset_fence       each reset alone around host writes, time base rate kept
+throughput        every port at line rate, minimum and mixed sizes, no drop
+latency           64-byte express frame on an idle path, every port
+buf random        random allocation, writes, links, releases and verdicts
+buf mcast_burst   minimum multicast frames to every port at full rate
+buf lengths       every length 60 to 2,048 with drops mixed in
+buf tail_cell     frames with a one-beat tail cell
+buf thresholds    egress, class and pool limits at their boundaries
+buf qentry        every queue entry used, then exhausted
+buf credit_stall  contexts that stop returning credits, then resume
+buf pool_exhaust  every cell held, refusals, recovery
+buf reset_mid     reset in mid-traffic
+buf adm_rate      admission rate after every entry was recycled
+================  ===========================================================
+
+3 Cases for units not built yet
+===============================
+
+The cases below wait for their units. Each becomes a directed test in the
+landing that builds the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Case
+   * - sdr_gcl, sdr_sched
+     - Shared gate windows with both sides loaded, preemption active and not
+       active; the MAC model checks that no byte is on the wire after a
+       close.
+   * - sdr_gcl
+     - Dense lists of short slots with classes open across many entries,
+       carrying maximum-length frames at full rate, with no drop.
+   * - sdr_gcl
+     - A base time in the past whose boundary coincides with the commit, and
+       a maximum-length frame in flight across a config change.
+   * - sdr_gcl
+     - A committed list with a base time far ahead: admin writes return
+       SLVERR until it has taken over, and a cancel withdraws it.
+   * - sdr_gcl, sdr_psfp
+     - Backward and forward time steps while port and stream gate lists run;
+       the realignment bound is measured.
+   * - sdr_gcl, sdr_sched
+     - Synchronized express window openings on every port with preemptable
+       traffic; the express wait is measured against the minimum fragment
+       plus 16 cycles.
+   * - sdr_psfp
+     - Random commits with full staging near stream gate edges, and meters
+       at exactly CIR across commits.
+   * - sdr_psfp
+     - A backward step of 10 s under a conforming metered stream; no frame
+       turns red.
+   * - sdr_psfp
+     - A preemptable frame held by its sender across several stream gate
+       intervals is judged at its last-beat time.
+   * - sdr_frer
+     - A commit adds a handle to a recovery function between two copies of
+       one sequence number; the second copy is discarded. A function with no
+       handle before the commit starts by taking any number.
+   * - sdr_frer
+     - Sequence wrap at 16 bits inside the history window, and the recovery
+       reset timeout.
+   * - sdr_buf, sdr_gcl
+     - A frame preempted repeatedly, then dropped at a buffer threshold, and
+       multicast to express and preemptable ports with the buffer at its
+       threshold.
+
+4 Cover points
+==============
+
+The runs must reach the points below. They are read from the test output and
+the assertions; coverage collection is not built yet.
+
+* Every ingress drop reason and every admission drop reason at least once
+  per build.
+* Frames of 65 to 96 bytes with a one-beat tail cell on every port.
+* A multicast frame whose copies finish in the same cycle.
+* A learn into a full set, a station move and an aging removal.
+* A commit that holds descriptors while frames wait, and each reset alone
+  during it.
+* A preemptable transmit frame stopped by the MAC merge and resumed.
