@@ -227,6 +227,7 @@ module sdr_switch
       .stage_valid_i  (fdb_stage_valid),
       .stage_ready_o  (fdb_stage_ready),
       .stage_i        (fdb_stage),
+      .stage_drop_i   (host_fence),
       .hrd_valid_i    (fdb_hrd_valid),
       .hrd_ready_o    (fdb_hrd_ready),
       .hrd_i          (fdb_hrd),

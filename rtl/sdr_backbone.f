@@ -1,0 +1,37 @@
+rtl/sdr_pkg.sv
+rtl/sdr_fifo.sv
+rtl/sdr_rr_arb.sv
+rtl/sdr_ram_sp.sv
+rtl/sdr_ram_1r1w.sv
+rtl/sdr_rst_sync.sv
+rtl/sdr_rst_ctrl.sv
+rtl/macros/sdr_fakeram.sv
+rtl/sdr_ing_arb.sv
+rtl/sdr_ing_ctx.sv
+rtl/sdr_ing_merge.sv
+rtl/sdr_ingress.sv
+rtl/sdr_fdb_pipe.sv
+rtl/sdr_fdb.sv
+rtl/sdr_join.sv
+rtl/sdr_buf_adm.sv
+rtl/sdr_buf_queue.sv
+rtl/sdr_buf_ref.sv
+rtl/sdr_buf_qfree.sv
+rtl/sdr_buf_qm.sv
+rtl/sdr_buf_port.sv
+rtl/sdr_buf_alloc.sv
+rtl/sdr_buf_rd.sv
+rtl/sdr_buf.sv
+rtl/sdr_sched_port.sv
+rtl/sdr_sched_txtime.sv
+rtl/sdr_sched.sv
+rtl/sdr_egress_ctx.sv
+rtl/sdr_egress.sv
+rtl/sdr_time.sv
+rtl/sdr_regs_axil.sv
+rtl/sdr_regs_cnt.sv
+rtl/sdr_regs_cnt_bank.sv
+rtl/sdr_regs_commit.sv
+rtl/sdr_regs.sv
+rtl/sdr_switch.sv
+rtl/sdr_switch_backbone.sv

@@ -1,0 +1,626 @@
+// =============================================================================
+// sdr_sched_port.sv : express and preemptable dispatchers of one port
+// =============================================================================
+
+module sdr_sched_port
+  import sdr_pkg::*;
+#(
+    parameter bit HAS_PRE = 1'b1,
+    localparam int unsigned NCLS = SDR_NUM_CLASSES
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // only the strip, latency, class map and ps per byte fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sdr_port_cfg_t                   port_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [  SDR_LEN_W-1:0] max_frame_len_i,
+    input  sdr_gate_t                       gate_i,
+    input  logic                            pmac_active_i,
+    input  logic          [            7:0] elapsed_ns_i,
+    input  logic          [       NCLS-1:0] hoq_valid_i,
+    input  sdr_hoq_t      [       NCLS-1:0] hoq_i,
+    input  logic                            exp_idle_i,
+    input  logic                            pre_idle_i,
+    input  logic                            exp_done_i,
+    input  logic                            pre_done_i,
+    output logic                            req_valid_o,
+    output logic                            req_pre_o,
+    output logic          [SDR_CLASS_W-1:0] req_class_o,
+    input  logic                            grant_i,
+    input  logic                            accept_i,
+    input  logic                            accept_pre_i,
+    output logic                            hold_o
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int unsigned EXP = 0;
+  localparam int unsigned PRE = 1;
+  localparam int unsigned WIRE_W = 24;
+  localparam int unsigned TX_W = SDR_LEN_W + 7;
+  localparam int unsigned LAT_W = TX_W + 1;
+  localparam int unsigned BASE_W = WIRE_W + 1;
+  localparam int unsigned SUM_W = BASE_W + 1;
+  localparam int unsigned INFLIGHT = 4;
+  localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT + 1);
+  localparam int unsigned CLS_CNT_W = $clog2(2 * INFLIGHT + 1);
+  localparam int unsigned COOL_W = 4;
+
+  // Dispatch to the first byte on the wire, with margin for arbitration
+  // waits and for the registered time-to-close and wire-free inputs.
+  localparam int unsigned DISPATCH_NS = 128;
+
+  // Longest part of a preemptable frame that the MAC merge cannot cut
+  // (124 bytes), plus FCS, preamble and gap.
+  localparam int unsigned TAIL_BYTES = 124 + SDR_WIRE_OVERHEAD;
+
+  // A dispatch reaches the fit check of the next one through the time unit,
+  // the wire update, the base, the sum and the eligibility registers. The
+  // port waits that long before it dispatches again.
+  localparam logic [COOL_W-1:0] COOL_CYCLES = COOL_W'(12);
+
+  // A preemptable dispatch adds the uncut tail to the express base through
+  // the in-flight count, base, sum, fit and eligibility registers, so express
+  // dispatch waits until eligibility has seen it.
+  localparam logic [COOL_W-1:0] COOL_OTHER = COOL_W'(4);
+
+  typedef enum logic [1:0] {
+    OP_QUEUE  = 2'd0,
+    OP_COMMIT = 2'd1,
+    OP_MAX    = 2'd2,
+    OP_TAIL   = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    op_e kind;
+    logic [SDR_CLASS_W-1:0] cls;
+    logic pre;
+  } op_tag_t;
+
+  function automatic logic [SDR_CLASS_W-1:0] top_class(input logic [NCLS-1:0] mask);
+    logic [SDR_CLASS_W-1:0] idx;
+    idx = '0;
+    for (int c = 0; c < NCLS; c++) begin
+      if (mask[c]) begin
+        idx = SDR_CLASS_W'(c);
+      end
+    end
+    return idx;
+  endfunction
+
+  // time to close holds at least the sum
+  function automatic logic fits(input logic [SDR_TTC_W-1:0] ttc, input logic [SUM_W-1:0] sum);
+    return (ttc[SDR_TTC_W-1:SUM_W] != '0) || (ttc[SUM_W-1:0] >= sum);
+  endfunction
+
+  // ===========================================================================
+  // Gate inputs
+  // ===========================================================================
+
+  // A class counts as open only while both the registered and the delayed
+  // open state say so. The delayed copy lines up with the fit results, which
+  // come a cycle after the registered time to close, so a gate that opens
+  // with a short time to close never passes on a stale fit.
+
+  logic [NCLS-1:0] open_q;
+  logic [NCLS-1:0] open_fit_q;
+  logic [NCLS-1:0] head_seen_q;
+  logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
+  logic hold_q;
+  logic pmac_active_q;
+  logic pmac_change;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= '0;
+      open_fit_q    <= '0;
+      head_seen_q   <= '0;
+      ttc_q         <= '0;
+      hold_q        <= 1'b0;
+      pmac_active_q <= 1'b0;
+    end else begin
+      open_q        <= gate_i.open;
+      open_fit_q    <= open_q;
+      head_seen_q   <= hoq_valid_i;
+      ttc_q         <= gate_i.ttc;
+      hold_q        <= gate_i.hold;
+      pmac_active_q <= pmac_active_i && HAS_PRE;
+    end
+  end
+
+  assign hold_o = hold_q;
+  assign pmac_change = (pmac_active_i && HAS_PRE) != pmac_active_q;
+
+  // ===========================================================================
+  // Slots, in-flight frames and the class map
+  // ===========================================================================
+
+  logic [1:0] slot_valid_q;
+  logic [1:0] slot_granted_q;
+  logic [1:0][SDR_CLASS_W-1:0] slot_class_q;
+  logic [NCLS-1:0] accepted_q;
+  logic [NCLS-1:0] pending;
+  logic [NCLS-1:0] map_q;
+  logic [NCLS-1:0][CLS_CNT_W-1:0] cls_cnt_q;
+  logic [1:0][COOL_W-1:0] cool_q;
+
+  logic [1:0] ctx_idle;
+  logic [1:0] ctx_done;
+  logic [1:0] load;
+  logic load_any;
+  logic [SDR_CLASS_W-1:0] load_class;
+  logic [1:0][SDR_CLASS_W-1:0] done_class;
+  logic [1:0][INFLIGHT_W-1:0] inflight;
+  logic [1:0] inflight_ready;
+  logic [1:0] inflight_valid;
+  logic [NCLS-1:0] map_target;
+  logic [NCLS-1:0] map_update;
+
+  assign ctx_idle = {pre_idle_i && HAS_PRE, exp_idle_i};
+  assign ctx_done = {pre_done_i && HAS_PRE, exp_done_i};
+  assign load_any = |load;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      pending[c] = accepted_q[c]
+          || (slot_valid_q[EXP] && slot_class_q[EXP] == SDR_CLASS_W'(c))
+          || (slot_valid_q[PRE] && slot_class_q[PRE] == SDR_CLASS_W'(c));
+    end
+  end
+
+  // class of every dispatched frame until its context reports it sent
+  for (genvar s = 0; s < 2; s++) begin : g_inflight
+    sdr_fifo #(
+        .T    (logic [SDR_CLASS_W-1:0]),
+        .DEPTH(INFLIGHT)
+    ) u_inflight (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (load[s]),
+        .in_ready_o (inflight_ready[s]),
+        .in_data_i  (load_class),
+        .out_valid_o(inflight_valid[s]),
+        .out_ready_i(ctx_done[s]),
+        .out_data_o (done_class[s]),
+        .count_o    (inflight[s])
+    );
+  end
+
+  // A class moves to its new side only while none of its frames is in flight
+  // on either side, so its frames never reorder across the two contexts.
+  assign map_target = HAS_PRE ? port_cfg_i.preempt_map : '0;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      map_update[c] = (map_target[c] != map_q[c]) && (cls_cnt_q[c] == '0)
+          && !(load_any && load_class == SDR_CLASS_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q     <= '0;
+      cls_cnt_q <= '0;
+    end else begin
+      for (int c = 0; c < NCLS; c++) begin
+        if (map_update[c]) begin
+          map_q[c] <= map_target[c];
+        end
+        cls_cnt_q[c] <= cls_cnt_q[c]
+            + CLS_CNT_W'(load_any && load_class == SDR_CLASS_W'(c))
+            - CLS_CNT_W'(ctx_done[EXP] && done_class[EXP] == SDR_CLASS_W'(c))
+            - CLS_CNT_W'(ctx_done[PRE] && done_class[PRE] == SDR_CLASS_W'(c));
+      end
+    end
+  end
+
+  // slots hold a selection until the dequeue is accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q   <= '0;
+      slot_granted_q <= '0;
+      slot_class_q   <= '0;
+      accepted_q     <= '0;
+    end else begin
+      for (int c = 0; c < NCLS; c++) begin
+        if (!hoq_valid_i[c]) begin
+          accepted_q[c] <= 1'b0;
+        end
+      end
+      if (grant_i) begin
+        slot_granted_q[req_pre_o] <= 1'b1;
+      end
+      if (accept_i) begin
+        slot_valid_q[accept_pre_i] <= 1'b0;
+        slot_granted_q[accept_pre_i] <= 1'b0;
+        accepted_q[slot_class_q[accept_pre_i]] <= 1'b1;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (load[s]) begin
+          slot_valid_q[s] <= 1'b1;
+          slot_class_q[s] <= load_class;
+        end
+      end
+    end
+  end
+
+  // dispatch spacing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cool_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (cool_q[s] != '0) begin
+          cool_q[s] <= cool_q[s] - COOL_W'(1);
+        end
+      end
+      if (load[EXP] || (|map_update) || pmac_change) begin
+        cool_q[EXP] <= COOL_CYCLES;
+      end else if (load[PRE] && cool_q[EXP] < COOL_OTHER) begin
+        cool_q[EXP] <= COOL_OTHER;
+      end
+      if (load_any || (|map_update) || pmac_change) begin
+        cool_q[PRE] <= COOL_CYCLES;
+      end
+    end
+  end
+
+  // request to the port arbiter, express first
+  always_comb begin
+    req_valid_o = 1'b0;
+    req_pre_o   = 1'b0;
+    req_class_o = slot_class_q[EXP];
+    if (slot_valid_q[EXP] && !slot_granted_q[EXP]) begin
+      req_valid_o = 1'b1;
+    end else if (slot_valid_q[PRE] && !slot_granted_q[PRE]) begin
+      req_valid_o = 1'b1;
+      req_pre_o   = 1'b1;
+      req_class_o = slot_class_q[PRE];
+    end
+  end
+
+  // ===========================================================================
+  // Wire bytes of each queue head
+  // ===========================================================================
+
+  logic [NCLS-1:0][SDR_LEN_W-1:0] wire_bytes_q;
+  logic [SDR_LEN_W-1:0] max_bytes_q;
+
+  logic [NCLS-1:0][SDR_LEN_W-1:0] edited_len;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      edited_len[c] = hoq_i[c].len
+          - ((port_cfg_i.vlan_strip && hoq_i[c].vlan_tagged) ? SDR_LEN_W'(SDR_VLAN_TAG_BYTES) : '0)
+          + (hoq_i[c].rtag_push ? SDR_LEN_W'(SDR_RTAG_BYTES) : '0)
+          - (hoq_i[c].rtag_pop ? SDR_LEN_W'(SDR_RTAG_BYTES) : '0);
+      if (edited_len[c] < SDR_LEN_W'(SDR_MIN_FRAME)) begin
+        edited_len[c] = SDR_LEN_W'(SDR_MIN_FRAME);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCLS; c++) begin
+      wire_bytes_q[c] <= edited_len[c] + SDR_LEN_W'(SDR_WIRE_OVERHEAD);
+    end
+    max_bytes_q <= max_frame_len_i + SDR_LEN_W'(SDR_RTAG_BYTES + SDR_WIRE_OVERHEAD);
+  end
+
+  // ===========================================================================
+  // Transmission times
+  // ===========================================================================
+
+  logic [NCLS-1:0] tx_valid_q;
+  logic [NCLS-1:0][TX_W-1:0] tx_ns_q;
+  logic [NCLS-1:0] calc_busy_q;
+  logic [NCLS-1:0] calc_stale_q;
+  logic [TX_W-1:0] max_ns_q;
+  logic [TX_W-1:0] tail_ns_q;
+  logic [3:0] refresh_q;
+
+  logic op_valid;
+  logic [SDR_LEN_W-1:0] op_bytes;
+  op_tag_t op_tag;
+  logic res_valid;
+  logic [TX_W-1:0] res_ns;
+  op_tag_t res_tag;
+  logic [NCLS-1:0] need;
+  logic res_queue;
+  logic res_commit;
+
+  // wire bytes are registered, so a head is sized from its second cycle on
+  assign need = hoq_valid_i & head_seen_q & ~tx_valid_q & ~calc_busy_q;
+
+  // Commits go first, then new heads, then a slow refresh of every value so
+  // that a rewritten ps per byte takes effect.
+  always_comb begin
+    op_valid = 1'b0;
+    op_bytes = wire_bytes_q[load_class];
+    op_tag   = '{kind: OP_COMMIT, cls: load_class, pre: load[PRE]};
+    if (load_any) begin
+      op_valid = 1'b1;
+    end else if (need != '0) begin
+      op_valid = 1'b1;
+      op_bytes = wire_bytes_q[top_class(need)];
+      op_tag   = '{kind: OP_QUEUE, cls: top_class(need), pre: 1'b0};
+    end else if (refresh_q == 4'd8) begin
+      op_valid = 1'b1;
+      op_bytes = max_bytes_q;
+      op_tag   = '{kind: OP_MAX, cls: '0, pre: 1'b0};
+    end else if (refresh_q == 4'd9) begin
+      op_valid = 1'b1;
+      op_bytes = SDR_LEN_W'(TAIL_BYTES);
+      op_tag   = '{kind: OP_TAIL, cls: '0, pre: 1'b0};
+    end else if (hoq_valid_i[refresh_q[2:0]] && head_seen_q[refresh_q[2:0]]
+        && !calc_busy_q[refresh_q[2:0]]) begin
+      op_valid = 1'b1;
+      op_bytes = wire_bytes_q[refresh_q[2:0]];
+      op_tag   = '{kind: OP_QUEUE, cls: refresh_q[2:0], pre: 1'b0};
+    end
+  end
+
+  sdr_sched_txtime #(
+      .TAG_T  (op_tag_t),
+      .BYTES_W(SDR_LEN_W)
+  ) u_txtime (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ps_per_byte_i(port_cfg_i.ps_per_byte),
+      .in_valid_i   (op_valid),
+      .in_bytes_i   (op_bytes),
+      .in_tag_i     (op_tag),
+      .out_valid_o  (res_valid),
+      .out_ns_o     (res_ns),
+      .out_tag_o    (res_tag)
+  );
+
+  assign res_queue  = res_valid && res_tag.kind == OP_QUEUE;
+  assign res_commit = res_valid && res_tag.kind == OP_COMMIT;
+
+  // A result for a head that left while it was computed is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_valid_q   <= '0;
+      calc_busy_q  <= '0;
+      calc_stale_q <= '0;
+      max_ns_q     <= '1;
+      tail_ns_q    <= '1;
+      refresh_q    <= '0;
+    end else begin
+      if (!load_any && need == '0) begin
+        refresh_q <= (refresh_q == 4'd9) ? '0 : refresh_q + 4'd1;
+      end
+      for (int c = 0; c < NCLS; c++) begin
+        if (calc_busy_q[c] && !hoq_valid_i[c]) begin
+          calc_stale_q[c] <= 1'b1;
+        end
+        if (res_queue && res_tag.cls == SDR_CLASS_W'(c)) begin
+          calc_busy_q[c] <= 1'b0;
+          if (!calc_stale_q[c] && hoq_valid_i[c]) begin
+            tx_valid_q[c] <= 1'b1;
+          end
+        end
+        if (op_valid && op_tag.kind == OP_QUEUE && op_tag.cls == SDR_CLASS_W'(c)) begin
+          calc_busy_q[c]  <= 1'b1;
+          calc_stale_q[c] <= 1'b0;
+        end
+        if (!hoq_valid_i[c]) begin
+          tx_valid_q[c] <= 1'b0;
+        end
+      end
+      if (res_valid && res_tag.kind == OP_MAX) begin
+        max_ns_q <= res_ns;
+      end
+      if (res_valid && res_tag.kind == OP_TAIL) begin
+        tail_ns_q <= res_ns;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_queue) begin
+      tx_ns_q[res_tag.cls] <= res_ns;
+    end
+  end
+
+  // ===========================================================================
+  // Wire-free time
+  // ===========================================================================
+
+  // Wire ends are kept against a local ns clock that wraps at 2^24. Each end
+  // is pulled up to now plus the dispatch latency whenever it falls behind,
+  // so the signed difference never wraps.
+  localparam int unsigned ALL = 0;
+  localparam int unsigned EXP_ONLY = 1;
+
+  logic [WIRE_W-1:0] now_q;
+  logic [WIRE_W-1:0] nowlat_q;
+  logic [LAT_W-1:0] lat_q;
+  logic [LAT_W-1:0] lat_tail_q;
+  logic [1:0][WIRE_W-1:0] wire_end_q;
+  logic [1:0][WIRE_W-1:0] wire_diff;
+  logic [1:0][WIRE_W-1:0] start_q;
+  logic [1:0][WIRE_W-1:0] left_q;
+  logic [1:0] commit_q;
+  logic [TX_W-1:0] commit_ns_q;
+  logic [1:0] res_wire;
+
+  assign res_wire = {res_commit && !res_tag.pre, res_commit};
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      wire_diff[w] = wire_end_q[w] - nowlat_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q       <= '0;
+      nowlat_q    <= '0;
+      lat_q       <= '0;
+      lat_tail_q  <= '0;
+      wire_end_q  <= '0;
+      start_q     <= '0;
+      left_q      <= '0;
+      commit_q    <= '0;
+      commit_ns_q <= '0;
+    end else begin
+      now_q       <= now_q + WIRE_W'(elapsed_ns_i);
+      lat_q       <= LAT_W'(DISPATCH_NS) + LAT_W'(port_cfg_i.tx_latency_ns);
+      lat_tail_q  <= lat_q + LAT_W'(tail_ns_q);
+      nowlat_q    <= now_q + WIRE_W'(lat_q);
+      commit_q    <= res_wire;
+      commit_ns_q <= res_ns;
+      for (int w = 0; w < 2; w++) begin
+        start_q[w] <= wire_diff[w][WIRE_W-1] ? nowlat_q : wire_end_q[w];
+        left_q[w]  <= wire_diff[w][WIRE_W-1] ? '0 : wire_diff[w];
+        if (commit_q[w]) begin
+          wire_end_q[w] <= start_q[w] + WIRE_W'(commit_ns_q);
+        end else if (wire_diff[w][WIRE_W-1]) begin
+          wire_end_q[w] <= nowlat_q;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fit check and eligibility
+  // ===========================================================================
+
+  logic [1:0][BASE_W-1:0] base_q;
+  logic [1:0][SUM_W-1:0] sum_fast_q;
+  logic [NCLS-1:0][SUM_W-1:0] sum_exact_q;
+  logic [NCLS-1:0] sum_exact_ok_q;
+  logic [NCLS-1:0] fit_fast_q;
+  logic [NCLS-1:0] fit_exact_q;
+  logic [NCLS-1:0] elig_q;
+  logic pre_busy;
+
+  // the preemptable side adds its uncut tail unless idle or held
+  assign pre_busy = (inflight[PRE] != '0) && !hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q         <= '1;
+      sum_fast_q     <= '1;
+      sum_exact_q    <= '1;
+      sum_exact_ok_q <= '0;
+      fit_fast_q     <= '0;
+      fit_exact_q    <= '0;
+      elig_q         <= '0;
+    end else begin
+      base_q[PRE] <= BASE_W'(lat_q) + BASE_W'(left_q[ALL]);
+      if (pmac_active_q) begin
+        base_q[EXP] <= BASE_W'(pre_busy ? lat_tail_q : lat_q) + BASE_W'(left_q[EXP_ONLY]);
+      end else begin
+        base_q[EXP] <= BASE_W'(lat_q) + BASE_W'(left_q[ALL]);
+      end
+      for (int s = 0; s < 2; s++) begin
+        sum_fast_q[s] <= SUM_W'(base_q[s]) + SUM_W'(max_ns_q);
+      end
+      for (int c = 0; c < NCLS; c++) begin
+        sum_exact_q[c] <= SUM_W'(base_q[map_q[c]]) + SUM_W'(tx_ns_q[c]);
+        sum_exact_ok_q[c] <= tx_valid_q[c];
+        fit_fast_q[c] <= fits(ttc_q[c], sum_fast_q[map_q[c]]);
+        fit_exact_q[c] <= sum_exact_ok_q[c] && tx_valid_q[c] && fits(ttc_q[c], sum_exact_q[c]);
+        elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c]
+            && (fit_fast_q[c] || fit_exact_q[c]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+
+  logic [NCLS-1:0] exp_cand;
+  logic [NCLS-1:0] pre_cand;
+  logic [1:0] side_free;
+  logic [1:0] side_quiet;
+  logic exp_fetching;
+  logic top_pre;
+
+  assign exp_cand = elig_q & ~map_q;
+  assign pre_cand = elig_q & map_q;
+  assign exp_fetching = slot_valid_q[EXP] || !ctx_idle[EXP];
+  assign top_pre = map_q[top_class(elig_q)];
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      side_free[s]  = !slot_valid_q[s] && ctx_idle[s] && inflight_ready[s] && (cool_q[s] == '0);
+      side_quiet[s] = !slot_valid_q[s] && (inflight[s] == '0);
+    end
+  end
+
+  // Without active preemption the highest class over both sides goes, and
+  // only while the other side has nothing in flight.
+  always_comb begin
+    load = '0;
+    if (pmac_active_q) begin
+      load[EXP] = (exp_cand != '0) && side_free[EXP];
+      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !hold_q
+          && side_free[PRE];
+    end else if (elig_q != '0) begin
+      load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
+      load[PRE] = top_pre && side_free[PRE] && side_quiet[EXP];
+    end
+    load_class = load[PRE] ? top_class(pre_cand) : top_class(exp_cand);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load[EXP] && load[PRE]))
+  else $error("sdr_sched_port: both sides loaded in one cycle");
+  if (!HAS_PRE) begin : g_no_pre_assert
+    a_no_pre_side :
+    assert property (@(posedge clk) disable iff (!rst_n) !load[PRE] && map_q == '0)
+    else $error("sdr_sched_port: preemptable dispatch on a port without one");
+  end
+  a_pre_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pmac_active_q && hold_q |-> !load[PRE])
+  else $error("sdr_sched_port: preemptable dispatch during hold");
+  a_exp_after_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load[PRE] |=> !load[EXP] ##1 !load[EXP] ##1 !load[EXP] ##1 !load[EXP])
+  else $error("sdr_sched_port: express dispatch before the preemptable tail reached its fit");
+  a_accept_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_i |-> slot_valid_q[accept_pre_i] && slot_granted_q[accept_pre_i])
+  else $error("sdr_sched_port: accept without a granted slot");
+  a_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_i |-> req_valid_o)
+  else $error("sdr_sched_port: grant without request");
+  a_load_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_any |-> elig_q[load_class] && hoq_valid_i[load_class])
+  else $error("sdr_sched_port: dispatch of an ineligible class");
+  a_exp_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_done[EXP] |-> inflight_valid[EXP])
+  else $error("sdr_sched_port: express frame sent with none in flight");
+  a_pre_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_done[PRE] |-> inflight_valid[PRE])
+  else $error("sdr_sched_port: preemptable frame sent with none in flight");
+  for (genvar c = 0; c < NCLS; c++) begin : g_map_assert
+    a_head_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept_i && slot_class_q[accept_pre_i] == SDR_CLASS_W'(c) |=> !hoq_valid_i[c])
+    else $error("sdr_sched_port: class %0d head still valid after its dequeue", c);
+    a_map_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) cls_cnt_q[c] != '0 |=> $stable(map_q[c]))
+    else $error("sdr_sched_port: class %0d remapped with a frame in flight", c);
+    a_cnt_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(cls_cnt_q[c]) <= 2 * INFLIGHT)
+    else $error("sdr_sched_port: class %0d in-flight count out of range", c);
+  end
+`endif
+
+endmodule
