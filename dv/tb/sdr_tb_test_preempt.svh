@@ -28,9 +28,18 @@ class sdr_tb_test_preempt extends sdr_tb_test;
         env.report.error($sformatf("PREEMPT_MAP_OPER of port %0d reads %0h", p, oper));
     end
 
+    // Two sources of the same speed feed every egress port, so an express
+    // frame can finish reception while a preemptable one is on the wire. With
+    // one source per egress, store and forward never lets them overlap.
+    env.watchdog = 800_000;
     for (int p = 0; p < TB_NPORTS; p++) begin
-      if (TB_CFG.port_10g[p]) offer(p, peer(p), 100, 45, 60, 1518, 1'b1);
-      else offer(p, peer(p), 14, 45, 60, 700, 1'b1);
+      if (TB_CFG.port_10g[p]) begin
+        offer(p, peer(p, 1), 60, 40, 60, 1518, 1'b1);
+        offer(p, peer(p, 2), 60, 40, 60, 1518, 1'b1);
+      end else begin
+        offer(p, peer(p, 1), 10, 40, 60, 700, 1'b1);
+        offer(p, peer(p, 2), 10, 40, 60, 700, 1'b1);
+      end
     end
     env.wait_drain();
     preemptions = 0;

@@ -1,0 +1,93 @@
+# =============================================================================
+# Makefile : lint, test, elab and mutants for Schedar-TSN
+# =============================================================================
+
+BUILD     ?= build
+COPT      ?= -O1
+JOBS      ?= $(shell nproc)
+BUILDS    := zone backbone
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+TB_FILES  := $(shell cat dv/tb/sdr_tb.f 2>/dev/null)
+# one compiler cache for the main builds and every mutant copy
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
+OBJCACHE  := $(shell command -v ccache)
+VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -j $(JOBS) \
+             -CFLAGS "$(COPT) -march=x86-64" --output-split 20000 \
+             -MAKEFLAGS "OBJCACHE=$(OBJCACHE)"
+TOP_zone     := sdr_switch_zone
+TOP_backbone := sdr_switch_backbone
+
+.PHONY: all lint test elab mutants synth clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/sdr_$*.f --top-module $(TOP_$*)
+	$(SLANG) -q -f rtl/sdr_$*.f --top $(TOP_$*)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb
+	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
+
+$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
+	  -f rtl/sdr_zone.f $(TB_FILES) -o Vsdr_tb_top
+
+$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_backbone.f dv/tb/sdr_tb.f
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) +define+SDR_TB_BACKBONE --Mdir $(BUILD)/tb_backbone \
+	  --top-module sdr_tb_top -f rtl/sdr_backbone.f $(TB_FILES) -o Vsdr_tb_top
+
+$(BUILD)/tb_buf/Vsdr_buf_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_buf --top-module sdr_buf_tb \
+	  -f rtl/sdr_buf.f dv/models/*.sv $(shell cat dv/buf/sdr_buf_tb.f 2>/dev/null) -o Vsdr_buf_tb
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab_$*.log -c scripts/elab.tcl -- $(TOP_$*) rtl/sdr_$*.f
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants:
+	scripts/run_mutants $(BUILD) $(JOBS) dv/mutants/table.tsv
+
+# ============================================================================
+# Synthesis and pre-placement timing (not part of CI)
+# ============================================================================
+
+SYN_BUILD ?= zone
+SYN_WORK  ?= $(abspath $(BUILD))/syn
+SYN_CORES ?= $(JOBS)
+ORFS      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+
+synth:
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
+
+clean:
+	rm -rf $(BUILD)
