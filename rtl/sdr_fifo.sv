@@ -79,7 +79,9 @@ module sdr_fifo #(
       out_valid_o && !out_ready_i |=> out_valid_o)
   else $error("sdr_fifo: output valid withdrawn");
   a_known_ctl :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid_i, out_ready_i, flush_i}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {in_valid_i, out_ready_i, flush_i}
+  ))
   else $error("sdr_fifo: unknown handshake");
 `endif
 

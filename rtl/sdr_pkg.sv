@@ -219,8 +219,7 @@ package sdr_pkg;
   endfunction
 
   function automatic logic [7:0] sdr_sid_hash(input logic [SDR_MAC_W-1:0] mac,
-                                              input logic [SDR_VID_W-1:0] vid,
-                                              input logic source);
+                                              input logic [SDR_VID_W-1:0] vid, input logic source);
     return 8'(sdr_crc16({3'h0, source, vid, mac}));
   endfunction
 
@@ -471,8 +470,8 @@ package sdr_pkg;
   } sdr_link_t;
 
   typedef struct packed {
-    logic [SDR_CELL_W-1:0] head;
-    logic [SDR_CELL_W-1:0] tail;
+    logic [SDR_CELL_W-1:0]  head;
+    logic [SDR_CELL_W-1:0]  tail;
     logic [SDR_NCELL_W-1:0] ncells;
   } sdr_release_t;
 
@@ -517,7 +516,7 @@ package sdr_pkg;
 
   typedef struct packed {
     logic [SDR_QUEUE_W-1:0] queue;
-    logic [SDR_CTX_W-1:0] ctx;
+    logic [SDR_CTX_W-1:0]   ctx;
   } sdr_deq_t;
 
   // ===========================================================================
@@ -569,13 +568,9 @@ package sdr_pkg;
     logic [SDR_TBL_DATA_W-1:0] data;
   } sdr_stage_t;
 
-  typedef struct packed {
-    logic [SDR_TBL_INDEX_W-1:0] index;
-  } sdr_tbl_rd_req_t;
+  typedef struct packed {logic [SDR_TBL_INDEX_W-1:0] index;} sdr_tbl_rd_req_t;
 
-  typedef struct packed {
-    logic [SDR_TBL_DATA_W-1:0] data;
-  } sdr_tbl_rd_rsp_t;
+  typedef struct packed {logic [SDR_TBL_DATA_W-1:0] data;} sdr_tbl_rd_rsp_t;
 
   // FDB entry as stored and as seen by the host (data bits 74:0)
   typedef struct packed {

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module sdr_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 32,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -13,31 +13,31 @@ module sdr_switch
     parameter type axil_rsp_t = sdr_axil_rsp_t,
     localparam int unsigned NMAC = CFG.num_mac_ports
 ) (
-    input  logic                 clk,
-    input  logic                 rst_core_n,
-    input  logic                 rst_host_n,
+    input  logic                    clk,
+    input  logic                    rst_core_n,
+    input  logic                    rst_host_n,
     // MAC receive, express and preemptable
-    input  mac_beat_t [NMAC-1:0] rx_exp_i,
-    output logic      [NMAC-1:0] rx_exp_tready_o,
-    input  mac_beat_t [NMAC-1:0] rx_pre_i,
-    output logic      [NMAC-1:0] rx_pre_tready_o,
+    input  mac_beat_t    [NMAC-1:0] rx_exp_i,
+    output logic         [NMAC-1:0] rx_exp_tready_o,
+    input  mac_beat_t    [NMAC-1:0] rx_pre_i,
+    output logic         [NMAC-1:0] rx_pre_tready_o,
     // MAC transmit, express and preemptable
-    output mac_beat_t [NMAC-1:0] tx_exp_o,
-    input  logic      [NMAC-1:0] tx_exp_tready_i,
-    output mac_beat_t [NMAC-1:0] tx_pre_o,
-    input  logic      [NMAC-1:0] tx_pre_tready_i,
+    output mac_beat_t    [NMAC-1:0] tx_exp_o,
+    input  logic         [NMAC-1:0] tx_exp_tready_i,
+    output mac_beat_t    [NMAC-1:0] tx_pre_o,
+    input  logic         [NMAC-1:0] tx_pre_tready_i,
     // MAC merge
-    output logic      [NMAC-1:0] hold_req_o,
-    input  logic      [NMAC-1:0] pmac_active_i,
+    output logic         [NMAC-1:0] hold_req_o,
+    input  logic         [NMAC-1:0] pmac_active_i,
     // CPU port
-    input  cpu_rx_beat_t         cpu_rx_i,
-    output logic                 cpu_rx_tready_o,
-    output cpu_tx_beat_t         cpu_tx_o,
-    input  logic                 cpu_tx_tready_i,
+    input  cpu_rx_beat_t            cpu_rx_i,
+    output logic                    cpu_rx_tready_o,
+    output cpu_tx_beat_t            cpu_tx_o,
+    input  logic                    cpu_tx_tready_i,
     // host
-    input  axil_req_t            axil_req_i,
-    output axil_rsp_t            axil_rsp_o,
-    output logic                 irq_o
+    input  axil_req_t               axil_req_i,
+    output axil_rsp_t               axil_rsp_o,
+    output logic                    irq_o
 );
 
   localparam int unsigned NCTX = CFG.num_ctx;

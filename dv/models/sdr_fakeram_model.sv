@@ -3,8 +3,8 @@
 // =============================================================================
 
 module sdr_fakeram_model #(
-    parameter int unsigned BITS  = 256,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned BITS   = 256,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
