@@ -40,7 +40,8 @@ lint-%:
 # Tests
 # ============================================================================
 
-test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb
+test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
+      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
 
 $(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
@@ -57,6 +58,16 @@ $(BUILD)/tb_buf/Vsdr_buf_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_buf --top-module sdr_buf_tb \
 	  -f rtl/sdr_buf.f dv/models/*.sv $(shell cat dv/buf/sdr_buf_tb.f 2>/dev/null) -o Vsdr_buf_tb
+
+$(BUILD)/tb_egress/Vsdr_egress_tb: rtl/*.sv dv/egress/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_egress --top-module sdr_egress_tb \
+	  -f rtl/sdr_egress.f $(shell cat dv/egress/sdr_egress_tb.f 2>/dev/null) -o Vsdr_egress_tb
+
+$(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
+	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
 
 # ============================================================================
 # Elaboration

@@ -1,0 +1,5 @@
+rtl/sdr_pkg.sv
+rtl/sdr_fifo.sv
+rtl/sdr_rr_arb.sv
+rtl/sdr_egress_ctx.sv
+rtl/sdr_egress.sv
