@@ -349,6 +349,10 @@ class sdr_tb_env;
     for (int i = 0; i < limit; i++) begin
       read_reg(TB_REG_COMMIT_STATUS, status);
       if (status[0]) begin
+        bit [31:0] irq;
+        read_reg(TB_REG_IRQ_STATUS, irq);
+        if (!irq[0]) report.error("IRQ_STATUS.COMMIT_DONE is clear after a commit completed");
+        write_reg(TB_REG_IRQ_STATUS, 32'h1);
         write_reg(TB_REG_COMMIT_STATUS, 32'h1);
         model.commit_done();
         return;
