@@ -563,8 +563,10 @@ The dispatcher checks every frame against the next close of its class gate,
 taken from the list including the config changes and caps of section 8.7.
 The frame fits when W + T(L_e) <= close, where W is the port's wire-free
 time, shared by both sides: the later of (now + the core's dispatch-to-
-presentation latency + TX_LATENCY) and the end of the frames already
-dispatched on the port. While pmac_active_i is high and the preemptable side
+presentation latency of 128 ns + TX_LATENCY) and the end of the frames
+already dispatched on the port. The time to close that the gate engine gives
+the dispatcher may be up to 16 cycles old, so a frame within 16 cycles of the
+limit may go either way. While pmac_active_i is high and the preemptable side
 is transmitting and not held, the express check also adds T(124), the
 longest part of a preemptable frame that cannot be preempted.
 

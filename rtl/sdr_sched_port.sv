@@ -482,7 +482,10 @@ module sdr_sched_port
         if (commit_q[w]) begin
           wire_end_q[w] <= start_q[w] + WIRE_W'(commit_ns_q);
         end else if (wire_diff[w][WIRE_W-1]) begin
-          wire_end_q[w] <= nowlat_q;
+          // An idle wire end follows now, not now plus the latency, so that a
+          // lowered TX_LATENCY applies at once; following at all keeps the
+          // difference from wrapping.
+          wire_end_q[w] <= now_q;
         end
       end
     end

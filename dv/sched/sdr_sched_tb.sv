@@ -1,0 +1,1146 @@
+// =============================================================================
+// sdr_sched_tb.sv : unit testbench of the transmission scheduler
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module sdr_sched_tb;
+
+  import sdr_pkg::*;
+  import sdr_sched_tb_pkg::*;
+
+  localparam sdr_cfg_t CFG = SDR_CFG_ZONE;
+  localparam int NMAC = CFG.num_mac_ports;
+  localparam int NPORT = CFG.num_ports;
+  localparam int NCTX = CFG.num_ctx;
+  localparam int NQ = CFG.num_queues;
+  localparam int CPU = CFG.cpu_port;
+  localparam int CPU_CTX = 2 * CPU;
+  localparam logic [SDR_TTC_W-1:0] TTC_NONE = '1;
+  localparam longint SCHED_BASE = 64'h0000_0001_FFFF_0000;
+  localparam longint MONO_BASE = 64'h0000_0000_1234_0000;
+
+  // allowances of the checks, in cycles
+  localparam int PRIO_RUN = 8;
+  localparam int REACT = 16;
+  localparam int GATE_AGE = 16;
+
+  // ===========================================================================
+  // Clock and design under test
+  // ===========================================================================
+
+  logic                 clk;
+  logic                 rst_n;
+  sdr_rcfg_t            rcfg;
+  sdr_now_t             now;
+  logic      [  NQ-1:0] hoq_valid;
+  sdr_hoq_t  [  NQ-1:0] hoq;
+  sdr_gate_t [NMAC-1:0] gate;
+  logic      [NMAC-1:0] pmac_active;
+  logic                 deq_valid;
+  logic                 deq_ready;
+  sdr_deq_t             deq;
+  logic      [NCTX-1:0] ctx_idle;
+  logic      [NCTX-1:0] tx_done;
+  logic      [NMAC-1:0] hold_req;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #870 clk = 1'b1;
+      #869 clk = 1'b0;
+    end
+  end
+
+  sdr_sched #(
+      .CFG(sdr_pkg::SDR_CFG_ZONE)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rcfg_i       (rcfg),
+      .now_i        (now),
+      .hoq_valid_i  (hoq_valid),
+      .hoq_i        (hoq),
+      .gate_i       (gate),
+      .pmac_active_i(pmac_active),
+      .deq_valid_o  (deq_valid),
+      .deq_ready_i  (deq_ready),
+      .deq_o        (deq),
+      .ctx_idle_i   (ctx_idle),
+      .tx_done_i    (tx_done),
+      .hold_req_o   (hold_req)
+  );
+
+  // ===========================================================================
+  // Testbench state
+  // ===========================================================================
+
+  string                      test_name;
+  int unsigned                seed;
+  longint                     cycle;
+  longint                     watchdog;
+  longint                     time_ps;
+  longint                     now_ns;
+  bit                         running;
+  bit                         trace;
+  longint unsigned            model_state;
+
+  // queues
+  sdr_sched_tb_frame_t        frames           [   NQ] [$];
+  bit                         head_visible     [   NQ];
+  int                         head_wait        [   NQ];
+  int unsigned                next_id;
+  int unsigned                pushed;
+  int unsigned                dispatched;
+  int unsigned                completed;
+
+  // gates, close time in schedule ns, -1 for no close
+  bit                         gate_enable      [ NMAC] [8];
+  longint                     gate_close       [ NMAC] [8];
+  bit                         hold_in          [ NMAC];
+  int                         closed_run       [ NMAC] [8];
+
+  // contexts and wires
+  sdr_sched_tb_flight_t       flight           [ NCTX] [$];
+  bit                         ctx_busy         [ NCTX];
+  int                         wire_ctx         [NPORT];
+  longint                     wire_free_ps     [NPORT];
+  int unsigned                port_seq         [NPORT];
+  int                         class_flight     [NPORT] [8] [2];
+  int unsigned                class_order      [NPORT] [8] [$];
+  int unsigned                pres_low;
+  int unsigned                pres_high;
+
+  // dequeue handshake and priority tracking
+  int unsigned                ready_pct;
+  bit                         pend_valid;
+  sdr_deq_t                   pend_deq;
+  int                         elig_run         [   NQ];
+  int                         hold_run         [ NMAC];
+  int unsigned                contended;
+  int unsigned                express_over_pre;
+
+  // class map tracking
+  logic                 [7:0] map_seen         [ NMAC];
+  longint                     map_change       [ NMAC] [8];
+  bit                         map_settled      [ NMAC] [8];
+
+  // wire occupancy window
+  longint                     win_low_ps;
+  longint                     win_high_ps;
+  longint                     busy_ps          [NPORT];
+
+  // fit trial
+  bit                         trial_on;
+  int                         trial_queue;
+  longint                     trial_offer;
+  bit                         trial_required;
+  bit                         trial_done;
+  longint                     trial_fit;
+
+  // gate windows of the one_at_a_time test
+  bit                         gate_cycling;
+  longint                     win_reopen       [ NMAC];
+
+  // ===========================================================================
+  // Reporting
+  // ===========================================================================
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED %s sched seed=%0d: %s", test_name, seed, reason);
+    $finish;
+  endtask
+
+  task automatic pass();
+    $display("TEST PASSED %s sched seed=%0d", test_name, seed);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Model randomness comes from its own generator, because the model runs in
+  // a process of its own that the seed of the test process does not reach.
+  function automatic int unsigned model_rand(input int unsigned low, input int unsigned high);
+    model_state ^= model_state << 13;
+    model_state ^= model_state >> 7;
+    model_state ^= model_state << 17;
+    return low + 32'(model_state % 64'(high - low + 1));
+  endfunction
+
+  function automatic int port_of_ctx(input int ctx);
+    return ctx / 2;
+  endfunction
+
+  function automatic int ctx_of(input int port, input int cls);
+    if (port == CPU) return CPU_CTX;
+    return 2 * port + int'(rcfg.port[port].preempt_map[cls]);
+  endfunction
+
+  function automatic longint ps_per_byte(input int port);
+    return longint'(rcfg.port[port].ps_per_byte);
+  endfunction
+
+  function automatic longint ttc_of(input int port, input int cls);
+    if (gate_close[port][cls] < 0) return -1;
+    return gate_close[port][cls] - now_ns;
+  endfunction
+
+  function automatic bit gate_is_open(input int port, input int cls);
+    if (port == CPU) return 1'b1;
+    return gate_enable[port][cls] && (gate_close[port][cls] < 0 || now_ns < gate_close[port][cls]);
+  endfunction
+
+  function automatic int queued(input int port);
+    int total;
+    total = 0;
+    for (int c = 0; c < 8; c++) total += frames[8*port+c].size();
+    return total;
+  endfunction
+
+  function automatic int in_flight(input int port);
+    if (port == CPU) return flight[CPU_CTX].size();
+    return flight[2*port].size() + flight[2*port+1].size();
+  endfunction
+
+  task automatic push_frame(input int queue, input int unsigned len, input bit vlan_tagged,
+                            input bit rtag_push, input bit rtag_pop);
+    sdr_sched_tb_frame_t frame;
+    frame.id = next_id;
+    frame.len = len;
+    frame.vlan_tagged = vlan_tagged;
+    frame.rtag_push = rtag_push;
+    frame.rtag_pop = rtag_pop;
+    next_id++;
+    pushed++;
+    if (frames[queue].size() == 0) head_wait[queue] = 1;
+    frames[queue].push_back(frame);
+  endtask
+
+  task automatic push_random(input int queue, input int unsigned low, input int unsigned high);
+    int unsigned edit;
+    edit = $urandom_range(0, 5);
+    push_frame(queue, rand_range(low, high), edit[0], edit == 2, edit == 4);
+  endtask
+
+  task automatic gates_all_open();
+    for (int p = 0; p < NMAC; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        gate_enable[p][c] = 1'b1;
+        gate_close[p][c]  = -1;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Dequeue checks and acceptance
+  // ===========================================================================
+
+  task automatic check_request();
+    int port, cls, ctx, side;
+    bit hold_block;
+    port = int'(deq.queue) / 8;
+    cls  = int'(deq.queue) % 8;
+    ctx  = int'(deq.ctx);
+    if (port >= NPORT || ctx >= NCTX)
+      fail($sformatf("dequeue out of range q=%0d ctx=%0d", port, ctx));
+
+    // context of the queue
+    if (port == CPU) begin
+      if (ctx != CPU_CTX) fail($sformatf("CPU queue %0d dequeued on context %0d", deq.queue, ctx));
+    end else begin
+      if (port_of_ctx(ctx) != port)
+        fail($sformatf("queue %0d dequeued on context %0d of another port", deq.queue, ctx));
+      side = ctx % 2;
+      if (map_settled[port][cls] && side != int'(rcfg.port[port].preempt_map[cls]))
+        fail($sformatf(
+             "port %0d class %0d on side %0d against map %02h",
+             port,
+             cls,
+             side,
+             rcfg.port[port].preempt_map
+             ));
+    end
+
+    // strict priority over the classes that stayed eligible
+    for (int c = 0; c < 8; c++) begin
+      int other;
+      other = 8 * port + c;
+      if (c == cls || elig_run[other] < PRIO_RUN) continue;
+      if (port == CPU || !pmac_active[port] || (ctx_of(port, c) == ctx)) begin
+        if (c > cls)
+          fail($sformatf(
+               "port %0d class %0d started while class %0d waited %0d cycles",
+               port,
+               cls,
+               c,
+               elig_run[other]
+               ));
+        contended++;
+      end else if (ctx % 2 == 1 && ctx_of(port, c) == 2 * port) begin
+        fail($sformatf(
+             "port %0d preemptable class %0d started while express class %0d waited", port, cls, c
+             ));
+      end
+    end
+    hold_block = port != CPU && ctx % 2 == 1 && pmac_active[port] && hold_run[port] >= PRIO_RUN;
+    if (hold_block) fail($sformatf("port %0d preemptable class %0d started under hold", port, cls));
+  endtask
+
+  task automatic accept();
+    sdr_sched_tb_frame_t  frame;
+    sdr_sched_tb_flight_t rec;
+    int port, cls, ctx, queue, side, pres;
+    longint fit, ttc;
+    queue = int'(deq.queue);
+    port  = queue / 8;
+    cls   = queue % 8;
+    ctx   = int'(deq.ctx);
+    if (trace)
+      $display(
+          "%0d dequeue q=%0d ctx=%0d ttc=%0d waited %0d",
+          cycle,
+          queue,
+          ctx,
+          ttc_of(
+              port, cls
+          ),
+          elig_run[queue]
+      );
+    if (!hoq_valid[queue]) fail($sformatf("dequeue of queue %0d without a valid head", queue));
+    if (!ctx_idle[ctx]) fail($sformatf("dequeue on busy context %0d", ctx));
+    if (frames[queue].size() == 0) fail($sformatf("dequeue of empty queue %0d", queue));
+    frame = frames[queue].pop_front();
+    side = (port == CPU) ? 0 : ctx % 2;
+
+    // gate and fit at the handshake
+    rec.len_e = edited_len(frame, rcfg.port[port].vlan_strip);
+    rec.close_ns = -1;
+    if (port != CPU) begin
+      if (closed_run[port][cls] >= GATE_AGE)
+        fail($sformatf(
+             "port %0d class %0d dispatched under a gate closed %0d cycles",
+             port,
+             cls,
+             closed_run[port][cls]
+             ));
+      ttc = ttc_of(port, cls);
+      rec.close_ns = gate_close[port][cls];
+      if (ttc >= 0 && gate[port].ttc[cls] != TTC_NONE) begin
+        fit = DISPATCH_NS + longint'(rcfg.port[port].tx_latency_ns);
+        if (pmac_active[port] && side == 1) begin
+          fit +=
+              tx_ns((rec.len_e < NONBLOCK_BYTES) ? rec.len_e : NONBLOCK_BYTES, ps_per_byte(port));
+        end else begin
+          fit += tx_ns(rec.len_e, ps_per_byte(port));
+        end
+        if (fit > ttc + MARGIN_NS)
+          fail($sformatf(
+               "port %0d class %0d len %0d L_e %0d dispatched with ttc %0d ns, needs %0d ns",
+               port,
+               cls,
+               frame.len,
+               rec.len_e,
+               ttc,
+               fit
+               ));
+      end
+    end
+
+    // side of the class
+    if (port != CPU && class_flight[port][cls][1-side] != 0)
+      fail($sformatf(
+           "port %0d class %0d dispatched on side %0d while in flight on the other", port, cls, side
+           ));
+    if (port != CPU && side == 0 && pmac_active[port] && wire_ctx[port] == 2 * port + 1)
+      express_over_pre++;
+
+    // record the flight
+    pres = model_rand(pres_low, pres_high);
+    rec.id = frame.id;
+    rec.queue = queue;
+    rec.ctx = ctx;
+    rec.cls = cls;
+    rec.seq = port_seq[port];
+    rec.dispatch_ps = time_ps;
+    rec.read_ps = time_ps + (pres + 2) * CLK_PS;
+    rec.present_ps = time_ps + pres * CLK_PS + 1000 * longint'(rcfg.port[port].tx_latency_ns);
+    rec.started = 1'b0;
+    rec.paused = 1'b0;
+    rec.seg_start_ps = 0;
+    rec.end_ps = 0;
+    rec.remaining_ps = 0;
+    rec.pmac = (port == CPU) ? 1'b0 : pmac_active[port];
+    flight[ctx].push_back(rec);
+    port_seq[port]++;
+    class_flight[port][cls][side]++;
+    class_order[port][cls].push_back(frame.id);
+    ctx_busy[ctx] = 1'b1;
+    head_visible[queue] = 1'b0;
+    head_wait[queue] = model_rand(2, 5);
+    dispatched++;
+    if (trial_on && queue == trial_queue) trial_done = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Wire model
+  // ===========================================================================
+
+  task automatic add_busy(input int port, input longint seg_low, input longint seg_high);
+    longint low, high;
+    low  = (seg_low > win_low_ps) ? seg_low : win_low_ps;
+    high = (seg_high < win_high_ps) ? seg_high : win_high_ps;
+    if (high > low) busy_ps[port] += high - low;
+  endtask
+
+  task automatic finish_frame(input int port, input int ctx);
+    sdr_sched_tb_flight_t rec;
+    int side;
+    rec  = flight[ctx].pop_front();
+    side = (port == CPU) ? 0 : ctx % 2;
+    add_busy(port, rec.seg_start_ps, rec.end_ps);
+    tx_done[ctx] <= 1'b1;
+    completed++;
+    class_flight[port][rec.cls][side]--;
+    if (class_order[port][rec.cls].size() == 0 || class_order[port][rec.cls][0] != rec.id)
+      fail($sformatf("port %0d class %0d frame %0d left out of order", port, rec.cls, rec.id));
+    void'(class_order[port][rec.cls].pop_front());
+    if (!rec.pmac && rec.close_ns >= 0) begin
+      longint end_ns;
+      end_ns = SCHED_BASE + (rec.end_ps + 999) / 1000;
+      if (end_ns > rec.close_ns + MARGIN_NS)
+        fail($sformatf(
+             "port %0d class %0d frame %0d on the wire %0d ns past its gate close",
+             port,
+             rec.cls,
+             rec.id,
+             end_ns - rec.close_ns
+             ));
+    end
+    wire_ctx[port] = -1;
+    wire_free_ps[port] = rec.end_ps;
+  endtask
+
+  task automatic start_frame(input int port, input int ctx);
+    sdr_sched_tb_flight_t rec;
+    rec = flight[ctx][0];
+    if (rec.paused) begin
+      rec.paused = 1'b0;
+      rec.seg_start_ps = time_ps;
+      rec.end_ps = time_ps + rec.remaining_ps;
+    end else begin
+      rec.started = 1'b1;
+      rec.seg_start_ps = (rec.present_ps > wire_free_ps[port]) ? rec.present_ps : wire_free_ps[port];
+      rec.end_ps = rec.seg_start_ps + 1000 * tx_ns(rec.len_e, ps_per_byte(port));
+    end
+    flight[ctx][0] = rec;
+    wire_ctx[port] = ctx;
+  endtask
+
+  function automatic bit waiting(input int ctx);
+    return flight[ctx].size() != 0 && (!flight[ctx][0].started || flight[ctx][0].paused) &&
+        flight[ctx][0].present_ps <= time_ps;
+  endfunction
+
+  task automatic wire_step(input int port);
+    int express, pre;
+    express = (port == CPU) ? CPU_CTX : 2 * port;
+    pre = (port == CPU) ? -1 : 2 * port + 1;
+
+    if (wire_ctx[port] >= 0 && time_ps >= flight[wire_ctx[port]][0].end_ps)
+      finish_frame(port, wire_ctx[port]);
+
+    // express preempts a preemptable frame at once
+    if (pre >= 0 && pmac_active[port] && wire_ctx[port] == pre && waiting(express)) begin
+      sdr_sched_tb_flight_t rec;
+      rec = flight[pre][0];
+      add_busy(port, rec.seg_start_ps, time_ps);
+      rec.paused = 1'b1;
+      rec.remaining_ps = rec.end_ps - time_ps;
+      flight[pre][0] = rec;
+      wire_ctx[port] = -1;
+      wire_free_ps[port] = time_ps;
+    end
+
+    if (wire_ctx[port] < 0) begin
+      if (pre < 0) begin
+        if (waiting(express)) start_frame(port, express);
+      end else if (pmac_active[port]) begin
+        if (waiting(express)) start_frame(port, express);
+        else if (waiting(pre)) start_frame(port, pre);
+      end else begin
+        // one frame at a time in dispatch order
+        int first;
+        first = -1;
+        if (flight[pre].size() != 0 && flight[pre][0].paused) first = pre;
+        else if (flight[express].size() != 0 && flight[pre].size() != 0)
+          first = (flight[express][0].seq < flight[pre][0].seq) ? express : pre;
+        else if (flight[express].size() != 0) first = express;
+        else if (flight[pre].size() != 0) first = pre;
+        if (first >= 0 && (flight[first][0].paused || waiting(first))) start_frame(port, first);
+      end
+    end
+  endtask
+
+  // The read engine is done with the newest frame once its reads are issued,
+  // which needs room in the context FIFO for the bytes not yet sent.
+  function automatic bit ctx_free(input int ctx);
+    int last;
+    longint unsent, rate;
+    last = flight[ctx].size() - 1;
+    if (last < 0) return 1'b1;
+    if (time_ps < flight[ctx][last].read_ps) return 1'b0;
+    rate   = ps_per_byte(port_of_ctx(ctx));
+    unsent = 0;
+    for (int i = 0; i <= last; i++) begin
+      longint left;
+      if (!flight[ctx][i].started) left = flight[ctx][i].len_e;
+      else if (flight[ctx][i].paused) left = flight[ctx][i].remaining_ps / rate - SDR_WIRE_OVERHEAD;
+      else left = (flight[ctx][i].end_ps - time_ps) / rate - SDR_WIRE_OVERHEAD;
+      if (left > 0) unsent += (left + SDR_BEAT_BYTES - 1) / SDR_BEAT_BYTES;
+    end
+    return unsent <= longint'(CFG.eg_fifo_beats);
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  task automatic update_runs();
+    for (int q = 0; q < NQ; q++) begin
+      int port, cls;
+      bit ok;
+      port = q / 8;
+      cls  = q % 8;
+      ok   = hoq_valid[q] && ctx_idle[ctx_of(port, cls)];
+      if (port != CPU)
+        ok = ok && gate[port].open[cls] && gate[port].ttc[cls] == TTC_NONE && map_settled[port][cls];
+      elig_run[q] = ok ? elig_run[q] + 1 : 0;
+    end
+    for (int p = 0; p < NMAC; p++) begin
+      hold_run[p] = hold_req[p] ? hold_run[p] + 1 : 0;
+      for (int c = 0; c < 8; c++) closed_run[p][c] = gate[p].open[c] ? 0 : closed_run[p][c] + 1;
+    end
+  endtask
+
+  task automatic update_map();
+    for (int p = 0; p < NMAC; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        if (rcfg.port[p].preempt_map[c] != map_seen[p][c]) begin
+          map_settled[p][c] = 1'b0;
+          map_change[p][c]  = cycle;
+        end
+        if (!map_settled[p][c] && cycle >= map_change[p][c] + GATE_AGE &&
+            class_flight[p][c][0] == 0 && class_flight[p][c][1] == 0 &&
+            !(deq_valid && int'(deq.queue) == 8 * p + c))
+          map_settled[p][c] = 1'b1;
+      end
+      map_seen[p] = rcfg.port[p].preempt_map;
+    end
+  endtask
+
+  task automatic drive();
+    for (int q = 0; q < NQ; q++) begin
+      sdr_hoq_t head;
+      head = '0;
+      if (frames[q].size() != 0) begin
+        head.len = SDR_LEN_W'(frames[q][0].len);
+        head.vlan_tagged = frames[q][0].vlan_tagged;
+        head.rtag_push = frames[q][0].rtag_push;
+        head.rtag_pop = frames[q][0].rtag_pop;
+      end
+      hoq_valid[q] <= head_visible[q];
+      hoq[q] <= head;
+    end
+    for (int p = 0; p < NMAC; p++) begin
+      sdr_gate_t g;
+      g.hold = hold_in[p];
+      for (int c = 0; c < 8; c++) begin
+        longint ttc;
+        g.open[c] = gate_is_open(p, c);
+        ttc = ttc_of(p, c);
+        if (ttc < 0) g.ttc[c] = TTC_NONE;
+        else if (ttc >= longint'(TTC_NONE)) g.ttc[c] = TTC_NONE - 1;
+        else g.ttc[c] = SDR_TTC_W'(ttc);
+      end
+      gate[p] <= g;
+    end
+    for (int x = 0; x < NCTX; x++) ctx_idle[x] <= !ctx_busy[x];
+    now.sched <= SDR_TIME_W'(now_ns);
+    now.mono <= SDR_TIME_W'(now_ns - SCHED_BASE + MONO_BASE);
+    now.sec <= SDR_SEC_W'(now_ns / 1_000_000_000);
+    now.ns <= SDR_NS_W'(now_ns % 1_000_000_000);
+    now.step <= 1'b0;
+    deq_ready <= (model_rand(0, 99) < ready_pct);
+  endtask
+
+  // The model steps on the rising edge, and tests act on the falling edge
+  // between two steps.
+  always @(posedge clk) step();
+
+  task automatic tick();
+    @(negedge clk);
+  endtask
+
+  task automatic step();
+    cycle++;
+    if (cycle > watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
+
+    // handshake of the cycle that ended
+    update_runs();
+    if (running) begin
+      if (pend_valid && !(deq_valid && deq == pend_deq))
+        fail("dequeue request withdrawn or changed before acceptance");
+      if (deq_valid && !pend_valid) check_request();
+      if (deq_valid && deq_ready) accept();
+      pend_valid = deq_valid && !deq_ready;
+      pend_deq   = deq;
+    end
+
+    // model of the next cycle
+    time_ps += CLK_PS;
+    now_ns = SCHED_BASE + time_ps / 1000;
+    for (int x = 0; x < NCTX; x++) tx_done[x] <= 1'b0;
+    for (int p = 0; p < NPORT; p++) wire_step(p);
+    for (int x = 0; x < NCTX; x++) if (ctx_busy[x] && ctx_free(x)) ctx_busy[x] = 1'b0;
+    for (int q = 0; q < NQ; q++) begin
+      if (!head_visible[q] && frames[q].size() != 0) begin
+        if (head_wait[q] > 0) head_wait[q]--;
+        if (head_wait[q] == 0) head_visible[q] = 1'b1;
+      end
+    end
+    if (gate_cycling) step_windows();
+    update_map();
+    if (trial_on && !trial_done && cycle == trial_offer + REACT)
+      trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
+    drive();
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    gates_all_open();
+    for (int p = 0; p < NMAC; p++) hold_in[p] = 1'b0;
+    while (completed != pushed) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        string where;
+        where = "";
+        for (int q = 0; q < NQ; q++)
+        if (frames[q].size() != 0) where = {where, $sformatf(" q%0d:%0d", q, frames[q].size())};
+        for (int x = 0; x < NCTX; x++)
+        if (flight[x].size() != 0)
+          where = {
+            where,
+            $sformatf(
+                " ctx%0d:%0d(%0d%0d %0d %0d)",
+                x,
+                flight[x].size(),
+                flight[x][0].started,
+                flight[x][0].paused,
+                flight[x][0].present_ps - time_ps,
+                wire_ctx[x/2]
+            )
+          };
+        fail($sformatf("%0d of %0d frames left after drain:%s", pushed - completed, pushed, where));
+      end
+    end
+    run(20);
+    if (dispatched != pushed) fail($sformatf("%0d dispatched of %0d", dispatched, pushed));
+    for (int x = 0; x < NCTX; x++) if (flight[x].size() != 0) fail("frame left in flight");
+  endtask
+
+  // ===========================================================================
+  // Configuration and reset
+  // ===========================================================================
+
+  task automatic configure();
+    rcfg = '0;
+    rcfg.max_frame_len = 12'd1522;
+    rcfg.rtag_etype = SDR_RTAG_ETYPE_DEFAULT;
+    rcfg.pool_limit = '1;
+    for (int p = 0; p < NPORT; p++) begin
+      rcfg.port[p].egress_limit  = '1;
+      rcfg.port[p].ingress_limit = '1;
+      for (int c = 0; c < 8; c++) rcfg.port[p].class_limit[c] = '1;
+      rcfg.port[p].ps_per_byte = CFG.port_10g[p] ? 16'd800 : 16'd8000;
+    end
+  endtask
+
+  task automatic reset_all();
+    cycle = 0;
+    time_ps = 0;
+    now_ns = SCHED_BASE;
+    running = 1'b0;
+    next_id = 0;
+    pushed = 0;
+    dispatched = 0;
+    completed = 0;
+    pend_valid = 1'b0;
+    pend_deq = '0;
+    contended = 0;
+    express_over_pre = 0;
+    trial_on = 1'b0;
+    trial_done = 1'b0;
+    trial_required = 1'b0;
+    gate_cycling = 1'b0;
+    win_low_ps = 0;
+    win_high_ps = 0;
+    for (int q = 0; q < NQ; q++) begin
+      frames[q].delete();
+      head_visible[q] = 1'b0;
+      head_wait[q] = 0;
+      elig_run[q] = 0;
+    end
+    for (int x = 0; x < NCTX; x++) begin
+      flight[x].delete();
+      ctx_busy[x] = 1'b0;
+    end
+    for (int p = 0; p < NPORT; p++) begin
+      wire_ctx[p] = -1;
+      wire_free_ps[p] = 0;
+      port_seq[p] = 0;
+      busy_ps[p] = 0;
+      for (int c = 0; c < 8; c++) begin
+        class_flight[p][c][0] = 0;
+        class_flight[p][c][1] = 0;
+        class_order[p][c].delete();
+      end
+    end
+    for (int p = 0; p < NMAC; p++) begin
+      hold_in[p]  = 1'b0;
+      hold_run[p] = 0;
+      map_seen[p] = rcfg.port[p].preempt_map;
+      for (int c = 0; c < 8; c++) begin
+        closed_run[p][c]  = 0;
+        map_settled[p][c] = 1'b1;
+        map_change[p][c]  = 0;
+      end
+    end
+
+    rst_n = 1'b1;
+    hoq_valid = '0;
+    hoq = '0;
+    gate = '0;
+    ctx_idle = '1;
+    tx_done = '0;
+    deq_ready = 1'b0;
+    now = '0;
+    now.sched = SDR_TIME_W'(SCHED_BASE);
+    now.mono = SDR_TIME_W'(MONO_BASE);
+    #1 rst_n = 1'b0;
+    repeat (8) tick();
+    @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+    run(4);
+  endtask
+
+  // ===========================================================================
+  // Test: priority
+  // ===========================================================================
+
+  task automatic test_priority();
+    watchdog  = 100_000;
+    ready_pct = 85;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 200));
+      rcfg.port[p].preempt_map = 8'($urandom());
+      rcfg.port[p].vlan_strip = $urandom_range(0, 1);
+      pmac_active[p] = $urandom_range(0, 1);
+    end
+    reset_all();
+    gates_all_open();
+
+    repeat (55_000) begin
+      tick();
+      if ($urandom_range(0, 59) == 0) begin
+        int port;
+        port = $urandom_range(0, NPORT - 1);
+        if (queued(port) < 12) begin
+          repeat ($urandom_range(
+              1, 4
+          )) begin
+            if ($urandom_range(0, 9) == 0) push_random(8 * port + $urandom_range(0, 7), 60, 1522);
+            else push_random(8 * port + $urandom_range(0, 7), 60, 200);
+          end
+        end
+      end
+    end
+    drain(40_000);
+    if (contended < 20) fail($sformatf("only %0d contended decisions", contended));
+  endtask
+
+  // ===========================================================================
+  // Test: fit
+  // ===========================================================================
+
+  task automatic test_fit();
+    longint idle_at[NMAC];
+    int trials, required_seen, refused_seen;
+    int deltas[14] = '{-80, -40, -29, -20, -10, 0, 10, 20, 27, 42, 56, 80, 200, 5000};
+    logic [15:0] latencies[NMAC] = '{0, 48, 250, 1000, 0, 48, 250, 1000, 250, 0};
+    watchdog  = 110_000;
+    ready_pct = 100;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].preempt_map = (p % 2 == 0) ? 8'h0F : 8'h00;
+      rcfg.port[p].tx_latency_ns = latencies[p];
+      pmac_active[p] = 1'b0;
+      idle_at[p] = 0;
+    end
+    reset_all();
+    for (int p = 0; p < NMAC; p++) for (int c = 0; c < 8; c++) gate_enable[p][c] = 1'b0;
+    trials = 0;
+    required_seen = 0;
+    refused_seen = 0;
+
+    while (cycle < 95_000) begin
+      int port, cls, queue, delta;
+      int unsigned len, edit;
+      bit vlan_on, rpush, rpop, strip, closed;
+      longint fit, txl, wait_start;
+      sdr_sched_tb_frame_t frame;
+
+      // an idle port, alternating the speeds
+      port = -1;
+      for (int tries = 0; tries < 40 && port < 0; tries++) begin
+        int p;
+        p = (trials % 3 == 0) ? $urandom_range(8, 9) : $urandom_range(0, 7);
+        if (in_flight(p) == 0 && queued(p) == 0 && time_ps >= idle_at[p]) port = p;
+      end
+      if (port < 0) begin
+        tick();
+        continue;
+      end
+
+      // frame and port settings
+      cls = $urandom_range(0, 7);
+      queue = 8 * port + cls;
+      edit = $urandom_range(0, 6);
+      vlan_on = edit inside {1, 2, 5, 6};
+      strip = edit inside {1, 5, 6};
+      rpush = edit inside {3, 5};
+      rpop = edit inside {4, 6};
+      if ($urandom_range(0, 4) == 0) len = rand_range(60, 70);
+      else if (port >= 8 || $urandom_range(0, 5) == 0) len = rand_range(60, 1522);
+      else len = rand_range(60, 300);
+      txl = longint'(rcfg.port[port].tx_latency_ns);
+      rcfg.port[port].vlan_strip = strip;
+      frame.len = len;
+      frame.vlan_tagged = vlan_on;
+      frame.rtag_push = rpush;
+      frame.rtag_pop = rpop;
+      fit = DISPATCH_NS + txl + tx_ns(edited_len(frame, strip), ps_per_byte(port));
+      closed = $urandom_range(0, 15) == 0;
+      if ($urandom_range(0, 2) == 0) delta = $urandom_range(0, 160) - 60;
+      else delta = deltas[$urandom_range(0, 13)];
+      run(40);
+
+      // offer the frame with the gate opening in the same cycle
+      push_frame(queue, len, vlan_on, rpush, rpop);
+      head_wait[queue] = 0;
+      head_visible[queue] = 1'b1;
+      gate_enable[port][cls] = !closed;
+      gate_close[port][cls] = SCHED_BASE + (time_ps + CLK_PS) / 1000 + fit + delta;
+      if (closed) gate_close[port][cls] = -1;
+      trial_on = 1'b1;
+      trial_done = 1'b0;
+      trial_required = 1'b0;
+      trial_queue = queue;
+      trial_fit = fit;
+      trial_offer = cycle + 1;
+      if (trace)
+        $display(
+            "%0d trial port %0d class %0d len %0d edit %0d fit %0d delta %0d closed %0d",
+            cycle,
+            port,
+            cls,
+            len,
+            edit,
+            fit,
+            delta,
+            closed
+        );
+      tick();
+
+      // watch until dispatched or past the last legal cycle
+      wait_start = cycle;
+      while (!trial_done) begin
+        tick();
+        if (closed && cycle - wait_start > 200) break;
+        if (!closed && cycle - wait_start > REACT + 4 && (gate_close[port][cls] - now_ns) < fit - MARGIN_NS)
+          break;
+        if (cycle - wait_start > 4000) break;
+      end
+      if (!trial_done && !closed && trial_required)
+        fail($sformatf(
+             "port %0d class %0d len %0d edit %0d txl %0d delta %0d: fitting frame not dispatched",
+             port,
+             cls,
+             len,
+             edit,
+             txl,
+             delta
+             ));
+      if (trace && !trial_done && !closed && trial_required)
+        $display(
+            "%0d MISS port %0d class %0d len %0d edit %0d txl %0d delta %0d",
+            cycle,
+            port,
+            cls,
+            len,
+            edit,
+            txl,
+            delta
+        );
+      if (trial_done) required_seen++;
+      else refused_seen++;
+
+      // a refused frame waits under the closed gate, then leaves once it opens
+      if (!trial_done) begin
+        gate_close[port][cls]  = -1;
+        gate_enable[port][cls] = 1'b0;
+        run(GATE_AGE + 20);
+        if (trial_done)
+          fail($sformatf("port %0d class %0d dispatched under a closed gate", port, cls));
+        gate_enable[port][cls] = 1'b1;
+        wait_start = cycle;
+        while (!trial_done) begin
+          tick();
+          if (cycle - wait_start > 4 * REACT)
+            fail($sformatf("port %0d class %0d not dispatched after its gate opened", port, cls));
+        end
+      end
+      trial_on = 1'b0;
+      run(1);
+      gate_enable[port][cls] = 1'b0;
+      gate_close[port][cls] = -1;
+      idle_at[port] = time_ps + 1000 * (fit + 300);
+      trials++;
+    end
+    drain(20_000);
+    if (required_seen < 20 || refused_seen < 20)
+      fail($sformatf("%0d dispatched and %0d refused trials, too few", required_seen, refused_seen
+           ));
+    $display("fit: %0d trials, %0d dispatched, %0d refused", trials, required_seen, refused_seen);
+  endtask
+
+  // ===========================================================================
+  // Test: txl_change
+  // ===========================================================================
+
+  // One frame with no close, a gap, then TX_LATENCY set to 48 ns and a frame
+  // with 300 ns of slack on the idle port.
+  task automatic test_txl_change();
+    int gaps[6] = '{200, 700, 1200, 1700, 2500, 6000};
+    watchdog = 100_000;
+    for (int p = 0; p < NMAC; p++) pmac_active[p] = 1'b0;
+    reset_all();
+    for (int p = 0; p < NMAC; p++) for (int c = 0; c < 8; c++) gate_enable[p][c] = 1'b0;
+    foreach (gaps[i]) begin
+      longint fit, wait_start;
+      gate_enable[0][7] = 1'b1;
+      gate_close[0][7] = -1;
+      rcfg.port[0].tx_latency_ns = (i % 2 == 1) ? 16'd1000 : 16'd48;
+      push_frame(7, 100, 1'b0, 1'b0, 1'b0);
+      wait_start = cycle;
+      while (completed != pushed) begin
+        tick();
+        if (cycle - wait_start > 5000) fail("first frame not sent");
+      end
+      gate_enable[0][7] = 1'b0;
+      run(gaps[i]);
+      rcfg.port[0].tx_latency_ns = 16'd48;
+      run(40);
+      fit = DISPATCH_NS + 48 + tx_ns(100, 8000);
+      push_frame(7, 100, 1'b0, 1'b0, 1'b0);
+      head_wait[7] = 0;
+      head_visible[7] = 1'b1;
+      gate_enable[0][7] = 1'b1;
+      gate_close[0][7] = SCHED_BASE + (time_ps + CLK_PS) / 1000 + fit + 300;
+      wait_start = cycle;
+      while (dispatched != pushed) begin
+        tick();
+        if (cycle - wait_start > 150)
+          fail($sformatf(
+               "idle port refused a frame with 300 ns slack, %0d cycles after TX_LATENCY %0d",
+               gaps[i],
+               (i % 2 == 1) ? 1000 : 48
+               ));
+      end
+      gate_close[0][7] = -1;
+    end
+    drain(10_000);
+  endtask
+
+  // ===========================================================================
+  // Test: one_at_a_time
+  // ===========================================================================
+
+  task automatic step_windows();
+    for (int p = 0; p < NMAC; p++) begin
+      if (now_ns >= win_reopen[p]) begin
+        longint open_len, closed_len;
+        open_len   = model_rand(3000, 8000);
+        closed_len = model_rand(300, 1500);
+        for (int c = 0; c < 8; c++) begin
+          gate_enable[p][c] = 1'b1;
+          gate_close[p][c]  = now_ns + open_len;
+        end
+        win_reopen[p] = now_ns + open_len + closed_len;
+      end
+    end
+  endtask
+
+  task automatic load_ports(input int limit, input int unsigned low, input int unsigned high,
+                            input int unsigned low_pre, input int unsigned high_pre);
+    for (int p = 0; p < NPORT; p++) begin
+      if (queued(p) < limit && $urandom_range(0, 3) == 0) begin
+        int cls;
+        cls = $urandom_range(0, 7);
+        if (p != CPU && rcfg.port[p].preempt_map[cls]) push_random(8 * p + cls, low_pre, high_pre);
+        else push_random(8 * p + cls, low, high);
+      end
+    end
+  endtask
+
+  task automatic test_one_at_a_time();
+    watchdog  = 120_000;
+    ready_pct = 90;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 150));
+      rcfg.port[p].preempt_map = 8'h0F;
+      pmac_active[p] = 1'b0;
+    end
+    reset_all();
+
+    // both sides loaded under gate windows, one frame at a time
+    for (int p = 0; p < NMAC; p++) win_reopen[p] = now_ns + $urandom_range(0, 2000);
+    gate_cycling = 1'b1;
+    repeat (350) begin
+      run(60);
+      load_ports(8, 60, 400, 60, 400);
+    end
+    gate_cycling = 1'b0;
+    drain(30_000);
+
+    // preemption active, long preemptable and short express frames
+    for (int p = 0; p < NMAC; p++) pmac_active[p] = 1'b1;
+    run(4);
+    repeat (350) begin
+      run(60);
+      load_ports(4, 60, 128, 400, 1000);
+      for (int p = 0; p < NMAC; p++) begin
+        if ($urandom_range(0, 9) == 0) hold_in[p] = !hold_in[p];
+      end
+    end
+    drain(40_000);
+    if (express_over_pre == 0) fail("no express frame dispatched over a preemptable one");
+  endtask
+
+  // ===========================================================================
+  // Test: class_map
+  // ===========================================================================
+
+  task automatic test_class_map();
+    watchdog  = 100_000;
+    ready_pct = 90;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 100));
+      rcfg.port[p].preempt_map = 8'($urandom());
+      pmac_active[p] = $urandom_range(0, 1);
+    end
+    reset_all();
+    gates_all_open();
+    repeat (1300) begin
+      run(40);
+      load_ports(10, 60, 600, 60, 600);
+      if ($urandom_range(0, 7) == 0) begin
+        int port;
+        port = $urandom_range(0, NMAC - 1);
+        rcfg.port[port].preempt_map = 8'($urandom());
+      end
+    end
+    drain(40_000);
+  endtask
+
+  // ===========================================================================
+  // Test: rate
+  // ===========================================================================
+
+  task automatic test_rate();
+    longint worst;
+    int worst_port;
+    watchdog  = 100_000;
+    ready_pct = 100;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'd0;
+      rcfg.port[p].preempt_map = 8'h0F;
+      pmac_active[p] = 1'b0;
+    end
+    pres_low  = 8;
+    pres_high = 16;
+    reset_all();
+    gates_all_open();
+    win_low_ps  = time_ps + 3000 * CLK_PS;
+    win_high_ps = win_low_ps + 60_000 * CLK_PS;
+    while (time_ps < win_high_ps) begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (frames[8*p+7].size() < 4) push_frame(8 * p + 7, 60, 1'b0, 1'b0, 1'b0);
+        if (frames[8*p+3].size() < 4) push_frame(8 * p + 3, 60, 1'b0, 1'b0, 1'b0);
+      end
+      tick();
+    end
+    worst = 1000;
+    worst_port = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      longint permille;
+      permille = busy_ps[p] * 1000 / (win_high_ps - win_low_ps);
+      if (permille < worst) begin
+        worst = permille;
+        worst_port = p;
+      end
+    end
+    $display("FIGURE sched rate: lowest wire occupancy %0d.%0d%% on port %0d", worst / 10,
+             worst % 10, worst_port);
+    if (worst < 950)
+      fail($sformatf(
+           "port %0d wire busy %0d.%0d%% of the window", worst_port, worst / 10, worst % 10));
+    drain(20_000);
+  endtask
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "priority";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    trace = $test$plusargs("trace");
+    model_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    configure();
+    pmac_active = '0;
+    watchdog = 100_000;
+    pres_low = 15;
+    pres_high = 60;
+    ready_pct = 100;
+    case (test_name)
+      "priority": test_priority();
+      "fit": test_fit();
+      "txl_change": test_txl_change();
+      "one_at_a_time": test_one_at_a_time();
+      "class_map": test_class_map();
+      "rate": test_rate();
+      default: fail("unknown test");
+    endcase
+    pass();
+  end
+
+endmodule

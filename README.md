@@ -59,9 +59,19 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | TBD | TBD | at most 64 cycles | `make test` (latency) |
-| Throughput, minimum frames on every port, no drops | TBD | TBD | no drops | `make test` (throughput) |
-| Throughput, mixed 64 to 1,522-byte frames, no drops | TBD | TBD | no drops | `make test` (throughput) |
+| Latency, 64-byte express frame, last beat in to first beat out | 39 cycles | 39 cycles | at most 64 cycles | `make test` (latency) |
+| Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
+| Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
+
+The throughput figures are the offered load of the test window, which runs
+every port at line rate to a permutation of ports of the same speed. The
+mixed-size zone figure is lower because the window ends on the tail of
+maximum-length frames at 1 GbE.
+
+Synthesis of the zone build (`make synth`, outside CI, with the memory limit
+raised as the known issues say) gives a worst setup slack of -1,225 ps at
+the slow corner before placement against the 575 MHz target, so the clock
+target is missed today. The failing paths are listed in the known issues.
 
 ## Building and testing
 
@@ -71,6 +81,18 @@ The test command, which CI runs through `.ci/run`, is
 make lint test elab mutants
 ```
 
-It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, and the ASAP7
-platform of OpenROAD-flow-scripts in `$FLOW_HOME` for the RAM macro views.
-`make test` ends with the line `N passed, N failed`.
+It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, ccache, and
+the ASAP7 platform of OpenROAD-flow-scripts in `$FLOW_HOME` for the RAM macro
+views. The targets are:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
+| `make test` | builds the top-level testbench of each build and the sdr_buf unit testbench, runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
+| `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
+
+Of the 30 mutants, 27 are caught by the test named in their row, two are
+waived as equivalent with their reasons, and one waits for an equivalence
+proof (see the known issues). On an 8-core machine the four targets take
+about 20 minutes, most of it in the mutant builds.
