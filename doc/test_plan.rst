@@ -12,7 +12,9 @@ port of its destination set exactly once, with only the specified edits and in
 order, or is counted in exactly one drop counter, and every test ends by
 reading all counters through AXI4-Lite and comparing them with the model.
 sdr_buf, the hardest unit, also has a testbench of its own (dv/buf) with a
-model of cell ownership, queues and admission.
+model of cell ownership, queues and admission. sdr_sched and sdr_egress have
+unit testbenches (dv/sched, dv/egress) for what the top level cannot reach
+yet: finite gate closes, and R-TAG edits, which need the stream units.
 
 Every test runs from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, under a cycle watchdog, on a
@@ -23,40 +25,94 @@ fixed seed listed in dv/tests/list.txt.
 
 The tests that exist are listed below. Each runs in both builds unless noted.
 
-================  ===========================================================
-Test              What it exercises
-================  ===========================================================
-smoke             identity registers, host errors with their sticky bits,
-                  unicast after learning
-learn             flooding, learning, station moves, aging, learn failure
-static            static and multicast FDB entries committed under traffic
-burst             broadcast and multicast bursts of minimum frames at full
-                  rate, no cell or queue entry lost
-lengths           every client length 60 to 2,048 with every ingress drop
-                  reason mixed in (FCS, runt, oversize, no cell)
-limits            egress, class and pool admission thresholds, exact counts
-backpressure      random transmit backpressure on every port
-preempt           preemptable frames in pieces, MAC merge pauses, preemption
-cpu               CPU port metadata in both directions
-reset_core        core reset alone in mid-traffic, first access after it
-reset_host        host reset alone in mid-traffic, first access after it
-commit_reset      each reset alone in the middle of a commit
-commit_drain      host writes while a commit drains under traffic
-reset_cut         frames cut by a core reset on receive and transmit
-reset_fence       each reset alone around host writes, time base rate kept
-throughput        every port at line rate, minimum and mixed sizes, no drop
-latency           64-byte express frame on an idle path, every port
-buf random        random allocation, writes, links, releases and verdicts
-buf mcast_burst   minimum multicast frames to every port at full rate
-buf lengths       every length 60 to 2,048 with drops mixed in
-buf tail_cell     frames with a one-beat tail cell
-buf thresholds    egress, class and pool limits at their boundaries
-buf qentry        every queue entry used, then exhausted
-buf credit_stall  contexts that stop returning credits, then resume
-buf pool_exhaust  every cell held, refusals, recovery
-buf reset_mid     reset in mid-traffic
-buf adm_rate      admission rate after every entry was recycled
-================  ===========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it exercises
+   * - smoke
+     - identity registers, host errors with their sticky bits, unicast
+       after learning
+   * - learn
+     - flooding, learning, station moves, aging, learn failure
+   * - static
+     - static and multicast FDB entries committed under traffic
+   * - burst
+     - broadcast and multicast bursts of minimum frames at full rate, no
+       cell or queue entry lost
+   * - lengths
+     - every client length 60 to 2,048 with every ingress drop reason mixed
+       in (FCS, runt, oversize, no cell)
+   * - limits
+     - egress, class and pool admission thresholds, exact counts
+   * - backpressure
+     - random transmit backpressure on every port
+   * - preempt
+     - preemptable frames in pieces, MAC merge pauses, preemption
+   * - cpu
+     - CPU port metadata in both directions
+   * - reset_core
+     - core reset alone in mid-traffic, first access after it
+   * - reset_host
+     - host reset alone in mid-traffic, first access after it
+   * - commit_reset
+     - each reset alone in the middle of a commit
+   * - commit_drain
+     - host writes while a commit drains under traffic
+   * - reset_cut
+     - frames cut by a core reset on receive and transmit
+   * - reset_fence
+     - each reset alone around host writes, time base rate kept
+   * - throughput
+     - every port at line rate, minimum and mixed sizes, no drop
+   * - latency
+     - 64-byte express frame on an idle path, every port
+   * - buf random
+     - random allocation, writes, links, releases and verdicts
+   * - buf mcast_burst
+     - minimum multicast frames to every port at full rate
+   * - buf lengths
+     - every length 60 to 2,048 with drops mixed in
+   * - buf tail_cell
+     - frames with a one-beat tail cell
+   * - buf thresholds
+     - egress, class and pool limits at their boundaries
+   * - buf qentry
+     - every queue entry used, then exhausted
+   * - buf credit_stall
+     - contexts that stop returning credits, then resume
+   * - buf pool_exhaust
+     - every cell held, refusals, recovery
+   * - buf reset_mid
+     - reset in mid-traffic
+   * - buf adm_rate
+     - admission rate after every entry was recycled
+   * - sched priority
+     - strict priority per side, queue order, CPU port
+   * - sched fit
+     - dispatch against a finite time to close at its boundary, with every
+       edit and TX_LATENCY value
+   * - sched one_at_a_time
+     - one frame at a time without active preemption, express dispatch over
+       a preemptable frame with it
+   * - sched class_map
+     - class map changes under load, no class on both sides
+   * - sched rate
+     - back-to-back minimum frames keep every wire busy
+   * - sched txl_change
+     - a lowered TX_LATENCY applies on an idle port
+   * - egress edits
+     - every VLAN and R-TAG edit combination, byte for byte
+   * - egress pad
+     - frames that fall below 60 bytes after an edit
+   * - egress cpu
+     - CPU port transmit metadata
+   * - egress resume
+     - preemptable frames stalled mid-frame resume at the same byte while
+       the express side sends
+   * - egress credits
+     - credit return per beat, no overrun
 
 3 Cases for units not built yet
 ===============================
