@@ -47,8 +47,11 @@ The list below holds what the top-level and unit tests exercise.
 - The 8,192-cell shared buffer with its free list, multicast reference counts,
   per-port and per-class admission thresholds and credit-based read engines.
 - Strict-priority dispatch per port on an express and a preemptable side,
-  tag editing (VLAN strip, R-TAG push, pop and rewrite), padding, and the CPU
-  port's transmit metadata.
+  with preemption and resumption, tag editing (VLAN strip, R-TAG push, pop
+  and rewrite), padding, and the CPU port's transmit metadata. The R-TAG
+  edits and the fit check against a closing gate are exercised by the unit
+  testbenches of sdr_egress and sdr_sched, because the units that would
+  request them at the top level are not built yet.
 - The AXI4-Lite register file, commits of static FDB entries, 64-bit counters,
   interrupts and the PTP time base.
 
@@ -88,9 +91,10 @@ views. The targets are:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
-| `make test` | builds the top-level testbench of each build and the sdr_buf unit testbench, runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
+| `make test` | builds the top-level testbench of each build and the unit testbenches of sdr_buf, sdr_sched and sdr_egress, runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
+| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) and a timing report before placement |
 
 Of the 30 mutants, 27 are caught by the test named in their row, two are
 waived as equivalent with their reasons, and one waits for an equivalence
