@@ -98,5 +98,5 @@ views. The targets are:
 
 Of the 30 mutants, 27 are caught by the test named in their row, two are
 waived as equivalent with their reasons, and one waits for an equivalence
-proof (see the known issues). On an 8-core machine the four targets take
-about 20 minutes, most of it in the mutant builds.
+proof (see the known issues). On an 8-core machine `.ci/run` took 14
+minutes in a clean clone, most of it in the mutant builds.
