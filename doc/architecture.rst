@@ -175,10 +175,35 @@ dequeue                  {queue, context}, only while the head is valid and the 
 read beats               one shared bus, one beat per cycle at most, with sof (metadata
                          valid) and eof. Each context has CFG.eg_fifo_beats credits,
                          returned one per beat leaving its egress FIFO.
-staging                  {marker, index, data}. Ready while the unit holds fewer data
-                         entries than its depth. One slot is kept for the marker.
-host reads               {index} request, exactly one response per request, in order.
+staging                  {marker, tbl, index, data}. Ready while the unit holds fewer data
+                         entries than its depth. One slot is kept for the marker. tbl
+                         selects the table of a unit with several (sdr_psfp: 0 filter,
+                         1 meter; sdr_frer: 0 map, 1 generator, 2 recovery function).
+host reads               {tbl, index} request, exactly one response per request, in order.
 counter events           one per lane and cycle, RX, TX, DROP or LEARN_FAIL.
+stream statistics        sdr_stat_evt_t from sdr_psfp (filter counters) and sdr_frer
+                         (recovery counters), at most one per source and cycle. Each set
+                         bit of incr adds one to that counter of the indexed filter or
+                         function, and LOST adds lost.
+unit registers           sdr_ureg_req_t {write, addr, wdata} to the owner of a register
+                         region (sdr_gcl for port gates, sdr_psfp for stream gates), one
+                         access at a time. The owner answers with exactly one
+                         sdr_ureg_rsp_t within 60 cycles: data, error (OK, LATCHED,
+                         BAD_VALUE, UNMAPPED) and an optional high word for the host
+                         latch.
+commit events            sdr_commit_evt_t pulses to the owners of admin banks: latch at
+                         step 1 (written banks become pending), done at step 3 with the
+                         schedule time of the commit.
+bank status              sdr_bank_stat_t from each bank owner: bad_bank (a written bank
+                         with ENABLE has a list length of 0 or a cycle time below the
+                         minimum, so a commit request returns BAD_VALUE), realign (a
+                         level) and gate_change (a pulse at every takeover).
+gate state               sdr_gate_t per MAC port from sdr_gcl to sdr_sched: open gates,
+                         time to close per class (a lower bound in ns, at most 16 cycles
+                         old), hold_close per class and the hold request.
+egress timestamps        sdr_ts_evt_t per MAC port from sdr_egress, one cycle after the
+                         first beat of a copy with ts_req is accepted, holding the PTP
+                         time of that cycle plus TX_LATENCY and the cookie.
 =======================  ====================================================================
 
 Ingress and classification drops count against the ingress port and

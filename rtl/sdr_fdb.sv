@@ -23,16 +23,20 @@ module sdr_fdb
     output logic         res_valid_o,
     input  logic         res_ready_i,
     output res_t         res_o,
-    // staged host writes
+    // staged host writes; the FDB lane has one table, so tbl is not read
     input  logic         stage_valid_i,
     output logic         stage_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  stage_t       stage_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // drop the entries staged behind the last marker (host reset)
     input  logic         stage_drop_i,
     // host reads
     input  logic         hrd_valid_i,
     output logic         hrd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  rd_req_t      hrd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic         hrd_rsp_valid_o,
     output rd_rsp_t      hrd_rsp_o,
     output sdr_cnt_evt_t cnt_o

@@ -68,6 +68,7 @@ package sdr_pkg;
   localparam int unsigned SDR_TBL_INDEX_W = 16;
   localparam int unsigned SDR_TBL_DATA_W = 128;
   localparam int unsigned SDR_CNT_W = 64;
+  localparam int unsigned SDR_SLOPE_W = 24;
 
   // ===========================================================================
   // Build configuration
@@ -523,10 +524,12 @@ package sdr_pkg;
   // Gates
   // ===========================================================================
 
-  // time to close is a lower bound in ns, saturating at all ones
+  // Time to close is a lower bound in ns, saturating at all ones. hold_close
+  // marks a class whose next close is the start of a set-and-hold entry.
   typedef struct packed {
     logic [SDR_NUM_CLASSES-1:0] open;
     logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc;
+    logic [SDR_NUM_CLASSES-1:0] hold_close;
     logic hold;
   } sdr_gate_t;
 
@@ -562,13 +565,25 @@ package sdr_pkg;
   // Host tables, staging and commits
   // ===========================================================================
 
+  // table select within a unit's staging lane
+  localparam int unsigned SDR_TBL_SEL_W = 2;
+  localparam logic [SDR_TBL_SEL_W-1:0] SDR_TBL_FILTER = 2'd0;
+  localparam logic [SDR_TBL_SEL_W-1:0] SDR_TBL_METER = 2'd1;
+  localparam logic [SDR_TBL_SEL_W-1:0] SDR_TBL_FRER_MAP = 2'd0;
+  localparam logic [SDR_TBL_SEL_W-1:0] SDR_TBL_SEQGEN = 2'd1;
+  localparam logic [SDR_TBL_SEL_W-1:0] SDR_TBL_RECOVERY = 2'd2;
+
   typedef struct packed {
     logic marker;
+    logic [SDR_TBL_SEL_W-1:0] tbl;
     logic [SDR_TBL_INDEX_W-1:0] index;
     logic [SDR_TBL_DATA_W-1:0] data;
   } sdr_stage_t;
 
-  typedef struct packed {logic [SDR_TBL_INDEX_W-1:0] index;} sdr_tbl_rd_req_t;
+  typedef struct packed {
+    logic [SDR_TBL_SEL_W-1:0] tbl;
+    logic [SDR_TBL_INDEX_W-1:0] index;
+  } sdr_tbl_rd_req_t;
 
   typedef struct packed {logic [SDR_TBL_DATA_W-1:0] data;} sdr_tbl_rd_rsp_t;
 
@@ -581,6 +596,87 @@ package sdr_pkg;
     logic [SDR_MAC_W-1:0] mac;
     logic [SDR_MAX_PORTS-1:0] mask;
   } sdr_fdb_entry_t;
+
+  // ===========================================================================
+  // Unit register regions
+  // ===========================================================================
+
+  // sdr_regs forwards accesses to the port gate, stream gate and timestamp
+  // regions to their owners, one at a time, and waits for the response
+  typedef enum logic [1:0] {
+    SDR_UREG_OK         = 2'd0,
+    SDR_UREG_LATCHED    = 2'd1,
+    SDR_UREG_BAD_VALUE  = 2'd2,
+    SDR_UREG_UNMAPPED   = 2'd3
+  } sdr_ureg_err_e;
+
+  typedef struct packed {
+    logic write;
+    logic [SDR_AXIL_ADDR_W-1:0] addr;
+    logic [SDR_AXIL_DATA_W-1:0] wdata;
+  } sdr_ureg_req_t;
+
+  // latch = 1 stores rlatch in the host-side read latch (a later read of the
+  // high word returns it)
+  typedef struct packed {
+    sdr_ureg_err_e err;
+    logic [SDR_AXIL_DATA_W-1:0] rdata;
+    logic latch;
+    logic [SDR_AXIL_DATA_W-1:0] rlatch;
+  } sdr_ureg_rsp_t;
+
+  // commit steps seen by the owners of admin banks, each a one-cycle pulse
+  typedef struct packed {
+    logic latch;
+    logic done;
+    logic [SDR_TIME_W-1:0] done_time;
+  } sdr_commit_evt_t;
+
+  // admin bank owner status to sdr_regs
+  typedef struct packed {
+    logic bad_bank;
+    logic realign;
+    logic gate_change;
+  } sdr_bank_stat_t;
+
+  // ===========================================================================
+  // Stream statistics and timestamps
+  // ===========================================================================
+
+  // stream filter counter ids
+  localparam int unsigned SDR_SF_MATCHING = 0;
+  localparam int unsigned SDR_SF_PASSING = 1;
+  localparam int unsigned SDR_SF_SDU_DROPS = 2;
+  localparam int unsigned SDR_SF_GATE_DROPS = 3;
+  localparam int unsigned SDR_SF_METER_DROPS = 4;
+  localparam int unsigned SDR_SF_YELLOW = 5;
+
+  // recovery function counter ids
+  localparam int unsigned SDR_RF_PASSED = 0;
+  localparam int unsigned SDR_RF_DISCARDED = 1;
+  localparam int unsigned SDR_RF_ROGUE = 2;
+  localparam int unsigned SDR_RF_LOST = 3;
+  localparam int unsigned SDR_RF_OUT_OF_ORDER = 4;
+  localparam int unsigned SDR_RF_TAGLESS = 5;
+  localparam int unsigned SDR_RF_RESETS = 6;
+  localparam int unsigned SDR_RF_LATENT_ERRORS = 7;
+
+  // One event updates the counters of one filter or recovery function: each
+  // set bit of incr adds one to that id, and LOST adds lost instead.
+  typedef struct packed {
+    logic valid;
+    logic [SDR_HANDLE_W-1:0] index;
+    logic [7:0] incr;
+    logic [5:0] lost;
+  } sdr_stat_evt_t;
+
+  // egress timestamp of one copy, already corrected by TX_LATENCY
+  typedef struct packed {
+    logic valid;
+    logic [SDR_COOKIE_W-1:0] cookie;
+    logic [31:0] sec;
+    logic [SDR_NS_W-1:0] ns;
+  } sdr_ts_evt_t;
 
   // ===========================================================================
   // Runtime configuration from the register file
@@ -598,6 +694,8 @@ package sdr_pkg;
     logic [SDR_NUM_CLASSES-1:0][SDR_CELL_CNT_W-1:0] class_limit;
     logic [SDR_NUM_CLASSES-1:0] preempt_map;
     logic [15:0] ps_per_byte;
+    logic [SDR_NUM_CLASSES-1:0] cbs_en;
+    logic [SDR_NUM_CLASSES-1:0][SDR_SLOPE_W-1:0] idle_slope;
   } sdr_port_cfg_t;
 
   typedef struct packed {

@@ -291,7 +291,7 @@ module sdr_regs
 
   // table requests
   assign fdb_hrd_valid_o = (eng_q == ENG_TABLE_REQ);
-  assign fdb_hrd_o = '{index: SDR_TBL_INDEX_W'(acc_addr_q[16:4])};
+  assign fdb_hrd_o = '{tbl: '0, index: SDR_TBL_INDEX_W'(acc_addr_q[16:4])};
 
   // ===========================================================================
   // Register file
@@ -570,7 +570,7 @@ module sdr_regs
       .version_o(version),
       .data_valid_i(stage_push),
       .data_i(
-      '{marker: 1'b0, index: SDR_TBL_INDEX_W'(acc_addr_q[16:4]), data: {acc_hold_q, acc_wdata_q}}
+      '{marker: 1'b0, tbl: '0, index: SDR_TBL_INDEX_W'(acc_addr_q[16:4]), data: {acc_hold_q, acc_wdata_q}}
       ),
       .fdb_stage_valid_o(fdb_stage_valid_o),
       .fdb_stage_ready_i(fdb_stage_ready_i),

@@ -115,7 +115,7 @@ module sdr_regs_commit
   always_comb begin
     if (state_q == COMMIT_MARKER) begin
       fdb_stage_valid_o = 1'b1;
-      fdb_stage_o       = '{marker: 1'b1, index: '0, data: '0};
+      fdb_stage_o       = '{marker: 1'b1, tbl: '0, index: '0, data: '0};
     end else begin
       fdb_stage_valid_o = data_valid_i;
       fdb_stage_o       = data_i;

@@ -79,7 +79,7 @@ module sdr_sched
       assign port_gate = gate_i[p];
       assign port_pmac = pmac_active_i[p];
     end else begin : g_cpu
-      assign port_gate = '{open: '1, ttc: '1, hold: 1'b0};
+      assign port_gate = '{open: '1, ttc: '1, hold_close: '0, hold: 1'b0};
       assign port_pmac = 1'b0;
     end
 

@@ -15,7 +15,10 @@ module sdr_sched_port
     input  sdr_port_cfg_t                   port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [  SDR_LEN_W-1:0] max_frame_len_i,
+    // hold_close is read once the partial fit at set-and-hold closes is built
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_gate_t                       gate_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            pmac_active_i,
     input  logic          [            7:0] elapsed_ns_i,
     input  logic          [       NCLS-1:0] hoq_valid_i,

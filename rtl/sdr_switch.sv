@@ -301,7 +301,7 @@ module sdr_switch
   // The gate engine is not built yet: every gate is open with an unbounded
   // time to close, and no hold is requested.
   for (genvar p = 0; p < NMAC; p++) begin : g_gate
-    assign gate[p] = '{open: '1, ttc: '1, hold: 1'b0};
+    assign gate[p] = '{open: '1, ttc: '1, hold_close: '0, hold: 1'b0};
   end
 
   sdr_sched #(
