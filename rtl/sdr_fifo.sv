@@ -72,7 +72,7 @@ module sdr_fifo #(
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH)
   else $error("sdr_fifo: count above depth");
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush_i)

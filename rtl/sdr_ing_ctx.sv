@@ -7,7 +7,9 @@ module sdr_ing_ctx
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     parameter logic [SDR_PORT_W-1:0] PORT = '0,
-    parameter bit PREEMPTABLE = 1'b0
+    parameter bit PREEMPTABLE = 1'b0,
+    // a 1 GbE context, whose queues are sized for its beat rate
+    parameter bit SLOW = 1'b0
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -69,21 +71,30 @@ module sdr_ing_ctx
   localparam int unsigned OUT_W = 3;
   localparam int unsigned NS_PER_SEC = 1_000_000_000;
 
-  // beat as stored: the stamp holds PTP time on a first beat and the
-  // schedule and monotonic times on any other beat
+  localparam int unsigned FIFO_BEATS = SLOW ? CFG.rx_fifo_beats_1g : CFG.rx_fifo_beats;
+  localparam int unsigned WR_QUEUE = SLOW ? 1 : 2;
+
   typedef struct packed {
     logic [SDR_MAC_DATA_W-1:0] data;
     logic [SDR_MAC_KEEP_W-1:0] keep;
     logic last;
     logic sof;
     logic err;
+  } beat_t;
+
+  // schedule and monotonic time of a last beat
+  typedef struct packed {
+    logic [SDR_TIME_W-1:0] sched;
+    logic [SDR_TIME_W-1:0] mono;
+  } stamp_t;
+
+  typedef struct packed {
     logic directed;
     logic [SDR_MAX_PORTS-1:0] dst_mask;
     logic [SDR_CLASS_W-1:0] cls;
     logic ts_req;
     logic [SDR_COOKIE_W-1:0] cookie;
-    logic [2*SDR_TIME_W-1:0] stamp;
-  } beat_t;
+  } meta_t;
 
   typedef enum logic {
     ST_HUNT,
@@ -111,35 +122,31 @@ module sdr_ing_ctx
   logic  fifo_ready;
   logic  head_valid;
   logic  head_pop;
+  logic  in_take;
+  stamp_t last_stamp;
+  logic stamp_ready;
+  logic stamp_valid;
+  logic stamp_pop;
 
-  always_comb begin
-    in_beat.data = in_data_i;
-    in_beat.keep = in_keep_i;
-    in_beat.last = in_last_i;
-    in_beat.sof = in_sof_i;
-    in_beat.err = in_err_i;
-    in_beat.directed = in_directed_i;
-    in_beat.dst_mask = in_dst_mask_i;
-    in_beat.cls = in_cls_i;
-    in_beat.ts_req = in_ts_req_i;
-    in_beat.cookie = in_cookie_i;
-    if (in_sof_i) begin
-      in_beat.stamp = {96'd0, now_i.sec[1:0], now_i.ns};
-    end else begin
-      in_beat.stamp = {now_i.sched, now_i.mono};
-    end
-  end
+  assign in_beat = '{
+          data: in_data_i,
+          keep: in_keep_i,
+          last: in_last_i,
+          sof: in_sof_i,
+          err: in_err_i
+      };
 
-  assign in_ready_o = accept_i && fifo_ready;
+  assign in_ready_o = accept_i && fifo_ready && stamp_ready;
+  assign in_take = in_valid_i && in_ready_o;
 
   sdr_fifo #(
       .T    (beat_t),
-      .DEPTH(CFG.rx_fifo_beats)
+      .DEPTH(FIFO_BEATS)
   ) u_beats (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (in_valid_i && in_ready_o),
+      .in_valid_i (in_take),
       .in_ready_o (fifo_ready),
       .in_data_i  (in_beat),
       .out_valid_o(head_valid),
@@ -147,6 +154,49 @@ module sdr_ing_ctx
       .out_data_o (beat),
       .count_o    ()
   );
+
+  // ===========================================================================
+  // Per-frame stamps and CPU metadata
+  // ===========================================================================
+
+  // The first-beat time and metadata are kept in one register. A later first
+  // beat can overwrite it before this frame's first beat leaves the FIFO only
+  // when the frame is shorter than the FIFO, which makes it a runt.
+  logic [SDR_TS_W-1:0] first_ts_q;
+  meta_t meta_q;
+
+  always_ff @(posedge clk) begin
+    if (in_take && in_sof_i) begin
+      first_ts_q <= {now_i.sec[1:0], now_i.ns};
+      meta_q <= '{
+          directed: in_directed_i,
+          dst_mask: in_dst_mask_i,
+          cls: in_cls_i,
+          ts_req: in_ts_req_i,
+          cookie: in_cookie_i
+      };
+    end
+  end
+
+  // Last-beat stamps queue up in order. Two frame ends inside the beat FIFO
+  // only occur with frames of one or two beats, which then wait for room.
+  sdr_fifo #(
+      .T    (stamp_t),
+      .DEPTH(2)
+  ) u_stamps (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (in_take && in_last_i),
+      .in_ready_o (stamp_ready),
+      .in_data_i  ('{sched: now_i.sched, mono: now_i.mono}),
+      .out_valid_o(stamp_valid),
+      .out_ready_i(stamp_pop),
+      .out_data_o (last_stamp),
+      .count_o    ()
+  );
+
+  assign stamp_pop = head_pop && beat.last;
 
   // ===========================================================================
   // Frame tracking and packing decisions
@@ -314,7 +364,7 @@ module sdr_ing_ctx
 
   sdr_fifo #(
       .T    (sdr_wr_beat_t),
-      .DEPTH(2)
+      .DEPTH(WR_QUEUE)
   ) u_wr_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -446,13 +496,13 @@ module sdr_ing_ctx
 
   always_ff @(posedge clk) begin
     if (go && start) begin
-      ts_sum_q <= (SDR_NS_W + 1)'(beat.stamp[SDR_NS_W-1:0]) - (SDR_NS_W + 1)'(rx_latency_ns_i);
-      ts_sec_q <= beat.stamp[SDR_NS_W+:2];
-      directed_q <= beat.directed;
-      dst_mask_q <= beat.dst_mask;
-      cls_q <= beat.cls;
-      ts_req_q <= beat.ts_req;
-      cookie_q <= beat.cookie;
+      ts_sum_q <= (SDR_NS_W + 1)'(first_ts_q[SDR_NS_W-1:0]) - (SDR_NS_W + 1)'(rx_latency_ns_i);
+      ts_sec_q <= first_ts_q[SDR_NS_W+:2];
+      directed_q <= meta_q.directed;
+      dst_mask_q <= meta_q.dst_mask;
+      cls_q <= meta_q.cls;
+      ts_req_q <= meta_q.ts_req;
+      cookie_q <= meta_q.cookie;
     end
     if (ts_sum_q[SDR_NS_W]) begin
       rx_ts_q <= {ts_sec_q - 2'd1, ts_wrapped};
@@ -475,7 +525,6 @@ module sdr_ing_ctx
   logic end_good;
   logic end_ready;
   logic waits_done;
-  logic dq_ready;
   logic eq_ready;
   logic retire;
 
@@ -526,8 +575,8 @@ module sdr_ing_ctx
     end_desc.ts_req = ts_req_q;
     end_desc.cookie = cookie_q;
     end_desc.rx_ts = rx_ts_q;
-    end_desc.rx_sched = beat.stamp[SDR_TIME_W+:SDR_TIME_W];
-    end_desc.rx_mono = beat.stamp[SDR_TIME_W-1:0];
+    end_desc.rx_sched = last_stamp.sched;
+    end_desc.rx_mono = last_stamp.mono;
   end
 
   assign end_o = end_load;
@@ -576,7 +625,6 @@ module sdr_ing_ctx
   logic quiet_drop;
   sdr_cnt_evt_t evt_in;
 
-  assign desc_push = end_ready && end_good && dq_ready;
   assign rel_valid_o = end_ready && !end_good && (end_desc_q.ncells != '0);
   assign quiet_drop = end_ready && !end_good && (end_desc_q.ncells == '0);
   assign retire = desc_push || (rel_valid_o && rel_ready_i) || quiet_drop;
@@ -599,31 +647,38 @@ module sdr_ing_ctx
     end
   end
 
-  // one descriptor waits here for the arbiter while the end register holds
-  // the next frame
-  logic desc_slot_q;
-  sdr_desc_t desc_slot_data_q;
+  // A 10 GbE context keeps one descriptor waiting for the arbiter while the end
+  // register holds the next frame. A 1 GbE frame lasts longer than a full
+  // arbiter round, so there the end register is offered directly.
+  if (SLOW) begin : g_desc_direct
+    assign desc_valid_o = end_ready && end_good;
+    assign desc_o = end_desc_q;
+    assign desc_push = desc_valid_o && desc_ready_i;
+  end else begin : g_desc_slot
+    logic desc_slot_q;
+    sdr_desc_t desc_slot_data_q;
 
-  assign dq_ready = !desc_slot_q;
+    assign desc_push = end_ready && end_good && !desc_slot_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_slot_q <= 1'b0;
-    end else if (desc_push) begin
-      desc_slot_q <= 1'b1;
-    end else if (desc_ready_i) begin
-      desc_slot_q <= 1'b0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_slot_q <= 1'b0;
+      end else if (desc_push) begin
+        desc_slot_q <= 1'b1;
+      end else if (desc_ready_i) begin
+        desc_slot_q <= 1'b0;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (desc_push) begin
-      desc_slot_data_q <= end_desc_q;
+    always_ff @(posedge clk) begin
+      if (desc_push) begin
+        desc_slot_data_q <= end_desc_q;
+      end
     end
-  end
 
-  assign desc_valid_o = desc_slot_q;
-  assign desc_o = desc_slot_data_q;
+    assign desc_valid_o = desc_slot_q;
+    assign desc_o = desc_slot_data_q;
+  end
 
   sdr_fifo #(
       .T    (sdr_cnt_evt_t),
@@ -695,6 +750,9 @@ module sdr_ing_ctx
       desc_push |-> (end_desc_q.len >= SDR_LEN_W'(SDR_MIN_FRAME)) &&
       (end_desc_q.len <= SDR_LEN_W'(SDR_MAX_FRAME)))
   else $error("sdr_ing_ctx: descriptor for a frame out of length range");
+  a_stamp_present :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_valid)
+  else $error("sdr_ing_ctx: last beat without its stamp");
   a_desc_pop :
   assert property (@(posedge clk) disable iff (!rst_n) desc_ready_i |-> desc_valid_o)
   else $error("sdr_ing_ctx: descriptor popped while empty");

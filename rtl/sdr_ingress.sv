@@ -148,6 +148,7 @@ module sdr_ingress
     localparam bit IS_CPU = (c == NCTX - 1);
     localparam logic [SDR_PORT_W-1:0] PORT = IS_CPU ? SDR_PORT_W'(CFG.cpu_port) : SDR_PORT_W'(c / 2);
     localparam bit PREEMPTABLE = !IS_CPU && (c % 2 == 1);
+    localparam bit SLOW = !IS_CPU && !CFG.port_10g[PORT];
 
     logic directed;
     logic [SDR_MAX_PORTS-1:0] dst_mask;
@@ -172,7 +173,8 @@ module sdr_ingress
     sdr_ing_ctx #(
         .CFG        (CFG),
         .PORT       (PORT),
-        .PREEMPTABLE(PREEMPTABLE)
+        .PREEMPTABLE(PREEMPTABLE),
+        .SLOW       (SLOW)
     ) u_ctx (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -229,25 +231,34 @@ module sdr_ingress
 
   // Both contexts of a port share one count of cells held by frames in
   // reception. The express context is checked first in a cycle, and the
-  // preemptable one sees the express cell, so the limit is never passed.
+  // preemptable one sees the express cell, so the limit is never passed. The
+  // room checks read a registered slack (limit minus held cells), so no
+  // compare sits between the count and the cell decisions. Cells of a frame
+  // that ended are released from the count one cycle later.
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     localparam int unsigned EXP = (p == int'(CFG.cpu_port)) ? NCTX - 1 : 2 * p;
     localparam bit HAS_PRE = (p != int'(CFG.cpu_port));
+    localparam int unsigned SLACK_W = SDR_CELL_CNT_W + 1;
 
     logic [SDR_CELL_CNT_W-1:0] held_q;
+    logic [SDR_CELL_CNT_W-1:0] sub_q;
+    logic signed [SLACK_W-1:0] slack_q;
+    logic signed [SLACK_W-1:0] base;
     logic [SDR_CELL_CNT_W-1:0] limit;
+    logic [SDR_CELL_CNT_W-1:0] limit_q;
     logic [SDR_CELL_CNT_W-1:0] add;
     logic [SDR_CELL_CNT_W-1:0] sub;
+    logic [SDR_CELL_CNT_W-1:0] kept;
     logic room_one;
 
     assign limit = rcfg_i.port[p].ingress_limit;
-    assign room_one = (held_q < limit);
+    assign room_one = (slack_q > SLACK_W'(0));
     assign room[EXP] = room_one;
 
     if (HAS_PRE) begin : g_pre
       logic room_two;
 
-      assign room_two = ((held_q + SDR_CELL_CNT_W'(1)) < limit) && room_one;
+      assign room_two = (slack_q > SLACK_W'(1));
       assign room[EXP+1] = open[EXP] ? room_two : room_one;
       assign add = SDR_CELL_CNT_W'(open[EXP]) + SDR_CELL_CNT_W'(open[EXP+1]);
       assign sub = (frame_end[EXP] ? SDR_CELL_CNT_W'(end_cells[EXP]) : '0) +
@@ -257,21 +268,35 @@ module sdr_ingress
       assign sub = frame_end[EXP] ? SDR_CELL_CNT_W'(end_cells[EXP]) : '0;
     end
 
+    // the base is formed from registers in parallel with the cell decisions
+    assign kept = held_q - sub_q;
+    assign base = signed'({1'b0, limit}) - signed'({1'b0, kept});
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_q <= '0;
+        held_q  <= '0;
+        sub_q   <= '0;
+        slack_q <= '0;
+        limit_q <= '0;
       end else begin
-        held_q <= held_q + add - sub;
+        held_q  <= kept + add;
+        sub_q   <= sub;
+        slack_q <= base - signed'({1'b0, add});
+        limit_q <= limit;
       end
     end
 
 `ifndef SYNTHESIS
     a_open_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (add != '0) |-> (32'(held_q) + 32'(add) <= 32'(limit)))
+        (add != '0) |-> (32'(held_q) + 32'(add) <= 32'(limit_q)))
     else $error("sdr_ingress: cell opened past the port ingress limit");
+    a_slack_tracks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(signed'(slack_q)) == 32'(limit_q) - 32'(held_q))
+    else $error("sdr_ingress: ingress slack out of step with the count");
     a_held_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) + 32'(add) >= 32'(sub))
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) >= 32'(sub_q))
     else $error("sdr_ingress: port cell count below zero");
 `endif
   end

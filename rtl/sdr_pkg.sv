@@ -87,6 +87,7 @@ package sdr_pkg;
     int unsigned num_qentries;
     int unsigned alloc_cache;
     int unsigned rx_fifo_beats;
+    int unsigned rx_fifo_beats_1g;
     int unsigned eg_fifo_beats;
     int unsigned adm_fifo_depth;
     // forwarding
@@ -127,6 +128,7 @@ package sdr_pkg;
       num_qentries: SDR_NUM_QENTRIES,
       alloc_cache: 8,
       rx_fifo_beats: 4,
+      rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
@@ -161,6 +163,7 @@ package sdr_pkg;
       num_qentries: SDR_NUM_QENTRIES,
       alloc_cache: 8,
       rx_fifo_beats: 4,
+      rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
