@@ -1,0 +1,1 @@
+dv/gcl/sdr_gcl_tb.sv
