@@ -3,6 +3,7 @@ rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv
+rtl/sdr_stage_fifo.sv
 rtl/sdr_rst_sync.sv
 rtl/sdr_rst_ctrl.sv
 rtl/macros/sdr_fakeram.sv

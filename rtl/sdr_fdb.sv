@@ -274,42 +274,23 @@ module sdr_fdb
 
   // The FIFO holds one entry more than a commit may stage. The register file
   // stages at most stage_fdb entries ahead of each marker, so the last slot
-  // is always free for the marker. A host reset takes back the entries
-  // behind the last marker, which no commit owns, by moving the write pointer.
-  localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
-
+  // is always free for the marker.
   logic stage_push;
   logic stage_head_valid;
+  logic stage_fifo_ready;
   staged_t stage_in;
   staged_t stage_head;
   logic stage_pop;
   logic [STAGE_CNT_W-1:0] stage_count;
   logic marker_queued_q;
-  staged_t stage_mem_q[STAGE_DEPTH];
-  logic [STAGE_PTR_W-1:0] stage_rd_q;
-  logic [STAGE_PTR_W-1:0] stage_wr_q;
-  logic [STAGE_CNT_W-1:0] stage_count_q;
-  logic [STAGE_CNT_W-1:0] stage_tail_q;
 
-  function automatic logic [STAGE_PTR_W-1:0] stage_next(input logic [STAGE_PTR_W-1:0] ptr);
-    return (32'(ptr) == STAGE_DEPTH - 1) ? '0 : ptr + STAGE_PTR_W'(1);
-  endfunction
-
-  function automatic logic [STAGE_PTR_W-1:0] stage_back(input logic [STAGE_PTR_W-1:0] ptr,
-                                                        input logic [STAGE_CNT_W-1:0] n);
-    return (32'(ptr) >= 32'(n)) ? ptr - STAGE_PTR_W'(n) : STAGE_PTR_W'(32'(ptr) + STAGE_DEPTH - 32'(n));
-  endfunction
-
-  assign stage_ready_o = init_done_q && !stage_drop_i && (32'(stage_count_q) < STAGE_DEPTH);
+  assign stage_ready_o = init_done_q && stage_fifo_ready;
   assign stage_push = stage_valid_i && stage_ready_o;
   assign stage_in = '{
           marker: stage_i.marker,
           index: stage_i.index[INDEX_W-1:0],
           entry: stage_i.data[ENTRY_W-1:0]
       };
-  assign stage_head_valid = (stage_count_q != '0);
-  assign stage_head = stage_mem_q[stage_rd_q];
-  assign stage_count = stage_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,38 +302,21 @@ module sdr_fdb
     end
   end
 
-  // pointers, count and the entries behind the last marker
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_rd_q    <= '0;
-      stage_wr_q    <= '0;
-      stage_count_q <= '0;
-      stage_tail_q  <= '0;
-    end else begin
-      if (stage_pop) begin
-        stage_rd_q <= stage_next(stage_rd_q);
-      end
-      if (stage_drop_i) begin
-        stage_wr_q    <= stage_back(stage_wr_q, stage_tail_q);
-        stage_count_q <= stage_count_q - stage_tail_q - STAGE_CNT_W'(stage_pop);
-        stage_tail_q  <= '0;
-      end else begin
-        if (stage_push) begin
-          stage_wr_q <= stage_next(stage_wr_q);
-        end
-        stage_count_q <= stage_count_q + STAGE_CNT_W'(stage_push) - STAGE_CNT_W'(stage_pop);
-        if (stage_push) begin
-          stage_tail_q <= stage_i.marker ? '0 : stage_tail_q + STAGE_CNT_W'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_push) begin
-      stage_mem_q[stage_wr_q] <= stage_in;
-    end
-  end
+  sdr_stage_fifo #(
+      .T    (staged_t),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (stage_valid_i && init_done_q),
+      .in_ready_o (stage_fifo_ready),
+      .in_i       (stage_in),
+      .drop_i     (stage_drop_i),
+      .out_valid_o(stage_head_valid),
+      .out_ready_i(stage_pop),
+      .out_o      (stage_head),
+      .count_o    (stage_count)
+  );
 
   // ===========================================================================
   // Host read request
@@ -680,12 +644,8 @@ module sdr_fdb
   else $error("sdr_fdb: host read index out of range");
 
   a_stage_tail_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_pop |-> marker_queued_q && (stage_count_q > stage_tail_q))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> marker_queued_q)
   else $error("sdr_fdb: an entry behind the last marker was applied");
-  a_stage_tail_range :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_tail_q <= stage_count_q)
-  else $error("sdr_fdb: more entries behind the marker than staged");
 
   a_stage_index :
   assert property (@(posedge clk) disable iff (!rst_n)

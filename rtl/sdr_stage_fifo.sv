@@ -1,0 +1,198 @@
+// =============================================================================
+// sdr_stage_fifo.sv : RAM-backed staging FIFO with commit markers
+// =============================================================================
+
+module sdr_stage_fifo
+  import sdr_pkg::*;
+#(
+    parameter type T = sdr_stage_t,
+    parameter int unsigned DEPTH = 65,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid_i,
+    output logic             in_ready_o,
+    input  T                 in_i,
+    input  logic             drop_i,
+    output logic             out_valid_o,
+    input  logic             out_ready_i,
+    output T                 out_o,
+    output logic [CNT_W-1:0] count_o
+);
+
+  localparam int unsigned W = $bits(T);
+  localparam int unsigned RAM_MAX_BITS = 4096;
+  localparam int unsigned MAX_SLICE_W = RAM_MAX_BITS / DEPTH;
+  localparam int unsigned SLICES = (W + MAX_SLICE_W - 1) / MAX_SLICE_W;
+  localparam int unsigned SLICE_W = (W + SLICES - 1) / SLICES;
+
+  if (MAX_SLICE_W == 0) begin : g_too_deep
+    $error("sdr_stage_fifo: DEPTH too large for one RAM slice");
+  end
+
+  // ===========================================================================
+  // Pointers and counts
+  // ===========================================================================
+
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [CNT_W-1:0] ram_count_q;
+  logic [CNT_W-1:0] count_q;
+  logic [CNT_W-1:0] tail_q;
+  logic out_valid_q;
+  logic push;
+  logic pop;
+  logic ram_read;
+  logic [CNT_W-1:0] kept;
+  logic [CNT_W-1:0] drop_count;
+  logic [CNT_W-1:0] ram_drop;
+  logic out_dropped;
+
+  function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + PTR_W'(1);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] ptr_back(input logic [PTR_W-1:0] ptr,
+                                                input logic [CNT_W-1:0] n);
+    return (32'(ptr) >= 32'(n)) ? PTR_W'(32'(ptr) - 32'(n)) : PTR_W'(32'(ptr) + DEPTH - 32'(n));
+  endfunction
+
+  assign in_ready_o = (count_q < CNT_W'(DEPTH)) && !drop_i;
+  assign push = in_valid_i && in_ready_o;
+  assign pop = out_valid_q && out_ready_i;
+  assign out_valid_o = out_valid_q;
+  assign count_o = count_q;
+
+  // The read is held off in a drop cycle, so only the output register and
+  // the RAM hold entries that the drop has to count.
+  assign ram_read = (ram_count_q != '0) && (!out_valid_q || out_ready_i) && !drop_i;
+
+  // drop the youngest entries, RAM first, then the output register
+  assign kept = count_q - CNT_W'(pop);
+  assign drop_count = (tail_q < kept) ? tail_q : kept;
+  assign ram_drop = (drop_count < ram_count_q) ? drop_count : ram_count_q;
+  assign out_dropped = drop_count > ram_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      ram_count_q <= '0;
+      count_q     <= '0;
+      tail_q      <= '0;
+      out_valid_q <= 1'b0;
+    end else if (drop_i) begin
+      wr_ptr_q    <= ptr_back(wr_ptr_q, ram_drop);
+      ram_count_q <= ram_count_q - ram_drop;
+      count_q     <= kept - drop_count;
+      tail_q      <= '0;
+      out_valid_q <= out_valid_q && !pop && !out_dropped;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= ptr_next(wr_ptr_q);
+        tail_q   <= in_i.marker ? '0 : tail_q + CNT_W'(1);
+      end
+      if (ram_read) begin
+        rd_ptr_q <= ptr_next(rd_ptr_q);
+      end
+      ram_count_q <= ram_count_q + CNT_W'(push) - CNT_W'(ram_read);
+      count_q     <= count_q + CNT_W'(push) - CNT_W'(pop);
+      if (ram_read) begin
+        out_valid_q <= 1'b1;
+      end else if (pop) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  // The entries are cut into column slices so that each stays within the
+  // two-port wrapper. Its read register is the output stage.
+  logic [W-1:0] wdata;
+  logic [W-1:0] rdata;
+
+  assign wdata = W'(in_i);
+  assign out_o = T'(rdata);
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam int unsigned LO = s * SLICE_W;
+    localparam int unsigned SW = (LO + SLICE_W <= W) ? SLICE_W : W - LO;
+
+    sdr_ram_1r1w #(
+        .WIDTH(SW),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .we_i   (push),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(wdata[LO+:SW]),
+        .re_i   (ram_read),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(rdata[LO+:SW])
+    );
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // entries up to and including the last marker, kept apart from the tail
+  // count so that the drop is checked against an independent figure
+  logic [CNT_W-1:0] owned_q;
+  logic [CNT_W-1:0] owned_after_pop;
+
+  assign owned_after_pop = owned_q - CNT_W'(pop && (owned_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else if (push && in_i.marker) begin
+      owned_q <= kept + CNT_W'(1);
+    end else begin
+      owned_q <= owned_after_pop;
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH))
+  else $error("sdr_stage_fifo: count above depth");
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == ram_count_q + CNT_W'(out_valid_q))
+  else $error("sdr_stage_fifo: count and storage disagree");
+
+  a_owned_range :
+  assert property (@(posedge clk) disable iff (!rst_n) owned_q <= count_q)
+  else $error("sdr_stage_fifo: more owned entries than stored");
+
+  a_drop_keeps_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_i |=> (count_q == $past(
+      owned_after_pop
+  )) && (tail_q == '0))
+  else $error("sdr_stage_fifo: drop removed an owned entry or kept a tail entry");
+
+  a_no_push_in_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_i |-> !push)
+  else $error("sdr_stage_fifo: entry taken during a drop");
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_o && !out_ready_i && !drop_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("sdr_stage_fifo: output changed while held");
+
+  a_known_ctl :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {in_valid_i, out_ready_i, drop_i}
+  ))
+  else $error("sdr_stage_fifo: unknown handshake");
+`endif
+
+endmodule
