@@ -32,6 +32,8 @@ rtl/sdr_regs_axil.sv
 rtl/sdr_regs_cnt.sv
 rtl/sdr_regs_cnt_bank.sv
 rtl/sdr_regs_commit.sv
+rtl/sdr_regs_file.sv
+rtl/sdr_regs_ts.sv
 rtl/sdr_regs.sv
 rtl/sdr_switch.sv
 rtl/sdr_switch_backbone.sv

@@ -10,37 +10,41 @@ module sdr_regs_axil
     parameter type axil_rsp_t = sdr_axil_rsp_t,
     localparam int unsigned AW = SDR_AXIL_ADDR_W,
     localparam int unsigned DW = SDR_AXIL_DATA_W,
-    localparam int unsigned HOLD_W = SDR_TBL_DATA_W - DW
+    localparam int unsigned HOLD_W = SDR_TBL_DATA_W - DW,
+    localparam int unsigned LATCH_W = 32 + SDR_NS_W
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      host_fence_i,
-    input  logic                      core_fence_i,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    host_fence_i,
+    input  logic                    core_fence_i,
     // verilator lint_off UNUSEDSIGNAL
     // protection bits are accepted and ignored
-    input  axil_req_t                 axil_req_i,
+    input  axil_req_t               axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                 axil_rsp_o,
-    output logic                      irq_o,
+    output axil_rsp_t               axil_rsp_o,
+    output logic                    irq_o,
     // core state seen from the host side
-    input  logic                      core_ready_i,
-    input  logic                      core_busy_i,
-    input  logic                      core_done_i,
-    input  logic                      core_learn_fail_i,
+    input  logic                    core_ready_i,
+    input  logic                    core_busy_i,
+    input  logic                    core_done_i,
+    // PORT_REALIGN and STREAM_REALIGN levels
+    input  logic      [        1:0] core_realign_i,
+    // IRQ_STATUS events of the core, one-cycle pulses in the bit positions
+    input  logic      [        8:0] core_irq_i,
     // one access at a time into the core domain
-    output logic                      creq_valid_o,
-    input  logic                      creq_ready_i,
-    output logic                      creq_we_o,
-    output logic      [       AW-1:0] creq_addr_o,
-    output logic      [       DW-1:0] creq_wdata_o,
-    output logic      [   HOLD_W-1:0] creq_hold_o,
-    input  logic                      crsp_valid_i,
-    input  logic      [       DW-1:0] crsp_rdata_i,
-    // high word or seconds that the read latches on this side
-    input  logic      [SDR_SEC_W-1:0] crsp_latch_i,
-    input  logic                      crsp_stage_full_i,
-    input  logic                      crsp_commit_busy_i,
-    input  logic                      crsp_bad_value_i
+    output logic                    creq_valid_o,
+    input  logic                    creq_ready_i,
+    output logic                    creq_we_o,
+    output logic      [     AW-1:0] creq_addr_o,
+    output logic      [     DW-1:0] creq_wdata_o,
+    output logic      [ HOLD_W-1:0] creq_hold_o,
+    input  logic                    crsp_valid_i,
+    input  logic      [     DW-1:0] crsp_rdata_i,
+    // ERR_STATUS cause found by the core, zero for OKAY
+    input  logic      [        6:0] crsp_err_i,
+    // high word, seconds or timestamp that the read latches on this side
+    input  logic                    crsp_latch_valid_i,
+    input  logic      [LATCH_W-1:0] crsp_latch_i
 );
 
   // ===========================================================================
@@ -74,38 +78,50 @@ module sdr_regs_axil
   localparam logic [AW-1:0] A_COMMIT_TIME_LO = 'h00088;
   localparam logic [AW-1:0] A_COMMIT_TIME_HI = 'h0008C;
 
+  localparam logic [AW-1:0] A_LATENT_FIRST = 'h00100;
+  localparam logic [AW-1:0] A_LATENT_LAST = 'h0011C;
+
+  localparam int unsigned NMAC = CFG.num_mac_ports;
+  localparam int unsigned TS_PORT_W = (NMAC > 1) ? $clog2(NMAC) : 1;
+
   // error status bits
   localparam int unsigned ERR_UNMAPPED = 0;
-  localparam int unsigned ERR_STAGE_FULL = 1;
   localparam int unsigned ERR_NOT_READY = 3;
   localparam int unsigned ERR_BAD_WRITE = 4;
-  localparam int unsigned ERR_BAD_VALUE = 5;
-  localparam int unsigned ERR_COMMIT_BUSY = 6;
   localparam int unsigned ERR_W = 7;
 
-  // interrupt bits, the others belong to units not built yet
+  // interrupt bits raised here, the others come from the core
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_ABORT = 1;
   localparam int unsigned IRQ_HOST_ERR = 2;
-  localparam int unsigned IRQ_LEARN = 3;
   localparam int unsigned IRQ_W = 9;
 
   // ===========================================================================
   // Address decode
   // ===========================================================================
 
+  // host-side read latches
+  typedef enum logic [2:0] {
+    LATCH_NONE,
+    LATCH_CHANGE,
+    LATCH_TS_NS,
+    LATCH_TS_SEC
+  } latch_e;
+
   typedef struct packed {
-    logic mapped;
-    logic read_only;
-    logic always_on;
-    logic host;
+    logic   mapped;
+    logic   read_only;
+    logic   always_on;
+    logic   host;
+    latch_e latch;
   } decode_t;
 
   function automatic decode_t decode(input logic [AW-1:0] addr, input logic we);
     decode_t d;
     logic [7:0] port;
     logic [4:0] id;
-    d = '{mapped: 1'b0, read_only: 1'b0, always_on: 1'b0, host: 1'b0};
+    logic [13:0] offset;
+    d = '{mapped: 1'b0, read_only: 1'b0, always_on: 1'b0, host: 1'b0, latch: LATCH_NONE};
     if (addr[1:0] != 2'b00) begin
       return d;
     end
@@ -140,17 +156,28 @@ module sdr_regs_axil
             'h00078: begin
           d.mapped = 1'b1;
         end
-        default: ;
+        default: d.mapped = (addr >= A_LATENT_FIRST) && (addr <= A_LATENT_LAST);
       endcase
     end
 
-    // ports
+    // ports, shapers and timestamp FIFOs
     if (addr[AW-1:12] == 'h01) begin
-      port = 8'(addr[11:6]);
-      if (32'(port) < CFG.num_ports && addr[5:2] <= 4'hE) begin
-        d.mapped    = 1'b1;
-        d.read_only = (addr[5:2] == 4'hD);
-      end
+      unique case (addr[11:10])
+        2'b10: d.mapped = (32'(addr[9:6]) < CFG.num_ports);
+        2'b11: begin
+          d.mapped    = (addr[9:8] == 2'b00) && (32'(addr[7:4]) < NMAC);
+          d.read_only = (addr[3:2] != 2'b00);
+          d.host      = addr[3];
+          d.latch     = addr[2] ? LATCH_TS_SEC : LATCH_TS_NS;
+        end
+        default: begin
+          port = 8'(addr[11:6]);
+          if (32'(port) < CFG.num_ports && addr[5:2] <= 4'hE) begin
+            d.mapped    = 1'b1;
+            d.read_only = (addr[5:2] == 4'hD);
+          end
+        end
+      endcase
     end
 
     // counters
@@ -163,10 +190,59 @@ module sdr_regs_axil
       end
     end
 
-    // FDB table, words 1 to 3 written into the holding register
-    if (addr[AW-1:17] == 3'b001) begin
+    // staged tables, words 1 to 3 written into the holding register
+    if ((addr[AW-1:17] == 3'b001)
+        || (addr[AW-1:15] == 5'b01000 && 32'(addr[14:4]) < CFG.sid_sets * CFG.sid_ways + CFG.sid_cam)
+        || (addr[AW-1:13] == 7'b0100100) || (addr[AW-1:13] == 7'b0100110)
+        || (addr[AW-1:13] == 7'b0101000) || (addr[AW-1:12] == 8'h52)
+        || (addr[AW-1:12] == 8'h54)) begin
       d.mapped = 1'b1;
       d.host   = we && (addr[3:2] != 2'b00);
+    end
+
+    // stream gate parameters
+    if (addr[AW-1:15] == 5'b01100 && 32'(addr[14:7]) < CFG.num_stream_gates) begin
+      offset = 14'(addr[6:0]);
+      if (offset <= 14'h018) begin
+        d.mapped = 1'b1;
+      end else if (offset >= 14'h020 && offset <= 14'h044 && offset != 14'h03C) begin
+        d.mapped    = 1'b1;
+        d.read_only = 1'b1;
+      end else if (offset == 14'h048) begin
+        d.mapped    = 1'b1;
+        d.read_only = 1'b1;
+        d.host      = 1'b1;
+        d.latch     = LATCH_CHANGE;
+      end else if (offset == 14'h04C) begin
+        d.mapped = 1'b1;
+        d.host   = !we;
+      end
+    end
+
+    // port gates of the MAC ports
+    if (addr[AW-1:18] == 2'b10 && 32'(addr[17:14]) < NMAC) begin
+      offset = addr[13:0];
+      if (offset <= 14'h020 || (offset >= 14'h1000 && offset <= 14'h17FC)) begin
+        d.mapped = 1'b1;
+      end else if ((offset >= 14'h040 && offset <= 14'h060) || offset == 14'h080
+          || offset == 14'h084 || (offset >= 14'h2000 && offset <= 14'h27FC)) begin
+        d.mapped    = 1'b1;
+        d.read_only = 1'b1;
+      end else if (offset == 14'h088) begin
+        d.mapped    = 1'b1;
+        d.read_only = 1'b1;
+        d.host      = 1'b1;
+        d.latch     = LATCH_CHANGE;
+      end else if (offset == 14'h08C) begin
+        d.mapped = 1'b1;
+        d.host   = !we;
+      end
+    end
+
+    // stream gate lists, admin then oper
+    if (addr[AW-1:18] == 2'b11 && 32'(addr[16:9]) < CFG.num_stream_gates) begin
+      d.mapped    = 1'b1;
+      d.read_only = addr[17];
     end
     return d;
   endfunction
@@ -176,6 +252,7 @@ module sdr_regs_axil
   // ===========================================================================
 
   logic live;
+  logic live_q;
   logic aw_full_q;
   logic w_full_q;
   logic ar_full_q;
@@ -194,8 +271,17 @@ module sdr_regs_axil
   logic b_done;
   logic r_done;
 
-  // nothing is accepted while this side is fenced or in reset
-  assign live = rst_n && !host_fence_i;
+  // Nothing is accepted while this side is fenced or in reset. The reset
+  // is kept out of the data path, so a flop stands in for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= !host_fence_i;
+    end
+  end
+
+  assign live = live_q && !host_fence_i;
 
   assign aw_take = live && !aw_full_q && axil_req_i.aw_valid;
   assign w_take = live && !w_full_q && axil_req_i.w_valid;
@@ -274,6 +360,12 @@ module sdr_regs_axil
   logic [12:0] cnt_latch_tag_q;
   logic [31:0] cnt_latch_q;
   logic cnt_latch_hit;
+  logic [31:0] change_latch_q;
+  logic [NMAC-1:0][SDR_NS_W-1:0] ts_ns_latch_q;
+  logic [NMAC-1:0][31:0] ts_sec_latch_q;
+  logic [TS_PORT_W-1:0] ts_port;
+
+  assign ts_port = TS_PORT_W'(acc_addr_q[7:4]);
 
   assign core_view = core_ready_i && !core_fence_i;
   assign core_lost = core_fence_i || !core_ready_i;
@@ -314,7 +406,11 @@ module sdr_regs_axil
           unique case (acc_addr_q)
             A_ID: finish_data = ID_VALUE;
             A_BUILD: finish_data = BUILD_VALUE;
-            A_STATUS: finish_data = {30'd0, core_busy_i && core_view_q, core_view_q};
+            A_STATUS: begin
+              finish_data = {
+                28'd0, core_realign_i & {2{core_view_q}}, core_busy_i && core_view_q, core_view_q
+              };
+            end
             A_COMMIT_STATUS: finish_data = {29'd0, core_busy_i && core_view_q, abort_q, done_q};
             A_CONFIG_LEAD: finish_data = CFG.config_change_lead_ns;
             A_IRQ_STATUS: finish_data = DW'(irq_q);
@@ -325,7 +421,14 @@ module sdr_regs_axil
             A_SCHED_HI: finish_data = sched_latch_q;
             A_MONO_HI: finish_data = mono_latch_q;
             A_COMMIT_TIME_HI: finish_data = commit_time_latch_q;
-            default: finish_data = cnt_latch_hit ? cnt_latch_q : '0;
+            default: begin
+              unique case (dec.latch)
+                LATCH_CHANGE: finish_data = change_latch_q;
+                LATCH_TS_NS: finish_data = DW'(ts_ns_latch_q[ts_port]);
+                LATCH_TS_SEC: finish_data = ts_sec_latch_q[ts_port];
+                default: finish_data = cnt_latch_hit ? cnt_latch_q : '0;
+              endcase
+            end
           endcase
         end
       end
@@ -335,12 +438,10 @@ module sdr_regs_axil
           finish_err                  = 1'b1;
           finish_cause[ERR_NOT_READY] = 1'b1;
         end else if (state_q == ACC_WAIT && crsp_valid_i) begin
-          finish                        = 1'b1;
-          finish_cause[ERR_STAGE_FULL]  = crsp_stage_full_i;
-          finish_cause[ERR_BAD_VALUE]   = crsp_bad_value_i;
-          finish_cause[ERR_COMMIT_BUSY] = crsp_commit_busy_i;
-          finish_err                    = |finish_cause;
-          finish_data                   = crsp_rdata_i;
+          finish       = 1'b1;
+          finish_cause = crsp_err_i;
+          finish_err   = |crsp_err_i;
+          finish_data  = crsp_rdata_i;
         end
       end
       default: ;
@@ -438,6 +539,7 @@ module sdr_regs_axil
   logic core_read;
   logic abort_set;
   logic error_set;
+  logic [IRQ_W-1:0] irq_set;
 
   assign host_write = (state_q == ACC_DECODE) && finish && !finish_err && acc_we_q;
   assign core_read  = (state_q == ACC_WAIT) && finish && !finish_err && !acc_we_q;
@@ -447,6 +549,14 @@ module sdr_regs_axil
   // is reset one cycle after its fence rises, so the busy value seen before
   // the fence is the one that counts.
   assign abort_set  = core_fence_i && !core_fence_q && busy_seen_q;
+
+  // core strobes are ignored while the core is fenced
+  always_comb begin
+    irq_set               = core_fence_i ? '0 : core_irq_i;
+    irq_set[IRQ_DONE]     = core_done_i && !core_fence_i;
+    irq_set[IRQ_ABORT]    = abort_set;
+    irq_set[IRQ_HOST_ERR] = error_set;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,32 +582,29 @@ module sdr_regs_axil
             done_q  <= done_q && !w_data_q[0];
             abort_q <= abort_q && !w_data_q[1];
           end
-          A_IRQ_STATUS: irq_q <= irq_q & ~w_data_q[IRQ_W-1:0];
+          A_IRQ_STATUS: irq_q <= (irq_q & ~w_data_q[IRQ_W-1:0]) | irq_set;
           A_IRQ_MASK:   mask_q <= w_data_q[IRQ_W-1:0];
           A_ERR_STATUS: err_q <= err_q & ~w_data_q[ERR_W-1:0];
           default: begin
-            if (acc_addr_q[AW-1:17] == 3'b001) begin
+            if (acc_addr_q[AW-1:17] != '0) begin
               hold_q[32*(32'(acc_addr_q[3:2])-1)+:32] <= w_data_q;
             end
           end
         endcase
       end
 
-      // events; core strobes are ignored while the core is fenced
-      if (core_done_i && !core_fence_i) begin
-        done_q          <= 1'b1;
-        irq_q[IRQ_DONE] <= 1'b1;
+      // events
+      if (!(host_write && acc_addr_q == A_IRQ_STATUS)) begin
+        irq_q <= irq_q | irq_set;
       end
-      if (core_learn_fail_i && !core_fence_i) begin
-        irq_q[IRQ_LEARN] <= 1'b1;
+      if (core_done_i && !core_fence_i) begin
+        done_q <= 1'b1;
       end
       if (abort_set) begin
-        abort_q          <= 1'b1;
-        irq_q[IRQ_ABORT] <= 1'b1;
+        abort_q <= 1'b1;
       end
       if (error_set) begin
-        err_q               <= err_q | finish_cause;
-        irq_q[IRQ_HOST_ERR] <= 1'b1;
+        err_q <= err_q | finish_cause;
       end
 
       irq_o <= |(irq_q & mask_q);
@@ -514,9 +621,12 @@ module sdr_regs_axil
       cnt_latch_valid_q   <= 1'b0;
       cnt_latch_tag_q     <= '0;
       cnt_latch_q         <= '0;
+      change_latch_q      <= '0;
+      ts_ns_latch_q       <= '0;
+      ts_sec_latch_q      <= '0;
     end else if (core_read) begin
       unique case (acc_addr_q)
-        A_TIME_NS: sec_latch_q <= crsp_latch_i;
+        A_TIME_NS: sec_latch_q <= crsp_latch_i[SDR_SEC_W-1:0];
         A_SCHED_LO: sched_latch_q <= crsp_latch_i[31:0];
         A_MONO_LO: mono_latch_q <= crsp_latch_i[31:0];
         A_COMMIT_TIME_LO: commit_time_latch_q <= crsp_latch_i[31:0];
@@ -525,6 +635,11 @@ module sdr_regs_axil
             cnt_latch_valid_q <= 1'b1;
             cnt_latch_tag_q   <= acc_addr_q[15:3];
             cnt_latch_q       <= crsp_latch_i[31:0];
+          end else if (crsp_latch_valid_i && acc_addr_q[AW-1:12] == 'h01) begin
+            ts_ns_latch_q[ts_port]  <= crsp_latch_i[SDR_NS_W-1:0];
+            ts_sec_latch_q[ts_port] <= crsp_latch_i[SDR_NS_W+:32];
+          end else if (crsp_latch_valid_i) begin
+            change_latch_q <= crsp_latch_i[31:0];
           end
         end
       endcase

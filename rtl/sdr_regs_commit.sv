@@ -1,31 +1,35 @@
 // =============================================================================
-// sdr_regs_commit.sv : commit engine, markers and preemptable class maps
+// sdr_regs_commit.sv : commit engine, staging lanes and class maps
 // =============================================================================
 
 module sdr_regs_commit
   import sdr_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
-    localparam int unsigned NPORTS = CFG.num_ports
+    parameter int unsigned NLANE = 4,
+    localparam int unsigned NPORTS = CFG.num_ports,
+    localparam int unsigned LANE_W = $clog2(NLANE)
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
-    // a host reset drops what was staged after the last request
+    // a host reset drops what was staged after the last marker
     input  logic                                                  host_fence_i,
     // request, accepted only while not busy
     input  logic                                                  start_i,
     output logic                                                  busy_o,
     output logic                                                  marker_pending_o,
-    // no room for another entry ahead of the next marker
-    output logic                                                  stage_full_o,
+    // per lane: no room for another entry ahead of the next marker
+    output logic       [          NLANE-1:0]                      stage_full_o,
+    output logic                                                  latch_o,
     output logic                                                  done_o,
     output logic       [               31:0]                      version_o,
-    // staged FDB entries from the host, pushed only while no marker waits
+    // staged host writes, pushed only while no marker waits
     input  logic                                                  data_valid_i,
+    input  logic       [         LANE_W-1:0]                      data_lane_i,
     input  sdr_stage_t                                            data_i,
-    output logic                                                  fdb_stage_valid_o,
-    input  logic                                                  fdb_stage_ready_i,
-    output sdr_stage_t                                            fdb_stage_o,
+    output logic       [          NLANE-1:0]                      stage_valid_o,
+    input  logic       [          NLANE-1:0]                      stage_ready_i,
+    output sdr_stage_t [          NLANE-1:0]                      stage_o,
     // commit token
     output logic                                                  commit_req_o,
     input  logic                                                  commit_ack_i,
@@ -50,12 +54,19 @@ module sdr_regs_commit
   } commit_state_e;
 
   commit_state_e state_q;
+  logic [NLANE-1:0] marked_q;
+  logic [NLANE-1:0] marker_take;
+  logic markers_in;
   logic [31:0] version_q;
   logic done_q;
+
+  assign marker_take = (state_q == COMMIT_MARKER) ? (~marked_q & stage_ready_i) : '0;
+  assign markers_in  = (state_q == COMMIT_MARKER) && ((marked_q | marker_take) == '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= COMMIT_IDLE;
+      marked_q  <= '0;
       version_q <= '0;
       done_q    <= 1'b0;
     end else begin
@@ -63,11 +74,13 @@ module sdr_regs_commit
       unique case (state_q)
         COMMIT_IDLE: begin
           if (start_i) begin
-            state_q <= COMMIT_MARKER;
+            state_q  <= COMMIT_MARKER;
+            marked_q <= '0;
           end
         end
         COMMIT_MARKER: begin
-          if (fdb_stage_ready_i) begin
+          marked_q <= marked_q | marker_take;
+          if (markers_in) begin
             state_q <= COMMIT_TOKEN;
           end
         end
@@ -89,41 +102,72 @@ module sdr_regs_commit
 
   assign busy_o = (state_q != COMMIT_IDLE);
   assign marker_pending_o = (state_q == COMMIT_MARKER);
+  assign latch_o = markers_in;
   assign done_o = done_q;
   assign version_o = version_q;
   assign commit_req_o = (state_q == COMMIT_TOKEN);
 
-  // At most stage_fdb entries go in between two markers, so the slot that
-  // the FDB keeps for a marker is never taken by an entry.
-  localparam int unsigned SEG_W = $clog2(CFG.stage_fdb + 1);
+  // ===========================================================================
+  // Staging lanes
+  // ===========================================================================
 
-  logic [SEG_W-1:0] seg_count_q;
+  // At most stage depth entries go in between two markers, so the slot that
+  // a unit keeps for the marker is never taken by an entry.
+  localparam int unsigned DEPTH_MAX = 64;
+  localparam int unsigned SEG_W = $clog2(DEPTH_MAX + 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_count_q <= '0;
-    end else if (state_q == COMMIT_MARKER || host_fence_i) begin
-      seg_count_q <= '0;
-    end else if (data_valid_i) begin
-      seg_count_q <= seg_count_q + SEG_W'(1);
+  function automatic int unsigned lane_depth(input int unsigned lane);
+    unique case (lane)
+      0: return CFG.stage_fdb;
+      1: return CFG.stage_sid;
+      2: return CFG.stage_psfp;
+      default: return CFG.stage_frer;
+    endcase
+  endfunction
+
+  for (genvar l = 0; l < NLANE; l++) begin : g_lane
+    logic [SEG_W-1:0] seg_count_q;
+    logic push;
+
+    assign push = data_valid_i && (data_lane_i == LANE_W'(l));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seg_count_q <= '0;
+      end else if (marker_take[l] || host_fence_i) begin
+        seg_count_q <= '0;
+      end else if (push) begin
+        seg_count_q <= seg_count_q + SEG_W'(1);
+      end
     end
-  end
 
-  assign stage_full_o = (seg_count_q == SEG_W'(CFG.stage_fdb)) || !fdb_stage_ready_i;
+    assign stage_full_o[l] = (seg_count_q == SEG_W'(lane_depth(l))) || !stage_ready_i[l];
 
-  // the marker goes ahead of every later host write
-  always_comb begin
-    if (state_q == COMMIT_MARKER) begin
-      fdb_stage_valid_o = 1'b1;
-      fdb_stage_o       = '{marker: 1'b1, tbl: '0, index: '0, data: '0};
-    end else begin
-      fdb_stage_valid_o = data_valid_i;
-      fdb_stage_o       = data_i;
+    // the marker goes ahead of every later host write
+    always_comb begin
+      if (state_q == COMMIT_MARKER) begin
+        stage_valid_o[l] = !marked_q[l];
+        stage_o[l]       = '{marker: 1'b1, tbl: '0, index: '0, data: '0};
+      end else begin
+        stage_valid_o[l] = push;
+        stage_o[l]       = data_i;
+      end
     end
+
+`ifndef SYNTHESIS
+    a_segment_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) push |-> (seg_count_q < SEG_W'(lane_depth(
+        l
+    ))))
+    else $error("sdr_regs_commit: lane %0d staged past its depth", l);
+    a_stage_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) push |-> stage_ready_i[l])
+    else $error("sdr_regs_commit: lane %0d write without room", l);
+`endif
   end
 
   // ===========================================================================
-  // Class maps: staged, latched by a request, in operation after it
+  // Class maps: staged, latched with the markers, in operation after done
   // ===========================================================================
 
   logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] staged_q;
@@ -141,7 +185,7 @@ module sdr_regs_commit
       oper_q            <= '0;
     end else begin
       for (int p = 0; p < NPORTS; p++) begin
-        if (start_i && !busy_o) begin
+        if (markers_in) begin
           latched_q[p]         <= staged_q[p];
           latched_written_q[p] <= written_q[p];
           written_q[p]         <= 1'b0;
@@ -174,9 +218,12 @@ module sdr_regs_commit
   a_no_data_behind_marker :
   assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !marker_pending_o)
   else $error("sdr_regs_commit: staged write while a marker waits");
-  a_data_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !stage_full_o)
-  else $error("sdr_regs_commit: staged write without room");
+  // A host reset between two marker pushes would leave a split commit, and
+  // every unit is ready for its marker at a request, so all go in at once.
+  a_markers_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == COMMIT_MARKER) && (marker_take != '0) |-> markers_in)
+  else $error("sdr_regs_commit: markers pushed in different cycles");
   a_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) commit_ack_i |-> commit_req_o)
   else $error("sdr_regs_commit: commit acknowledged without a request");

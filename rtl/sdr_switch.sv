@@ -42,7 +42,7 @@ module sdr_switch
 
   localparam int unsigned NCTX = CFG.num_ctx;
   localparam int unsigned NQ = CFG.num_queues;
-  localparam int unsigned NLANES = 4 + CFG.num_ports;
+  localparam int unsigned NLANES = 6 + CFG.num_ports;
 
   // ===========================================================================
   // Resets
@@ -125,6 +125,52 @@ module sdr_switch
   sdr_tbl_rd_req_t fdb_hrd;
   logic fdb_hrd_rsp_valid;
   sdr_tbl_rd_rsp_t fdb_hrd_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  // requests to the units that are not built yet are not read
+  logic sid_stage_valid;
+  logic sid_stage_ready;
+  sdr_stage_t sid_stage;
+  logic sid_hrd_valid;
+  logic sid_hrd_ready;
+  sdr_tbl_rd_req_t sid_hrd;
+  logic sid_hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t sid_hrd_rsp;
+  logic psfp_stage_valid;
+  logic psfp_stage_ready;
+  sdr_stage_t psfp_stage;
+  logic psfp_hrd_valid;
+  logic psfp_hrd_ready;
+  sdr_tbl_rd_req_t psfp_hrd;
+  logic psfp_hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t psfp_hrd_rsp;
+  logic frer_stage_valid;
+  logic frer_stage_ready;
+  sdr_stage_t frer_stage;
+  logic frer_hrd_valid;
+  logic frer_hrd_ready;
+  sdr_tbl_rd_req_t frer_hrd;
+  logic frer_hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t frer_hrd_rsp;
+
+  // unit registers, commit steps and stream status
+  logic gcl_ureg_valid;
+  logic gcl_ureg_ready;
+  sdr_ureg_req_t gcl_ureg;
+  logic gcl_ureg_rsp_valid;
+  sdr_ureg_rsp_t gcl_ureg_rsp;
+  sdr_bank_stat_t gcl_stat;
+  logic sg_ureg_valid;
+  logic sg_ureg_ready;
+  sdr_ureg_req_t sg_ureg;
+  logic sg_ureg_rsp_valid;
+  sdr_ureg_rsp_t sg_ureg_rsp;
+  sdr_bank_stat_t sg_stat;
+  logic stream_blocked;
+  sdr_commit_evt_t commit_evt;
+  sdr_stat_evt_t sf_stat;
+  sdr_stat_evt_t rf_stat;
+  sdr_ts_evt_t [NMAC-1:0] ts_evt;
+  // verilator lint_on UNUSEDSIGNAL
 
   // queues, dispatch and egress
   logic [NQ-1:0] hoq_valid;
@@ -341,7 +387,7 @@ module sdr_switch
       .cpu_tx_o       (cpu_tx_o),
       .cpu_tx_tready_i(cpu_tx_tready_i),
       .tx_done_o      (tx_done),
-      .cnt_o          (cnt_evt[NLANES-1:4])
+      .cnt_o          (cnt_evt[NLANES-1:6])
   );
 
   // ===========================================================================
@@ -357,38 +403,129 @@ module sdr_switch
       .now_o (now)
   );
 
+  // Stand-ins until sdr_streamid, sdr_psfp, sdr_frer, sdr_gcl and sdr_egress
+  // drive these: staged entries are taken and dropped, table reads and unit
+  // register accesses are answered in the next cycle (tables with zero, unit
+  // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
+  logic [2:0] hrd_stub_q;
+  logic [1:0] ureg_stub_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hrd_stub_q  <= '0;
+      ureg_stub_q <= '0;
+    end else begin
+      hrd_stub_q  <= {frer_hrd_valid, psfp_hrd_valid, sid_hrd_valid};
+      ureg_stub_q <= {sg_ureg_valid, gcl_ureg_valid};
+    end
+  end
+
+  assign sid_stage_ready = 1'b1;
+  assign psfp_stage_ready = 1'b1;
+  assign frer_stage_ready = 1'b1;
+  assign sid_hrd_ready = 1'b1;
+  assign psfp_hrd_ready = 1'b1;
+  assign frer_hrd_ready = 1'b1;
+  assign {frer_hrd_rsp_valid, psfp_hrd_rsp_valid, sid_hrd_rsp_valid} = hrd_stub_q;
+  assign sid_hrd_rsp = '0;
+  assign psfp_hrd_rsp = '0;
+  assign frer_hrd_rsp = '0;
+
+  // sdr_gcl replaces this
+  assign gcl_ureg_ready = 1'b1;
+  assign gcl_ureg_rsp_valid = ureg_stub_q[0];
+  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
+  assign gcl_stat = '0;
+
+  // sdr_psfp replaces this
+  assign sg_ureg_ready = 1'b1;
+  assign sg_ureg_rsp_valid = ureg_stub_q[1];
+  assign sg_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
+  assign sg_stat = '0;
+  assign stream_blocked = 1'b0;
+  assign sf_stat = '0;
+  assign cnt_evt[4] = '0;
+
+  // sdr_frer replaces this
+  assign rf_stat = '0;
+  assign cnt_evt[5] = '0;
+
+  // sdr_egress replaces this
+  assign ts_evt = '0;
+
   sdr_regs #(
       .CFG       (CFG),
       .NLANES    (NLANES),
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_regs (
-      .clk                (clk),
-      .core_rst_n         (core_rst_n),
-      .host_rst_n         (host_rst_n),
-      .core_fence_i       (core_fence),
-      .host_fence_i       (host_fence),
-      .axil_req_i         (axil_req_i),
-      .axil_rsp_o         (axil_rsp_o),
-      .irq_o              (irq_o),
-      .init_done_o        (regs_init_done),
-      .core_ready_i       (init_done),
-      .rcfg_o             (rcfg),
-      .tctl_o             (tctl),
-      .now_i              (now),
-      .commit_req_o       (commit_req),
-      .commit_ack_i       (commit_ack),
-      .commit_done_i      (commit_done),
-      .fdb_stage_valid_o  (fdb_stage_valid),
-      .fdb_stage_ready_i  (fdb_stage_ready),
-      .fdb_stage_o        (fdb_stage),
-      .fdb_hrd_valid_o    (fdb_hrd_valid),
-      .fdb_hrd_ready_i    (fdb_hrd_ready),
-      .fdb_hrd_o          (fdb_hrd),
-      .fdb_hrd_rsp_valid_i(fdb_hrd_rsp_valid),
-      .fdb_hrd_rsp_i      (fdb_hrd_rsp),
-      .free_cells_i       (free_cells),
-      .cnt_i              (cnt_evt)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .host_rst_n          (host_rst_n),
+      .core_fence_i        (core_fence),
+      .host_fence_i        (host_fence),
+      .axil_req_i          (axil_req_i),
+      .axil_rsp_o          (axil_rsp_o),
+      .irq_o               (irq_o),
+      .init_done_o         (regs_init_done),
+      .core_ready_i        (init_done),
+      .rcfg_o              (rcfg),
+      .tctl_o              (tctl),
+      .now_i               (now),
+      .commit_req_o        (commit_req),
+      .commit_ack_i        (commit_ack),
+      .commit_done_i       (commit_done),
+      .commit_evt_o        (commit_evt),
+      .fdb_stage_valid_o   (fdb_stage_valid),
+      .fdb_stage_ready_i   (fdb_stage_ready),
+      .fdb_stage_o         (fdb_stage),
+      .fdb_hrd_valid_o     (fdb_hrd_valid),
+      .fdb_hrd_ready_i     (fdb_hrd_ready),
+      .fdb_hrd_o           (fdb_hrd),
+      .fdb_hrd_rsp_valid_i (fdb_hrd_rsp_valid),
+      .fdb_hrd_rsp_i       (fdb_hrd_rsp),
+      .sid_stage_valid_o   (sid_stage_valid),
+      .sid_stage_ready_i   (sid_stage_ready),
+      .sid_stage_o         (sid_stage),
+      .sid_hrd_valid_o     (sid_hrd_valid),
+      .sid_hrd_ready_i     (sid_hrd_ready),
+      .sid_hrd_o           (sid_hrd),
+      .sid_hrd_rsp_valid_i (sid_hrd_rsp_valid),
+      .sid_hrd_rsp_i       (sid_hrd_rsp),
+      .psfp_stage_valid_o  (psfp_stage_valid),
+      .psfp_stage_ready_i  (psfp_stage_ready),
+      .psfp_stage_o        (psfp_stage),
+      .psfp_hrd_valid_o    (psfp_hrd_valid),
+      .psfp_hrd_ready_i    (psfp_hrd_ready),
+      .psfp_hrd_o          (psfp_hrd),
+      .psfp_hrd_rsp_valid_i(psfp_hrd_rsp_valid),
+      .psfp_hrd_rsp_i      (psfp_hrd_rsp),
+      .frer_stage_valid_o  (frer_stage_valid),
+      .frer_stage_ready_i  (frer_stage_ready),
+      .frer_stage_o        (frer_stage),
+      .frer_hrd_valid_o    (frer_hrd_valid),
+      .frer_hrd_ready_i    (frer_hrd_ready),
+      .frer_hrd_o          (frer_hrd),
+      .frer_hrd_rsp_valid_i(frer_hrd_rsp_valid),
+      .frer_hrd_rsp_i      (frer_hrd_rsp),
+      .gcl_ureg_valid_o    (gcl_ureg_valid),
+      .gcl_ureg_ready_i    (gcl_ureg_ready),
+      .gcl_ureg_o          (gcl_ureg),
+      .gcl_ureg_rsp_valid_i(gcl_ureg_rsp_valid),
+      .gcl_ureg_rsp_i      (gcl_ureg_rsp),
+      .gcl_stat_i          (gcl_stat),
+      .sg_ureg_valid_o     (sg_ureg_valid),
+      .sg_ureg_ready_i     (sg_ureg_ready),
+      .sg_ureg_o           (sg_ureg),
+      .sg_ureg_rsp_valid_i (sg_ureg_rsp_valid),
+      .sg_ureg_rsp_i       (sg_ureg_rsp),
+      .sg_stat_i           (sg_stat),
+      .stream_blocked_i    (stream_blocked),
+      .free_cells_i        (free_cells),
+      .cnt_i               (cnt_evt),
+      .sf_stat_i           (sf_stat),
+      .rf_stat_i           (rf_stat),
+      .ts_i                (ts_evt)
   );
 
   // ===========================================================================
