@@ -274,6 +274,67 @@ The counter RAMs hold 22 port counters per port (15,488 bits in the zone
 build), 8 per recovery function (131,072 bits) and 6 per stream filter
 (196,608 bits).
 
+7.1 Counter banks
+-----------------
+
+Counters are kept only in RAM. A bank is one RAM of rows with one
+read-modify-write pipeline. A row holds the counters that one event can
+change: the frame and byte counters of a port, two drop counters of a port,
+the six counters of a stream filter or the eight of a recovery function. Every
+event source writes at most one event per cycle into a FIFO of its own, and the
+bank serves its FIFOs round-robin, so an event changes exactly one row. The
+banks are listed below, with their worst sustained rate in events per cycle at
+the line rates of section 8.1.
+
+==============  ===============================  =====  ============  =========  =========
+Bank            Sources (FIFO depth)             Rows   Row           Zone bits  Worst rate
+==============  ===============================  =====  ============  =========  =========
+ingress         receive contexts (8)             4 per  2 x 64        5,632      0.44
+                                                 port
+classification  FDB, join, sdr_psfp and          5 per  2 x 64        7,040      0.26
+                sdr_frer drop lanes (16 each)    port
+admission 0, 1  admission, ports of even and     2 per  2 x 64        1,536,     0.59
+                odd number (16)                  port                 1,280
+egress          one per port (2)                 1 per  2 x 64        1,408      0.13
+                                                 port
+stream filter   sdr_psfp statistics (16)         512    6 x 64        196,608    0.13
+recovery        sdr_frer statistics (16)         256    8 x 64        131,072    0.39
+==============  ===============================  =====  ============  =========  =========
+
+The rates follow from the frame rates of section 8.1. A receive context ends at
+most one frame every 11.5 cycles at 10 Gb/s, a runt included (25 wire bytes),
+which gives 0.44 for the five ports of the backbone build. A descriptor, at
+most 0.13 per cycle, causes at most one learning failure and one drop in
+classification, one refused copy per egress port and two recovery events. The
+background scan of sdr_frer adds at most one reset per passed frame. Egress
+carries at most the frame rate of its port, because no egress is
+oversubscribed, so a broadcast adds one event to each egress FIFO and never
+several to one. The admission lane is split by port parity because a broadcast
+of minimum frames with every copy refused reaches 0.98 events per cycle in the
+zone build.
+
+A bank of more than 4,096 bits sits on one-port macros behind sdr_ram_sp. It
+alternates read and write cycles and takes one event every two cycles (0.5).
+A smaller bank uses sdr_ram_1r1w and takes one event per cycle (1.0), except
+that an event right behind another one of the same row waits one cycle. Every
+worst rate stays below the bank's capacity with room for host reads. After a
+commit hold the descriptor arbiter catches up at one descriptor every 4
+cycles, which can raise the classification and recovery banks to 0.5 for a
+while. Their 16-entry FIFOs absorb that backlog, and every FIFO asserts that
+it is never full when an event arrives.
+
+The pipeline reads the row (stage 1), adds the low 32 bits of every counter
+(stage 2) and the high 32 bits with the carry (stage 3), and writes the row
+back. A one-port bank writes in the next write cycle. A row read while the
+previous event of the same row has not been written takes that event's result
+from the write register (same-address bypass). A host read takes the next
+read slot when no event waits, or at once after it has waited 16 cycles, so
+it returns within 40 cycles. A counter trails its event by at most 256
+cycles, which covers a full FIFO of every source of the bank.
+
+After a core reset every bank writes zero into each row, one per cycle, before
+STATUS.READY rises (512 cycles for the stream filter bank).
+
 8 Budgets
 =========
 
