@@ -986,7 +986,8 @@ Offset   Name            Access  Reset       Domain  Fields
 =======  ==============  ======  ==========  ======  ===========================================
 
 A read of TS_POP on an empty FIFO returns zero and pops nothing. A timestamp
-that finds the FIFO full is discarded and sets OVERFLOW.
+that finds the FIFO full is discarded and sets OVERFLOW. TS_NS and TS_SEC of a
+port hold the entry popped by the last TS_POP read of that port with VALID = 1.
 
 11.7 Counters
 -------------
@@ -996,7 +997,9 @@ high word at +4. A read of the low word returns it and latches the high word of
 the same counter, and the next read of +4 returns the latched word. A read of
 +4 that does not follow a read of the low word of the same counter returns the
 high word as it is then. The latch is host-domain state. Counters are cleared
-only by rst_core_n and wrap at 2^64.
+only by rst_core_n and wrap at 2^64. A counter trails the decision that
+counts an event (the ingress check, the verdict of a unit, the admission of a
+copy, or the last beat accepted by the MAC) by at most 256 cycles.
 
 Port p has the counters at 0x10000 + p x 0x100 + id x 8 listed below. Ids 5 to
 8 and 26 to 31 are unmapped.
@@ -1289,6 +1292,10 @@ Word.bits      Field               Meaning
 A commit request returns SLVERR (BAD_VALUE) when a written admin bank with
 ENABLE = 1 has a list length of 0 or a cycle time below 1,000 ns (port gate)
 or 10,000 ns (stream gate).
+
+The host domain holds one CHANGE_TIME latch for all port and stream gates. A
+read of CHANGE_TIME_HI returns the high word latched by the last
+CHANGE_TIME_LO read of any gate, or zero after a host reset.
 
 12 Drops
 ========
