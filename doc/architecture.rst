@@ -289,14 +289,14 @@ the line rates of section 8.1.
 ==============  ===============================  =====  ============  =========  =========
 Bank            Sources (FIFO depth)             Rows   Row           Zone bits  Worst rate
 ==============  ===============================  =====  ============  =========  =========
-ingress         receive contexts (8)             4 per  2 x 64        5,632      0.44
+ingress         lane 0, receive contexts (8)     4 per  2 x 64        5,632      0.44
                                                  port
-classification  FDB, join, sdr_psfp and          5 per  2 x 64        7,040      0.26
-                sdr_frer drop lanes (16 each)    port
-admission 0, 1  admission, ports of even and     2 per  2 x 64        1,536,     0.59
-                odd number (16)                  port                 1,280
-egress          one per port (2)                 1 per  2 x 64        1,408      0.13
-                                                 port
+classification  lanes 1, 2, 4 and 5: FDB, join,  5 per  2 x 64        7,040      0.26
+                sdr_psfp, sdr_frer (16 each)     port
+admission 0, 1  lane 3, admission, ports of      2 per  2 x 64        1,536,     0.59
+                even and odd number (16)         port                 1,280
+egress          lanes 6 and up, one per port     1 per  2 x 64        1,408      0.13
+                (2)                              port
 stream filter   sdr_psfp statistics (16)         512    6 x 64        196,608    0.13
 recovery        sdr_frer statistics (16)         256    8 x 64        131,072    0.39
 ==============  ===============================  =====  ============  =========  =========

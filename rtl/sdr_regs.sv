@@ -91,11 +91,8 @@ module sdr_regs
     // status, count events and timestamps
     input  logic            [SDR_CELL_CNT_W-1:0] free_cells_i,
     input  sdr_cnt_evt_t    [        NLANES-1:0] cnt_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // stream filter and recovery counters are not kept yet
     input  sdr_stat_evt_t                        sf_stat_i,
     input  sdr_stat_evt_t                        rf_stat_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  sdr_ts_evt_t     [          NMAC-1:0] ts_i
 );
 
@@ -119,6 +116,7 @@ module sdr_regs
   localparam int unsigned ERR_UNMAPPED = 0;
   localparam int unsigned ERR_STAGE_FULL = 1;
   localparam int unsigned ERR_BANK_LATCHED = 2;
+  localparam int unsigned ERR_BAD_WRITE = 4;
   localparam int unsigned ERR_BAD_VALUE = 5;
   localparam int unsigned ERR_COMMIT_BUSY = 6;
 
@@ -223,8 +221,6 @@ module sdr_regs
   logic is_ureg;
   logic ureg_gcl;
   logic [SDR_PORT_W-1:0] reg_port;
-  logic [SDR_PORT_W-1:0] cnt_port;
-  logic [4:0] cnt_id;
   logic cnt_high;
 
   assign is_port_page = (acc_addr_q[AW-1:12] == 'h01);
@@ -234,8 +230,6 @@ module sdr_regs
   assign is_ureg = (acc_addr_q[AW-1:17] == 3'b011) || acc_addr_q[AW-1];
   assign ureg_gcl = (acc_addr_q[AW-1:AW-2] == 2'b10);
   assign reg_port = SDR_PORT_W'(acc_addr_q[10:6]);
-  assign cnt_port = SDR_PORT_W'(acc_addr_q[15:8]);
-  assign cnt_id = acc_addr_q[7:3];
   assign cnt_high = acc_addr_q[2];
 
   // table of an address: lane, table select and entry index
@@ -285,8 +279,7 @@ module sdr_regs
   // hooks into the counters, commit engine, timestamps and register file
   logic cnt_rd_req;
   logic cnt_rsp_valid;
-  logic [2*SDR_CNT_W-1:0] cnt_rsp;
-  logic [SDR_CNT_W-1:0] cnt_value;
+  logic [SDR_CNT_W-1:0] cnt_rsp;
   logic commit_start;
   logic marker_pending;
   logic [NLANE-1:0] stage_full;
@@ -303,7 +296,6 @@ module sdr_regs
   logic [LATCH_W-1:0] file_latch;
   logic bad_bank;
 
-  assign cnt_value  = cnt_id[0] ? cnt_rsp[SDR_CNT_W+:SDR_CNT_W] : cnt_rsp[SDR_CNT_W-1:0];
   assign time_issue = (eng_q == ENG_TIME) && !time_busy;
   assign bad_bank   = gcl_stat_i.bad_bank || sg_stat_i.bad_bank;
 
@@ -374,12 +366,15 @@ module sdr_regs
       ENG_TS_POP: respond = ts_pop_valid;
       ENG_UREG_RSP: begin
         respond = ureg_rsp_valid;
-        unique case (ureg_rsp.err)
-          SDR_UREG_LATCHED: rsp_err[ERR_BANK_LATCHED] = 1'b1;
-          SDR_UREG_BAD_VALUE: rsp_err[ERR_BAD_VALUE] = 1'b1;
-          SDR_UREG_UNMAPPED: rsp_err[ERR_UNMAPPED] = 1'b1;
-          default: ;
-        endcase
+        if (ureg_rsp.err == SDR_UREG_UNMAPPED) begin
+          rsp_err[ERR_UNMAPPED] = 1'b1;
+        end else if (ureg_rsp.bad_write) begin
+          rsp_err[ERR_BAD_WRITE] = 1'b1;
+        end else if (ureg_rsp.err == SDR_UREG_LATCHED) begin
+          rsp_err[ERR_BANK_LATCHED] = 1'b1;
+        end else if (ureg_rsp.err == SDR_UREG_BAD_VALUE) begin
+          rsp_err[ERR_BAD_VALUE] = 1'b1;
+        end
       end
       default: ;
     endcase
@@ -465,8 +460,8 @@ module sdr_regs
     rsp_latch       = file_latch;
     unique case (eng_q)
       ENG_COUNTER: begin
-        rsp_data  = cnt_high ? cnt_value[63:32] : cnt_value[31:0];
-        rsp_latch = LATCH_W'(cnt_value[63:32]);
+        rsp_data  = cnt_high ? cnt_rsp[63:32] : cnt_rsp[31:0];
+        rsp_latch = LATCH_W'(cnt_rsp[63:32]);
       end
       ENG_TABLE_RSP: rsp_data = hrd_rsp[tbl_lane].data[32*acc_addr_q[3:2]+:32];
       ENG_TS_POP: begin
@@ -636,10 +631,11 @@ module sdr_regs
       .rst_n         (core_rst_n),
       .init_done_o   (init_done_o),
       .cnt_i         (cnt_i),
+      .sf_stat_i     (sf_stat_i),
+      .rf_stat_i     (rf_stat_i),
       .learn_fail_o  (learn_fail),
       .rd_req_i      (cnt_rd_req),
-      .rd_port_i     (cnt_port),
-      .rd_word_i     (cnt_id[4:1]),
+      .rd_addr_i     (acc_addr_q[15:3]),
       .rd_rsp_valid_o(cnt_rsp_valid),
       .rd_data_o     (cnt_rsp)
   );

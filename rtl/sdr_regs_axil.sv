@@ -180,14 +180,18 @@ module sdr_regs_axil
       endcase
     end
 
-    // counters
+    // port, recovery function and stream filter counters
     if (addr[AW-1:16] == 4'h1) begin
       port = addr[15:8];
       id   = addr[7:3];
-      if (32'(port) < CFG.num_ports && (id <= 5'd4 || (id >= 5'd9 && id <= 5'd25))) begin
-        d.mapped    = 1'b1;
-        d.read_only = 1'b1;
+      if (addr[15]) begin
+        d.mapped = (32'(addr[14:6]) < CFG.num_filters) && (addr[5:3] <= 3'd5);
+      end else if (addr[14]) begin
+        d.mapped = (32'(addr[13:6]) < CFG.num_recovery);
+      end else begin
+        d.mapped = (32'(port) < CFG.num_ports) && (id <= 5'd4 || (id >= 5'd9 && id <= 5'd25));
       end
+      d.read_only = 1'b1;
     end
 
     // staged tables, words 1 to 3 written into the holding register

@@ -1,266 +1,340 @@
 // =============================================================================
-// sdr_regs_cnt_bank.sv : one port's 64-bit counters in a one-port RAM
+// sdr_regs_cnt_bank.sv : counter RAM with one read-modify-write pipeline
 // =============================================================================
 
 module sdr_regs_cnt_bank
   import sdr_pkg::*;
 #(
-    parameter  int unsigned NLANES = 15,
-    localparam int unsigned WORDS  = 16,
-    localparam int unsigned WORD_W = 2 * SDR_CNT_W,
-    localparam int unsigned ID_W   = 5
+    parameter  int unsigned NSRC       = 1,
+    parameter  int unsigned ROWS       = 16,
+    parameter  int unsigned NCNT       = 2,
+    parameter  int unsigned INC_W      = 1,
+    parameter  int unsigned FIFO_DEPTH = 16,
+    localparam int unsigned ROW_A      = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned CNT_A      = (NCNT > 1) ? $clog2(NCNT) : 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    output logic                                    init_done_o,
-    // events of this port, at most one per lane and cycle
-    input  logic [       NLANES-1:0]                evt_valid_i,
-    input  logic [       NLANES-1:0][     ID_W-1:0] evt_id_i,
-    input  logic [       NLANES-1:0][SDR_LEN_W-1:0] evt_bytes_i,
-    // host read of one word, one request outstanding
-    input  logic                                    rd_req_i,
-    input  logic [$clog2(WORDS)-1:0]                rd_word_i,
-    output logic                                    rd_rsp_valid_o,
-    output logic [       WORD_W-1:0]                rd_data_o
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    output logic                                       init_done_o,
+    // events, at most one per source and cycle
+    input  logic [     NSRC-1:0]                       evt_valid_i,
+    input  logic [     NSRC-1:0][ROW_A-1:0]            evt_row_i,
+    input  logic [     NSRC-1:0][ NCNT-1:0][INC_W-1:0] evt_incr_i,
+    // host read of one counter, one outstanding
+    input  logic                                       rd_req_i,
+    input  logic [    ROW_A-1:0]                       rd_row_i,
+    input  logic [    CNT_A-1:0]                       rd_cnt_i,
+    output logic                                       rd_rsp_valid_o,
+    output logic [SDR_CNT_W-1:0]                       rd_data_o
 );
 
-  localparam int unsigned WORD_A = $clog2(WORDS);
-  localparam int unsigned IDS = 2 * WORDS;
+  localparam int unsigned ROW_W = NCNT * SDR_CNT_W;
+  localparam int unsigned HALF_W = SDR_CNT_W / 2;
+  localparam int unsigned SRC_A = (NSRC > 1) ? $clog2(NSRC) : 1;
+  localparam int unsigned HOST_WAIT = 16;
+  localparam int unsigned AGE_W = $clog2(HOST_WAIT + 1);
+  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(HOST_WAIT);
 
-  // A word holds counters 2w (bits 63:0) and 2w + 1 (bits 127:64). A frame
-  // event names the frame counter of a pair, and its bytes go to the next id.
-  localparam logic [IDS-1:0] IDS_USED = 32'h03FF_FE1F;
-  localparam logic [IDS-1:0] IDS_BYTES = 32'h0000_000A;
+  // Banks up to 4,096 bits stay in flops with a read and a write port and
+  // take an event every cycle. Larger banks sit on one-port macros and
+  // alternate read and write cycles.
+  localparam bit DUAL = (ROWS * ROW_W <= 4096);
 
-  // Pending increments are sized for every lane hitting one counter in
-  // every cycle of the longest service interval: 16 words served once per
-  // read slot, a slot every 2 cycles and at most every other slot taken by
-  // a host read, so 64 cycles plus the 4-cycle pipeline.
-  localparam int unsigned SERVICE_CYCLES = 4 * WORDS + 4;
-  localparam int unsigned COUNT_W = $clog2(NLANES * SERVICE_CYCLES + 1);
-  localparam int unsigned BYTES_W = $clog2(NLANES * SERVICE_CYCLES * (2 ** SDR_LEN_W) + 1);
+  // A macro is 256 rows deep, so a one-port bank asks for at least that many
+  // and leaves the rows past ROWS unused.
+  localparam int unsigned RAM_ROWS = (DUAL || ROWS >= 256) ? ROWS : 256;
+  localparam int unsigned RAM_A = $clog2(RAM_ROWS);
+
+  typedef struct packed {
+    logic [ROW_A-1:0] row;
+    logic [NCNT-1:0][INC_W-1:0] incr;
+  } event_t;
 
   // ===========================================================================
-  // Pending increments per counter
+  // Source FIFOs
   // ===========================================================================
 
-  logic [IDS-1:0][BYTES_W-1:0] pend_q;
-  logic [IDS-1:0][BYTES_W-1:0] pend_inc;
-  logic [WORDS-1:0] word_pend;
-  logic take;
-  logic [WORD_A-1:0] take_word;
+  logic   [NSRC-1:0] fifo_in_ready;
+  logic   [NSRC-1:0] fifo_valid;
+  logic   [NSRC-1:0] fifo_take;
+  event_t [NSRC-1:0] fifo_head;
 
-  always_comb begin
-    pend_inc = '0;
-    for (int id = 0; id < IDS; id++) begin
-      for (int l = 0; l < NLANES; l++) begin
-        if (IDS_BYTES[id]) begin
-          if (evt_valid_i[l] && (evt_id_i[l] == ID_W'(id - 1))) begin
-            pend_inc[id] = pend_inc[id] + BYTES_W'(evt_bytes_i[l]);
-          end
-        end else if (IDS_USED[id]) begin
-          if (evt_valid_i[l] && (evt_id_i[l] == ID_W'(id))) begin
-            pend_inc[id] = pend_inc[id] + BYTES_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar id = 0; id < IDS; id++) begin : g_pend
-    if (IDS_USED[id]) begin : g_used
-      localparam int unsigned PEND_W = IDS_BYTES[id] ? BYTES_W : COUNT_W;
-      logic [PEND_W-1:0] count_q;
-      logic [PEND_W:0] next;
-      logic cleared;
-
-      assign cleared = take && (take_word == WORD_A'(id / 2));
-      assign next = (cleared ? '0 : {1'b0, count_q}) + (PEND_W + 1)'(pend_inc[id]);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= '0;
-        end else begin
-          count_q <= next[PEND_W-1:0];
-        end
-      end
-
-      assign pend_q[id] = BYTES_W'(count_q);
-
-`ifndef SYNTHESIS
-      a_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n) !next[PEND_W])
-      else $error("sdr_regs_cnt_bank: pending increment of id %0d overflowed", id);
-`endif
-    end else begin : g_unused
-      assign pend_q[id] = '0;
-    end
-  end
-
-  for (genvar w = 0; w < WORDS; w++) begin : g_word_pend
-    assign word_pend[w] = (pend_q[2*w] != '0) || (pend_q[2*w+1] != '0);
+  for (genvar s = 0; s < NSRC; s++) begin : g_src
+    sdr_fifo #(
+        .T    (event_t),
+        .DEPTH(FIFO_DEPTH)
+    ) u_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (evt_valid_i[s]),
+        .in_ready_o (fifo_in_ready[s]),
+        .in_data_i  ('{row: evt_row_i[s], incr: evt_incr_i[s]}),
+        .out_valid_o(fifo_valid[s]),
+        .out_ready_i(fifo_take[s]),
+        .out_data_o (fifo_head[s]),
+        .count_o    ()
+    );
   end
 
   // ===========================================================================
-  // Slots: zero sweep, then a read slot and a write slot in turn
+  // Issue: one row read per slot, host or event
   // ===========================================================================
 
   logic sweep_q;
-  logic [WORD_A-1:0] sweep_word_q;
+  logic [ROW_A-1:0] sweep_row_q;
   logic write_slot_q;
-  logic host_pend_q;
-  logic [WORD_A-1:0] host_word_q;
-  logic [3:1] rmw_q;
-  logic host_rd_q;
-  logic [WORD_A-1:0] rmw_word_q;
-  logic [WORD_A-1:0] wr_word_q;
-  logic [1:0][BYTES_W-1:0] inc_q;
-  logic [WORD_W-1:0] data_q;
-  logic [WORD_W-1:0] sum_q;
-  logic [WORDS-1:0] arb_req;
-  logic [WORDS-1:0] arb_gnt;
-  logic arb_valid;
   logic read_slot;
+  logic [NSRC-1:0] arb_gnt;
+  logic [SRC_A-1:0] arb_idx;
+  logic arb_valid;
+  event_t grant;
+  logic hazard;
+  logic take;
+  logic host_pend_q;
+  logic [ROW_A-1:0] host_row_q;
+  logic [CNT_A-1:0] host_cnt_q;
+  logic [AGE_W-1:0] host_age_q;
   logic host_issue;
 
-  logic ram_req;
-  logic ram_we;
-  logic [WORD_A-1:0] ram_addr;
-  logic [WORD_W-1:0] ram_wdata;
-  logic [WORD_W-1:0] ram_rdata;
+  // stage registers
+  logic b_valid_q;
+  logic b_host_q;
+  logic [ROW_A-1:0] b_row_q;
+  logic [NCNT-1:0][INC_W-1:0] b_incr_q;
+  logic c_valid_q;
+  logic [ROW_A-1:0] c_row_q;
+  logic [NCNT-1:0][HALF_W-1:0] c_low_q;
+  logic [NCNT-1:0][HALF_W-1:0] c_high_q;
+  logic [NCNT-1:0] c_carry_q;
+  logic w_valid_q;
+  logic w_pend_q;
+  logic [ROW_A-1:0] w_row_q;
+  logic [ROW_W-1:0] w_data_q;
 
-  assign read_slot = !sweep_q && !write_slot_q;
-  assign host_issue = read_slot && host_pend_q;
+  assign read_slot = !sweep_q && (DUAL || !write_slot_q);
+  assign grant = fifo_head[arb_idx];
 
-  // the word read one slot ago is written back only after this slot
-  assign arb_req = word_pend & ~((rmw_q[2] ? WORDS'(1) : '0) << rmw_word_q);
-  assign take = read_slot && !host_pend_q && arb_valid;
+  // a row one stage ahead has no result yet to bypass, so it waits a cycle
+  assign hazard = DUAL && b_valid_q && !b_host_q && (b_row_q == grant.row);
 
-  sdr_rr_arb #(
-      .N(WORDS)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (arb_req),
-      .take_i     (take),
-      .gnt_o      (arb_gnt),
-      .gnt_idx_o  (take_word),
-      .gnt_valid_o(arb_valid)
-  );
+  assign host_issue = read_slot && host_pend_q && (!arb_valid || hazard || (host_age_q == AGE_MAX));
+  assign take = read_slot && arb_valid && !hazard && !host_issue;
+
+  for (genvar s = 0; s < NSRC; s++) begin : g_take
+    assign fifo_take[s] = take && arb_gnt[s];
+  end
+
+  if (NSRC > 1) begin : g_arb
+    sdr_rr_arb #(
+        .N(NSRC)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_i      (fifo_valid),
+        .take_i     (take),
+        .gnt_o      (arb_gnt),
+        .gnt_idx_o  (arb_idx),
+        .gnt_valid_o(arb_valid)
+    );
+  end else begin : g_one_source
+    assign arb_gnt   = fifo_valid;
+    assign arb_idx   = '0;
+    assign arb_valid = fifo_valid[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_q      <= 1'b1;
-      sweep_word_q <= '0;
+      sweep_row_q  <= '0;
       write_slot_q <= 1'b0;
       host_pend_q  <= 1'b0;
-      rmw_q        <= '0;
-      host_rd_q    <= 1'b0;
+      host_age_q   <= '0;
     end else begin
       if (sweep_q) begin
-        sweep_word_q <= sweep_word_q + WORD_A'(1);
-        if (sweep_word_q == WORD_A'(WORDS - 1)) begin
+        sweep_row_q <= sweep_row_q + ROW_A'(1);
+        if (sweep_row_q == ROW_A'(ROWS - 1)) begin
           sweep_q <= 1'b0;
         end
       end else begin
         write_slot_q <= !write_slot_q;
       end
+
       if (rd_req_i) begin
         host_pend_q <= 1'b1;
+        host_age_q  <= '0;
       end else if (host_issue) begin
         host_pend_q <= 1'b0;
+      end else if (host_pend_q && host_age_q != AGE_MAX) begin
+        host_age_q <= host_age_q + AGE_W'(1);
       end
-      rmw_q     <= {rmw_q[2:1], take};
-      host_rd_q <= host_issue;
-    end
-  end
-
-  // read, add with the carry selected into the high half, write back
-  logic [WORD_W-1:0] sum;
-
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      logic [32:0] low;
-      logic [31:0] high;
-      low = {1'b0, data_q[h*SDR_CNT_W+:32]} + 33'(inc_q[h]);
-      high = data_q[h*SDR_CNT_W+32+:32];
-      sum[h*SDR_CNT_W+:SDR_CNT_W] = {low[32] ? high + 32'd1 : high, low[31:0]};
     end
   end
 
   always_ff @(posedge clk) begin
     if (rd_req_i) begin
-      host_word_q <= rd_word_i;
-    end
-    if (take) begin
-      rmw_word_q <= take_word;
-      inc_q[0]   <= pend_q[2*take_word];
-      inc_q[1]   <= pend_q[2*take_word+1];
-    end
-    data_q <= ram_rdata;
-    if (rmw_q[2]) begin
-      wr_word_q <= rmw_word_q;
-      sum_q     <= sum;
+      host_row_q <= rd_row_i;
+      host_cnt_q <= rd_cnt_i;
     end
   end
 
-  assign ram_req = sweep_q || rmw_q[3] || host_issue || take;
-  assign ram_we = sweep_q || rmw_q[3];
-  assign ram_addr = sweep_q ? sweep_word_q : rmw_q[3] ? wr_word_q : host_issue ? host_word_q : take_word;
-  assign ram_wdata = sweep_q ? '0 : sum_q;
+  // ===========================================================================
+  // Read, add low halves, add high halves, write back
+  // ===========================================================================
 
-  sdr_ram_sp #(
-      .WIDTH       (WORD_W),
-      .DEPTH       (WORDS),
-      .READ_LATENCY(1)
-  ) u_ram (
-      .clk    (clk),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
+  logic [ROW_W-1:0] ram_rdata;
+  logic [ROW_W-1:0] base;
+  logic [ROW_W-1:0] result;
+  logic [NCNT-1:0][HALF_W:0] low_sum;
 
-  // host read data, registered once more
+  // same-address bypass from the row written last
+  assign base = (w_valid_q && (w_row_q == b_row_q)) ? w_data_q : ram_rdata;
+
+  always_comb begin
+    for (int k = 0; k < NCNT; k++) begin
+      low_sum[k] = {1'b0, base[k*SDR_CNT_W+:HALF_W]} + (HALF_W + 1)'(b_incr_q[k]);
+      result[k*SDR_CNT_W+:SDR_CNT_W] = {c_high_q[k] + HALF_W'(c_carry_q[k]), c_low_q[k]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_rsp_valid_o <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_host_q  <= 1'b0;
+      c_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_pend_q  <= 1'b0;
     end else begin
-      rd_rsp_valid_o <= host_rd_q;
+      b_valid_q <= take || host_issue;
+      b_host_q  <= host_issue;
+      c_valid_q <= b_valid_q && !b_host_q;
+      if (c_valid_q) begin
+        w_valid_q <= 1'b1;
+      end
+      w_pend_q <= c_valid_q && !DUAL;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host_rd_q) begin
-      rd_data_o <= ram_rdata;
+    b_row_q  <= host_issue ? host_row_q : grant.row;
+    b_incr_q <= grant.incr;
+    c_row_q  <= b_row_q;
+    for (int k = 0; k < NCNT; k++) begin
+      c_low_q[k]   <= low_sum[k][HALF_W-1:0];
+      c_carry_q[k] <= low_sum[k][HALF_W];
+      c_high_q[k]  <= base[k*SDR_CNT_W+HALF_W+:HALF_W];
+    end
+    if (c_valid_q) begin
+      w_row_q  <= c_row_q;
+      w_data_q <= result;
+    end
+  end
+
+  // host read data, with the bypass applied
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rsp_valid_o <= 1'b0;
+    end else begin
+      rd_rsp_valid_o <= b_valid_q && b_host_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid_q && b_host_q) begin
+      rd_data_o <= base[host_cnt_q*SDR_CNT_W+:SDR_CNT_W];
     end
   end
 
   assign init_done_o = !sweep_q;
 
   // ===========================================================================
+  // RAM
+  // ===========================================================================
+
+  logic [ROW_A-1:0] read_row;
+  logic [ROW_A-1:0] write_row;
+
+  // Rows past the end fold to row 0. Only the state before the first reset
+  // can hold one, and the RAM is never addressed outside its depth.
+  function automatic logic [ROW_A-1:0] fold(input logic [ROW_A-1:0] row);
+    return (32'(row) < ROWS) ? row : '0;
+  endfunction
+
+  assign read_row = fold(host_issue ? host_row_q : grant.row);
+
+  if (DUAL) begin : g_dual
+    assign write_row = fold(sweep_q ? sweep_row_q : c_row_q);
+
+    sdr_ram_1r1w #(
+        .WIDTH(ROW_W),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .clk    (clk),
+        .we_i   (sweep_q || c_valid_q),
+        .waddr_i(write_row),
+        .wdata_i(sweep_q ? '0 : result),
+        .re_i   (take || host_issue),
+        .raddr_i(read_row),
+        .rdata_o(ram_rdata)
+    );
+  end else begin : g_single
+    logic ram_we;
+
+    assign ram_we = sweep_q || w_pend_q;
+    assign write_row = fold(sweep_q ? sweep_row_q : w_row_q);
+
+    sdr_ram_sp #(
+        .WIDTH       (ROW_W),
+        .DEPTH       (RAM_ROWS),
+        .READ_LATENCY(1)
+    ) u_ram (
+        .clk    (clk),
+        .req_i  (ram_we || take || host_issue),
+        .we_i   (ram_we),
+        .addr_i (RAM_A'(ram_we ? write_row : read_row)),
+        .wdata_i(sweep_q ? '0 : w_data_q),
+        .rdata_o(ram_rdata)
+    );
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_write_in_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_q[3] |-> write_slot_q)
-  else $error("sdr_regs_cnt_bank: write outside its slot");
-  a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {sweep_q, rmw_q[3], host_issue, take}
-  ))
-  else $error("sdr_regs_cnt_bank: two RAM accesses in one cycle");
+  for (genvar s = 0; s < NSRC; s++) begin : g_check
+    a_no_loss :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_valid_i[s] |-> fifo_in_ready[s])
+    else $error("sdr_regs_cnt_bank: event of source %0d lost on a full FIFO", s);
+    a_row_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_valid_i[s] |-> (32'(evt_row_i[s]) < ROWS))
+    else $error("sdr_regs_cnt_bank: event row of source %0d out of range", s);
+  end
   a_one_host_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_i |-> !host_pend_q && !host_rd_q)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_i |-> !host_pend_q && !b_host_q)
   else $error("sdr_regs_cnt_bank: second host read while one is outstanding");
-  a_rmw_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take)
-  else $error("sdr_regs_cnt_bank: two read-modify-writes in two cycles");
-  a_gnt_used :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> arb_gnt[take_word])
-  else $error("sdr_regs_cnt_bank: grant index mismatch");
+  a_host_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_i |-> (32'(rd_row_i) < ROWS) && (32'(rd_cnt_i) < NCNT))
+  else $error("sdr_regs_cnt_bank: host read out of range");
+  a_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) w_pend_q |-> write_slot_q)
+  else $error("sdr_regs_cnt_bank: write-back outside its write slot");
+  if (!DUAL) begin : g_slot_check
+    a_no_read_in_write_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take || host_issue |-> !write_slot_q && !sweep_q)
+    else $error("sdr_regs_cnt_bank: read issued in a write slot");
+  end
+  a_no_adjacent_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && !b_host_q && c_valid_q |-> (b_row_q != c_row_q))
+  else $error("sdr_regs_cnt_bank: same row one stage apart without a result to bypass");
+  a_host_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_pend_q && (host_age_q == AGE_MAX) && read_slot |-> host_issue)
+  else $error("sdr_regs_cnt_bank: aged host read not issued");
 `endif
 
 endmodule

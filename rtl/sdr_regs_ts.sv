@@ -33,6 +33,10 @@ module sdr_regs_ts
   localparam int unsigned ENTRY_W = SDR_COOKIE_W + 32 + SDR_NS_W;
   localparam int unsigned RAM_A = PORT_A + SLOT_W;
 
+  // A macro is 256 rows deep, so the RAM asks for at least that many.
+  localparam int unsigned RAM_DEPTH = (NMAC * DEPTH > 256) ? NMAC * DEPTH : 256;
+  localparam int unsigned RAM_AW = $clog2(RAM_DEPTH);
+
   typedef struct packed {
     logic [SDR_COOKIE_W-1:0] cookie;
     logic [31:0] sec;
@@ -165,19 +169,25 @@ module sdr_regs_ts
   logic [RAM_A-1:0] ram_addr;
   entry_t ram_rdata;
 
-  assign ram_req = pop_issue || (push_slot && push_room);
-  assign ram_addr = pop_issue ? {pop_port_q, rd_ptr_q[pop_port_q]}
-                              : {push_port, wr_ptr_q[push_port]};
+  // A port number past the build folds to port 0. Only the state before the
+  // first reset can hold one, and the RAM is never addressed outside its depth.
+  logic [PORT_A-1:0] ram_port;
+  logic [SLOT_W-1:0] ram_slot;
+
+  assign ram_port = pop_issue ? pop_port_q : push_port;
+  assign ram_slot = pop_issue ? rd_ptr_q[pop_port_q] : wr_ptr_q[push_port];
+  assign ram_req  = pop_issue || (push_slot && push_room);
+  assign ram_addr = {(32'(ram_port) < NMAC) ? ram_port : PORT_A'(0), ram_slot};
 
   sdr_ram_sp #(
       .WIDTH       (ENTRY_W),
-      .DEPTH       (NMAC * DEPTH),
+      .DEPTH       (RAM_DEPTH),
       .READ_LATENCY(1)
   ) u_ram (
       .clk    (clk),
       .req_i  (ram_req),
       .we_i   (!pop_issue),
-      .addr_i (ram_addr),
+      .addr_i (RAM_AW'(ram_addr)),
       .wdata_i(hold_q[push_port]),
       .rdata_o(ram_rdata)
   );

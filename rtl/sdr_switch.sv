@@ -434,13 +434,13 @@ module sdr_switch
   // sdr_gcl replaces this
   assign gcl_ureg_ready = 1'b1;
   assign gcl_ureg_rsp_valid = ureg_stub_q[0];
-  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
+  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, default: '0};
   assign gcl_stat = '0;
 
   // sdr_psfp replaces this
   assign sg_ureg_ready = 1'b1;
   assign sg_ureg_rsp_valid = ureg_stub_q[1];
-  assign sg_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
+  assign sg_ureg_rsp = '{err: SDR_UREG_UNMAPPED, default: '0};
   assign sg_stat = '0;
   assign stream_blocked = 1'b0;
   assign sf_stat = '0;

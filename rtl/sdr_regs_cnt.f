@@ -1,0 +1,8 @@
+rtl/sdr_pkg.sv
+rtl/sdr_fifo.sv
+rtl/sdr_rr_arb.sv
+rtl/sdr_ram_sp.sv
+rtl/sdr_ram_1r1w.sv
+rtl/macros/sdr_fakeram.sv
+rtl/sdr_regs_cnt_bank.sv
+rtl/sdr_regs_cnt.sv
