@@ -41,7 +41,7 @@ lint-%:
 # ============================================================================
 
 test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
-      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb
+      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(BUILD)/tb_cnt/Vsdr_cnt_tb
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
 
 $(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
@@ -68,6 +68,11 @@ $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
+
+$(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
+	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
 
 # ============================================================================
 # Elaboration

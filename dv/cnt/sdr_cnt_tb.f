@@ -1,0 +1,1 @@
+dv/cnt/sdr_cnt_tb.sv
