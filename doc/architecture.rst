@@ -268,6 +268,7 @@ stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
 counters                       343,168 bits                     one event per bank every two cycles
+                                                                on macros, every cycle in flops
 =============================  ===============================  ======================================
 
 The counter RAMs hold 22 port counters per port (15,488 bits in the zone
@@ -357,7 +358,7 @@ link RAM, operations/s             575 M          351 M (61%)        267 M (46%)
 queue entry next RAM, ops/s        575 M          298 M (52%)        226 M (39%)
 queue entry frame RAM, ops/s       575 M          149 M (26%)        113 M (20%)
 reference count engine, updates/s  287.5 M        at most 74.4 M     at most 56.5 M
-counter bank, events/s             287.5 M        split to fit       split to fit
+counter bank on macros, events/s   287.5 M        224 M (78%)        190 M (66%)
 =================================  =============  =================  =================
 
 The buffer path carries 256 bits x 575 MHz = 147.2 Gb/s. The link RAM

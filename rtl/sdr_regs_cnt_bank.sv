@@ -108,11 +108,14 @@ module sdr_regs_cnt_bank
   logic [NCNT-1:0][HALF_W-1:0] c_high_q;
   logic [NCNT-1:0] c_carry_q;
   logic w_valid_q;
+  logic [ROW_A-1:0] issue_row;
+  logic [ROW_A-1:0] read_row;
   logic w_pend_q;
   logic [ROW_A-1:0] w_row_q;
   logic [ROW_W-1:0] w_data_q;
 
   assign read_slot = !sweep_q && (DUAL || !write_slot_q);
+  assign issue_row = host_issue ? host_row_q : grant.row;
   assign grant = fifo_head[arb_idx];
 
   // a row one stage ahead has no result yet to bypass, so it waits a cycle
@@ -187,8 +190,14 @@ module sdr_regs_cnt_bank
   logic [ROW_W-1:0] result;
   logic [NCNT-1:0][HALF_W:0] low_sum;
 
-  // same-address bypass from the row written last
-  assign base = (w_valid_q && (w_row_q == b_row_q)) ? w_data_q : ram_rdata;
+  // Same-address bypass from the row written last. The row compare is made
+  // at issue, against the row that the write register will hold one cycle
+  // later, so that only a multiplexer sits between the RAM and the adders.
+  logic issue_row_written;
+  logic bypass_q;
+
+  assign issue_row_written = c_valid_q ? (c_row_q == issue_row) : (w_valid_q && w_row_q == issue_row);
+  assign base = bypass_q ? w_data_q : ram_rdata;
 
   always_comb begin
     for (int k = 0; k < NCNT; k++) begin
@@ -216,7 +225,8 @@ module sdr_regs_cnt_bank
   end
 
   always_ff @(posedge clk) begin
-    b_row_q  <= host_issue ? host_row_q : grant.row;
+    b_row_q  <= issue_row;
+    bypass_q <= issue_row_written;
     b_incr_q <= grant.incr;
     c_row_q  <= b_row_q;
     for (int k = 0; k < NCNT; k++) begin
@@ -251,7 +261,6 @@ module sdr_regs_cnt_bank
   // RAM
   // ===========================================================================
 
-  logic [ROW_A-1:0] read_row;
   logic [ROW_A-1:0] write_row;
 
   // Rows past the end fold to row 0. Only the state before the first reset
@@ -260,7 +269,7 @@ module sdr_regs_cnt_bank
     return (32'(row) < ROWS) ? row : '0;
   endfunction
 
-  assign read_row = fold(host_issue ? host_row_q : grant.row);
+  assign read_row = fold(issue_row);
 
   if (DUAL) begin : g_dual
     assign write_row = fold(sweep_q ? sweep_row_q : c_row_q);
@@ -327,6 +336,10 @@ module sdr_regs_cnt_bank
         take || host_issue |-> !write_slot_q && !sweep_q)
     else $error("sdr_regs_cnt_bank: read issued in a write slot");
   end
+  a_bypass_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q |-> (bypass_q == (w_valid_q && (w_row_q == b_row_q))))
+  else $error("sdr_regs_cnt_bank: early bypass select disagrees with the written row");
   a_no_adjacent_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid_q && !b_host_q && c_valid_q |-> (b_row_q != c_row_q))

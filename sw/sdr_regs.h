@@ -41,6 +41,7 @@
 #define SDR_COMMIT_TIME_LO            0x00088u
 #define SDR_COMMIT_TIME_HI            0x0008Cu
 #define SDR_LATENT_STATUS(k)          (0x00100u + 4u * (k))
+#define SDR_LATENT_STATUS_WORDS       8u
 
 /* reset values */
 #define SDR_ID_VALUE                  0x53445254u
@@ -190,6 +191,7 @@
 #define SDR_CNT_FILTER(f, id)         (0x18000u + 0x40u * (f) + 8u * (id))
 #define SDR_CNT_LO                    0x0u
 #define SDR_CNT_HI                    0x4u
+#define SDR_CNT_TRAIL_CYCLES          256u
 
 /* port counter ids */
 #define SDR_CNT_RX_FRAMES             0u
