@@ -41,7 +41,8 @@ lint-%:
 # ============================================================================
 
 test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
-      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(BUILD)/tb_cnt/Vsdr_cnt_tb
+      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(BUILD)/tb_cnt/Vsdr_cnt_tb \
+      $(BUILD)/tb_regs/Vsdr_regs_tb
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
 
 $(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
@@ -73,6 +74,11 @@ $(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
 	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
+
+$(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_regs --top-module sdr_regs_tb \
+	  -f rtl/sdr_regs.f $(shell cat dv/regs/sdr_regs_tb.f 2>/dev/null) -o Vsdr_regs_tb
 
 # ============================================================================
 # Elaboration

@@ -69,7 +69,7 @@ module sdr_regs_file
   assign cbs_class = addr_i[5:3];
   assign ts_port = MAC_A'(addr_i[7:4]);
   assign port_reg = addr_i[5:2];
-  assign is_latent = is_global && (addr_i[11:5] == 7'b0000_100);
+  assign is_latent = is_global && (addr_i[11:5] == 7'b0001_000);
   assign latent_word = addr_i[4:2];
 
   // ===========================================================================

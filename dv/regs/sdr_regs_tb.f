@@ -1,0 +1,1 @@
+dv/regs/sdr_regs_tb.sv
