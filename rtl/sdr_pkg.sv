@@ -597,6 +597,16 @@ package sdr_pkg;
     logic [SDR_MAX_PORTS-1:0] mask;
   } sdr_fdb_entry_t;
 
+  // stream identification entry as stored; the host sees it with the
+  // valid bit at data bit 63 and the handle at bits 72:64
+  typedef struct packed {
+    logic valid;
+    logic [SDR_HANDLE_W-1:0] handle;
+    logic source;
+    logic [SDR_VID_W-1:0] vid;
+    logic [SDR_MAC_W-1:0] mac;
+  } sdr_sid_entry_t;
+
   // ===========================================================================
   // Unit register regions
   // ===========================================================================
