@@ -13,6 +13,8 @@ rtl/sdr_ing_merge.sv
 rtl/sdr_ingress.sv
 rtl/sdr_fdb_pipe.sv
 rtl/sdr_fdb.sv
+rtl/sdr_streamid_cam.sv
+rtl/sdr_streamid.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
 rtl/sdr_buf_queue.sv

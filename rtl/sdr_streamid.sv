@@ -1,0 +1,658 @@
+// =============================================================================
+// sdr_streamid.sv : stream identification by DA and SA lookup
+// =============================================================================
+
+module sdr_streamid
+  import sdr_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    parameter type cdesc_t = sdr_cdesc_t,
+    parameter type stage_t = sdr_stage_t,
+    parameter type rd_req_t = sdr_tbl_rd_req_t,
+    parameter type rd_rsp_t = sdr_tbl_rd_rsp_t
+) (
+    input  logic    clk,
+    input  logic    rst_n,
+    output logic    init_done_o,
+    // descriptors in and out, in order
+    input  logic    in_valid_i,
+    output logic    in_ready_o,
+    input  cdesc_t  in_i,
+    output logic    out_valid_o,
+    input  logic    out_ready_i,
+    output cdesc_t  out_o,
+    // staged host writes; the lane has one table, so tbl is not read
+    input  logic    stage_valid_i,
+    output logic    stage_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stage_t  stage_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    stage_drop_i,
+    // host reads
+    input  logic    hrd_valid_i,
+    output logic    hrd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_req_t hrd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    hrd_rsp_valid_o,
+    output rd_rsp_t hrd_rsp_o
+);
+
+  localparam int unsigned SETS = CFG.sid_sets;
+  localparam int unsigned WAYS = CFG.sid_ways;
+  localparam int unsigned CAM_ENTRIES = CFG.sid_cam;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned CAM_W = $clog2(CAM_ENTRIES);
+  localparam int unsigned SET_ENTRIES = SETS * WAYS;
+  localparam int unsigned INDEX_W = $clog2(SET_ENTRIES + CAM_ENTRIES);
+  localparam int unsigned ENTRY_W = $bits(sdr_sid_entry_t);
+  localparam int unsigned STAGE_DEPTH = CFG.stage_sid + 1;
+  localparam int unsigned STAGE_CNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned DESC_DEPTH = 8;
+  localparam int unsigned GAP_W = $clog2(CFG.desc_interval + 1);
+
+  // the hash of the specification gives eight set bits
+  if (SETS != 256) begin : g_bad_sets
+    $error("sdr_streamid: sdr_sid_hash needs 256 sets");
+  end
+
+  typedef enum logic [1:0] {
+    MODE_INIT,
+    MODE_RUN,
+    MODE_COMMIT
+  } mode_e;
+
+  typedef struct packed {
+    logic token;
+    logic bypass;
+    logic [SDR_VID_W-1:0] vid;
+    logic [SDR_MAC_W-1:0] da;
+    logic [SDR_MAC_W-1:0] sa;
+  } front_t;
+
+  typedef struct packed {
+    logic token;
+    logic bypass;
+    logic [SDR_VID_W-1:0] vid;
+    logic [SDR_MAC_W-1:0] da;
+    logic [SDR_MAC_W-1:0] sa;
+    logic [SET_W-1:0] da_set;
+    logic [SET_W-1:0] sa_set;
+  } hashed_t;
+
+  typedef struct packed {
+    logic marker;
+    logic [INDEX_W-1:0] index;
+    sdr_sid_entry_t entry;
+  } staged_t;
+
+  typedef struct packed {
+    logic token;
+    logic handle_valid;
+    logic [SDR_HANDLE_W-1:0] handle;
+  } result_t;
+
+  // data bits 62:61 and above 72 are not part of an entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sdr_sid_entry_t entry_of(input logic [SDR_TBL_DATA_W-1:0] data);
+    return
+    '{
+        valid: data[63],
+        handle: data[72:64],
+        source: data[60],
+        vid: data[59:48],
+        mac: data[47:0]
+    }
+    ;
+  endfunction
+
+  function automatic logic [SDR_TBL_DATA_W-1:0] data_of(input sdr_sid_entry_t entry);
+    logic [SDR_TBL_DATA_W-1:0] data;
+    data        = '0;
+    data[47:0]  = entry.mac;
+    data[59:48] = entry.vid;
+    data[60]    = entry.source;
+    data[63]    = entry.valid;
+    data[72:64] = entry.handle;
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Mode and valid-bit sweep
+  // ===========================================================================
+
+  mode_e mode_q;
+  logic [SET_W-1:0] init_set_q;
+  logic init_done_q;
+  logic commit_start;
+  logic commit_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q      <= MODE_INIT;
+      init_set_q  <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      unique case (mode_q)
+        MODE_INIT: begin
+          init_set_q <= init_set_q + SET_W'(1);
+          if (init_set_q == SET_W'(SETS - 1)) begin
+            mode_q      <= MODE_RUN;
+            init_done_q <= 1'b1;
+          end
+        end
+        MODE_RUN: begin
+          if (commit_start) begin
+            mode_q <= MODE_COMMIT;
+          end
+        end
+        MODE_COMMIT: begin
+          if (commit_end) begin
+            mode_q <= MODE_RUN;
+          end
+        end
+        default: mode_q <= MODE_INIT;
+      endcase
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // ===========================================================================
+  // Descriptor store
+  // ===========================================================================
+
+  // Descriptors wait here whole while only their keys run through the
+  // lookup, and the result queue is matched to them in order at the output.
+  logic desc_push;
+  logic desc_fifo_ready;
+  logic desc_head_valid;
+  cdesc_t desc_head;
+  logic res_push;
+  result_t res_in;
+  logic res_valid;
+  result_t res_head;
+  logic out_pop;
+  logic key_valid_q;
+
+  assign in_ready_o = init_done_q && desc_fifo_ready && !key_valid_q;
+  assign desc_push = in_valid_i && in_ready_o;
+  assign out_pop = out_valid_o && out_ready_i;
+
+  sdr_fifo #(
+      .T    (cdesc_t),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (desc_push),
+      .in_ready_o (desc_fifo_ready),
+      .in_data_i  (in_i),
+      .out_valid_o(desc_head_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (desc_head),
+      .count_o    ()
+  );
+
+  // A result is pushed only for a descriptor already in the store, so this
+  // FIFO of equal depth cannot overflow.
+  sdr_fifo #(
+      .T    (result_t),
+      .DEPTH(DESC_DEPTH)
+  ) u_res_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (res_push),
+      .in_ready_o (),
+      .in_data_i  (res_in),
+      .out_valid_o(res_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (res_head),
+      .count_o    ()
+  );
+
+  always_comb begin
+    out_o = desc_head;
+    out_o.stream.handle_valid = res_head.handle_valid;
+    out_o.stream.handle = res_head.handle;
+  end
+  assign out_valid_o = res_valid;
+
+  // ===========================================================================
+  // Key, hash and CAM compare
+  // ===========================================================================
+
+  front_t key_q;
+  logic hs_valid_q;
+  hashed_t hs_q;
+  logic hs_load;
+  logic hs_release;
+
+  assign hs_load = key_valid_q && (!hs_valid_q || hs_release);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid_q <= 1'b0;
+      hs_valid_q  <= 1'b0;
+    end else begin
+      if (desc_push) begin
+        key_valid_q <= 1'b1;
+      end else if (hs_load) begin
+        key_valid_q <= 1'b0;
+      end
+      if (hs_load) begin
+        hs_valid_q <= 1'b1;
+      end else if (hs_release) begin
+        hs_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_push) begin
+      key_q <= '{
+          token: in_i.desc.token,
+          bypass: in_i.desc.cpu_directed,
+          vid: in_i.desc.vid,
+          da: in_i.desc.da,
+          sa: in_i.desc.sa
+      };
+    end
+    if (hs_load) begin
+      hs_q <= '{
+          token: key_q.token,
+          bypass: key_q.bypass,
+          vid: key_q.vid,
+          da: key_q.da,
+          sa: key_q.sa,
+          da_set: SET_W'(sdr_sid_hash(key_q.da, key_q.vid, 1'b0)),
+          sa_set: SET_W'(sdr_sid_hash(key_q.sa, key_q.vid, 1'b1))
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Staging FIFO
+  // ===========================================================================
+
+  logic stage_fifo_ready;
+  staged_t stage_in;
+  logic stage_head_valid;
+  staged_t stage_head;
+  logic stage_pop;
+  logic [STAGE_CNT_W-1:0] stage_count;
+
+  assign stage_ready_o = init_done_q && stage_fifo_ready;
+  assign stage_in = '{
+          marker: stage_i.marker,
+          index: stage_i.index[INDEX_W-1:0],
+          entry: entry_of(stage_i.data)
+      };
+
+  sdr_stage_fifo #(
+      .T    (staged_t),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (stage_valid_i && init_done_q),
+      .in_ready_o (stage_fifo_ready),
+      .in_i       (stage_in),
+      .drop_i     (stage_drop_i),
+      .out_valid_o(stage_head_valid),
+      .out_ready_i(stage_pop),
+      .out_o      (stage_head),
+      .count_o    (stage_count)
+  );
+
+  // ===========================================================================
+  // Slot schedule
+  // ===========================================================================
+
+  logic da_issue;
+  logic sa_issue;
+  logic da_done_q;
+  logic [GAP_W-1:0] gap_q;
+  logic lk_read;
+  logic [SET_W-1:0] lk_set;
+  logic hrd_pend_q;
+  logic [INDEX_W-1:0] hrd_index_q;
+  logic hrd_issue;
+  logic hrd_cam;
+  logic cm_write;
+  logic cm_cam;
+  logic pipe_empty;
+  logic r1_valid_q;
+  logic r2_valid_q;
+
+  // A descriptor reads the DA set and then the SA set in the next cycle.
+  // Issues are spaced by the descriptor interval, so host reads always find
+  // free slots.
+  assign da_issue = (mode_q == MODE_RUN) && hs_valid_q && !hs_q.token && !da_done_q &&
+      (gap_q == '0);
+  assign sa_issue = da_done_q;
+  assign hs_release = sa_issue || commit_end;
+  assign lk_read = (da_issue || sa_issue) && !hs_q.bypass;
+  assign lk_set = sa_issue ? hs_q.sa_set : hs_q.da_set;
+
+  // the token waits for the lookups ahead of it before the tables change
+  assign pipe_empty = !da_done_q && !r1_valid_q && !r2_valid_q;
+  assign commit_start = (mode_q == MODE_RUN) && hs_valid_q && hs_q.token && pipe_empty;
+
+  assign hrd_ready_o = init_done_q && !hrd_pend_q;
+  assign hrd_cam = 32'(hrd_index_q) >= SET_ENTRIES;
+  assign hrd_issue = hrd_pend_q && (mode_q != MODE_INIT) && !da_issue && !sa_issue;
+
+  // host reads go ahead of commit writes, which only costs the commit a cycle
+  assign cm_cam = 32'(stage_head.index) >= SET_ENTRIES;
+  assign cm_write = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker && !hrd_issue;
+  assign commit_end = (mode_q == MODE_COMMIT) && stage_head_valid && stage_head.marker;
+  assign stage_pop = cm_write || commit_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      da_done_q  <= 1'b0;
+      gap_q      <= '0;
+      hrd_pend_q <= 1'b0;
+    end else begin
+      da_done_q <= da_issue;
+      if (da_issue) begin
+        gap_q <= GAP_W'(CFG.desc_interval - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - GAP_W'(1);
+      end
+      if (hrd_valid_i && hrd_ready_o) begin
+        hrd_pend_q <= 1'b1;
+      end else if (hrd_issue) begin
+        hrd_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hrd_valid_i && hrd_ready_o) begin
+      hrd_index_q <= hrd_i.index[INDEX_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Overflow CAM
+  // ===========================================================================
+
+  logic cam_found;
+  logic [SDR_HANDLE_W-1:0] cam_handle;
+  sdr_sid_entry_t cam_rd_entry;
+
+  sdr_streamid_cam #(
+      .ENTRIES(CAM_ENTRIES)
+  ) u_cam (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmp_load_i(hs_load),
+      .vid_i     (key_q.vid),
+      .da_i      (key_q.da),
+      .sa_i      (key_q.sa),
+      .enc_sa_i  (sa_issue),
+      .found_o   (cam_found),
+      .handle_o  (cam_handle),
+      .wr_valid_i(cm_write && cm_cam),
+      .wr_index_i(stage_head.index[CAM_W-1:0]),
+      .wr_entry_i(stage_head.entry),
+      .rd_index_i(hrd_index_q[CAM_W-1:0]),
+      .rd_entry_o(cam_rd_entry)
+  );
+
+  // ===========================================================================
+  // Way RAMs
+  // ===========================================================================
+
+  logic [WAYS-1:0] ram_req;
+  logic [WAYS-1:0] ram_we;
+  logic [WAYS-1:0][SET_W-1:0] ram_addr;
+  sdr_sid_entry_t [WAYS-1:0] ram_wdata;
+  sdr_sid_entry_t [WAYS-1:0] ram_rdata;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      ram_req[w]   = 1'b0;
+      ram_we[w]    = 1'b0;
+      ram_addr[w]  = lk_set;
+      ram_wdata[w] = '0;
+      if (mode_q == MODE_INIT) begin
+        ram_req[w]  = 1'b1;
+        ram_we[w]   = 1'b1;
+        ram_addr[w] = init_set_q;
+      end else if (lk_read) begin
+        ram_req[w] = 1'b1;
+      end else if (hrd_issue && !hrd_cam && (hrd_index_q[WAY_W-1:0] == WAY_W'(w))) begin
+        ram_req[w]  = 1'b1;
+        ram_addr[w] = hrd_index_q[WAY_W+:SET_W];
+      end else if (cm_write && !cm_cam && (stage_head.index[WAY_W-1:0] == WAY_W'(w))) begin
+        ram_req[w]   = 1'b1;
+        ram_we[w]    = 1'b1;
+        ram_addr[w]  = stage_head.index[WAY_W+:SET_W];
+        ram_wdata[w] = stage_head.entry;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic [ENTRY_W-1:0] rdata_bits;
+
+    sdr_ram_sp #(
+        .WIDTH       (ENTRY_W),
+        .DEPTH       (SETS),
+        .READ_LATENCY(1)
+    ) u_ram (
+        .clk    (clk),
+        .req_i  (ram_req[w]),
+        .we_i   (ram_we[w]),
+        .addr_i (ram_addr[w]),
+        .wdata_i(ram_wdata[w]),
+        .rdata_o(rdata_bits)
+    );
+
+    assign ram_rdata[w] = rdata_bits;
+  end
+
+  // ===========================================================================
+  // Lookup pipeline
+  // ===========================================================================
+
+  // stage 1: RAM data, way compare
+  logic r1_sa_q;
+  logic r1_bypass_q;
+  logic [SDR_VID_W-1:0] r1_vid_q;
+  logic [SDR_MAC_W-1:0] r1_mac_q;
+  logic r1_cam_found_q;
+  logic [SDR_HANDLE_W-1:0] r1_cam_handle_q;
+  logic [WAYS-1:0] r1_way_hit;
+
+  // stage 2: way choice and DA over SA
+  logic r2_sa_q;
+  logic [WAYS-1:0] r2_way_hit_q;
+  logic [WAYS-1:0][SDR_HANDLE_W-1:0] r2_way_handle_q;
+  logic r2_cam_found_q;
+  logic [SDR_HANDLE_W-1:0] r2_cam_handle_q;
+  logic r2_found;
+  logic [SDR_HANDLE_W-1:0] r2_handle;
+  logic da_found_q;
+  logic [SDR_HANDLE_W-1:0] da_handle_q;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      r1_way_hit[w] = !r1_bypass_q && ram_rdata[w].valid && (ram_rdata[w].source == r1_sa_q) &&
+          (ram_rdata[w].vid == r1_vid_q) && (ram_rdata[w].mac == r1_mac_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+      r2_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= da_issue || sa_issue;
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (da_issue || sa_issue) begin
+      r1_sa_q         <= sa_issue;
+      r1_bypass_q     <= hs_q.bypass;
+      r1_vid_q        <= hs_q.vid;
+      r1_mac_q        <= sa_issue ? hs_q.sa : hs_q.da;
+      r1_cam_found_q  <= cam_found && !hs_q.bypass;
+      r1_cam_handle_q <= cam_handle;
+    end
+    if (r1_valid_q) begin
+      r2_sa_q         <= r1_sa_q;
+      r2_way_hit_q    <= r1_way_hit;
+      r2_cam_found_q  <= r1_cam_found_q;
+      r2_cam_handle_q <= r1_cam_handle_q;
+      for (int w = 0; w < WAYS; w++) begin
+        r2_way_handle_q[w] <= ram_rdata[w].handle;
+      end
+    end
+    if (r2_valid_q && !r2_sa_q) begin
+      da_found_q  <= r2_found;
+      da_handle_q <= r2_handle;
+    end
+  end
+
+  // a set hit wins over the CAM, and the lowest way wins within the set
+  always_comb begin
+    r2_found  = r2_cam_found_q;
+    r2_handle = r2_cam_handle_q;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (r2_way_hit_q[w]) begin
+        r2_found  = 1'b1;
+        r2_handle = r2_way_handle_q[w];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  always_comb begin
+    res_push = 1'b0;
+    res_in   = '0;
+    if (commit_end) begin
+      res_push     = 1'b1;
+      res_in.token = 1'b1;
+    end else if (r2_valid_q && r2_sa_q) begin
+      res_push = 1'b1;
+      if (da_found_q) begin
+        res_in.handle_valid = 1'b1;
+        res_in.handle       = da_handle_q;
+      end else if (r2_found) begin
+        res_in.handle_valid = 1'b1;
+        res_in.handle       = r2_handle;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Host read response
+  // ===========================================================================
+
+  logic h1_valid_q;
+  logic h1_cam_q;
+  logic [WAY_W-1:0] h1_way_q;
+  sdr_sid_entry_t h1_cam_entry_q;
+  logic hrd_rsp_valid_q;
+  sdr_sid_entry_t hrd_rsp_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h1_valid_q      <= 1'b0;
+      hrd_rsp_valid_q <= 1'b0;
+    end else begin
+      h1_valid_q      <= hrd_issue;
+      hrd_rsp_valid_q <= h1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hrd_issue) begin
+      h1_cam_q       <= hrd_cam;
+      h1_way_q       <= hrd_index_q[WAY_W-1:0];
+      h1_cam_entry_q <= cam_rd_entry;
+    end
+    if (h1_valid_q) begin
+      hrd_rsp_entry_q <= h1_cam_q ? h1_cam_entry_q : ram_rdata[h1_way_q];
+    end
+  end
+
+  always_comb begin
+    hrd_rsp_o = '0;
+    hrd_rsp_o.data = data_of(hrd_rsp_entry_q);
+  end
+  assign hrd_rsp_valid_o = hrd_rsp_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lk_read, hrd_issue && !hrd_cam, cm_write && !cm_cam}
+  ) && !((mode_q == MODE_INIT) && (lk_read || hrd_issue || cm_write)))
+  else $error("sdr_streamid: two accesses to the way RAMs in one cycle");
+
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid |-> desc_head_valid && (res_head.token == desc_head.desc.token))
+  else $error("sdr_streamid: result out of step with its descriptor");
+
+  a_commit_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mode_q == MODE_COMMIT) |-> pipe_empty && !da_issue)
+  else $error("sdr_streamid: lookup in flight during a commit");
+
+  a_stage_pop_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
+  else $error("sdr_streamid: staged entry applied outside a commit");
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stage_count) <= STAGE_DEPTH)
+  else $error("sdr_streamid: staging count above depth");
+
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_i
+  ))
+  else $error("sdr_streamid: descriptor changed while held");
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("sdr_streamid: output changed while held");
+
+  a_stage_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_i && !stage_i.marker |-> 32'(stage_i.index) < SET_ENTRIES + CAM_ENTRIES)
+  else $error("sdr_streamid: staged index out of range");
+
+  a_hrd_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrd_valid_i |-> 32'(hrd_i.index) < SET_ENTRIES + CAM_ENTRIES)
+  else $error("sdr_streamid: host read index out of range");
+
+  a_known_ctl :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {in_valid_i, out_ready_i, stage_valid_i, stage_drop_i, hrd_valid_i}
+  ))
+  else $error("sdr_streamid: unknown handshake");
+`endif
+
+endmodule
