@@ -73,6 +73,7 @@ module sdr_switch
   sdr_cnt_evt_t [NLANES-1:0] cnt_evt;
 
   logic fdb_init_done;
+  logic sid_init_done;
   logic buf_init_done;
   logic regs_init_done;
   logic init_done;
@@ -125,8 +126,6 @@ module sdr_switch
   sdr_tbl_rd_req_t fdb_hrd;
   logic fdb_hrd_rsp_valid;
   sdr_tbl_rd_rsp_t fdb_hrd_rsp;
-  // verilator lint_off UNUSEDSIGNAL
-  // requests to the units that are not built yet are not read
   logic sid_stage_valid;
   logic sid_stage_ready;
   sdr_stage_t sid_stage;
@@ -135,6 +134,8 @@ module sdr_switch
   sdr_tbl_rd_req_t sid_hrd;
   logic sid_hrd_rsp_valid;
   sdr_tbl_rd_rsp_t sid_hrd_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  // requests to the units that are not built yet are not read
   logic psfp_stage_valid;
   logic psfp_stage_ready;
   sdr_stage_t psfp_stage;
@@ -186,7 +187,7 @@ module sdr_switch
   sdr_gate_t [NMAC-1:0] gate;
   logic [SDR_CELL_CNT_W-1:0] free_cells;
 
-  assign init_done = fdb_init_done && buf_init_done && regs_init_done;
+  assign init_done = fdb_init_done && sid_init_done && buf_init_done && regs_init_done;
 
   // ===========================================================================
   // Receive
@@ -238,23 +239,29 @@ module sdr_switch
   assign fdb_in_valid = desc_valid && sb_in_ready;
   assign sb_in = '{desc: desc, stream: '0};
 
-  // Stream identification, PSFP and FRER are not built yet, so descriptors
-  // take the stream branch as no-stream frames through this FIFO. It is deep
-  // enough to cover the FDB latency at one descriptor every four cycles.
-  sdr_fifo #(
-      .T    (sdr_cdesc_t),
-      .DEPTH(8)
-  ) u_stream_branch (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (sb_in_valid),
-      .in_ready_o (sb_in_ready),
-      .in_data_i  (sb_in),
-      .out_valid_o(sb_valid),
-      .out_ready_i(sb_ready),
-      .out_data_o (sb_out),
-      .count_o    ()
+  // Descriptors wait in the stream identification store for the FDB, which
+  // has the longer latency, so the fork never stalls at the descriptor rate.
+  sdr_streamid #(
+      .CFG(CFG)
+  ) u_streamid (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .init_done_o    (sid_init_done),
+      .in_valid_i     (sb_in_valid),
+      .in_ready_o     (sb_in_ready),
+      .in_i           (sb_in),
+      .out_valid_o    (sb_valid),
+      .out_ready_i    (sb_ready),
+      .out_o          (sb_out),
+      .stage_valid_i  (sid_stage_valid),
+      .stage_ready_o  (sid_stage_ready),
+      .stage_i        (sid_stage),
+      .stage_drop_i   (host_fence),
+      .hrd_valid_i    (sid_hrd_valid),
+      .hrd_ready_o    (sid_hrd_ready),
+      .hrd_i          (sid_hrd),
+      .hrd_rsp_valid_o(sid_hrd_rsp_valid),
+      .hrd_rsp_o      (sid_hrd_rsp)
   );
 
   sdr_fdb #(
@@ -403,11 +410,11 @@ module sdr_switch
       .now_o (now)
   );
 
-  // Stand-ins until sdr_streamid, sdr_psfp, sdr_frer, sdr_gcl and sdr_egress
+  // Stand-ins until sdr_psfp, sdr_frer, sdr_gcl and sdr_egress
   // drive these: staged entries are taken and dropped, table reads and unit
   // register accesses are answered in the next cycle (tables with zero, unit
   // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
-  logic [2:0] hrd_stub_q;
+  logic [1:0] hrd_stub_q;
   logic [1:0] ureg_stub_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -415,19 +422,16 @@ module sdr_switch
       hrd_stub_q  <= '0;
       ureg_stub_q <= '0;
     end else begin
-      hrd_stub_q  <= {frer_hrd_valid, psfp_hrd_valid, sid_hrd_valid};
+      hrd_stub_q  <= {frer_hrd_valid, psfp_hrd_valid};
       ureg_stub_q <= {sg_ureg_valid, gcl_ureg_valid};
     end
   end
 
-  assign sid_stage_ready = 1'b1;
   assign psfp_stage_ready = 1'b1;
   assign frer_stage_ready = 1'b1;
-  assign sid_hrd_ready = 1'b1;
   assign psfp_hrd_ready = 1'b1;
   assign frer_hrd_ready = 1'b1;
-  assign {frer_hrd_rsp_valid, psfp_hrd_rsp_valid, sid_hrd_rsp_valid} = hrd_stub_q;
-  assign sid_hrd_rsp = '0;
+  assign {frer_hrd_rsp_valid, psfp_hrd_rsp_valid} = hrd_stub_q;
   assign psfp_hrd_rsp = '0;
   assign frer_hrd_rsp = '0;
 
