@@ -352,7 +352,8 @@ lookup, a set match wins over a CAM match, a lower way over a higher one and a
 lower CAM index over a higher one. A DA match wins over an SA match. The
 winning entry gives the frame its stream handle, and a frame without a match
 has no handle and passes the stream units unchanged. The host places entries
-by index with the hash and uses the CAM when a set is full.
+by index with the hash and uses the CAM when a set is full. An entry placed
+in a set other than the one its key hashes to never matches.
 
 6.2 Stream filters
 ------------------
