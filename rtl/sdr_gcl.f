@@ -1,3 +1,10 @@
 rtl/sdr_pkg.sv
+rtl/sdr_gcl_pkg.sv
 rtl/sdr_ram_sp.sv
+rtl/macros/sdr_fakeram.sv
 rtl/sdr_gate_cc.sv
+rtl/sdr_gcl_due.sv
+rtl/sdr_gcl_walk.sv
+rtl/sdr_gcl_close.sv
+rtl/sdr_gcl_port.sv
+rtl/sdr_gcl.sv
