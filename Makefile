@@ -69,7 +69,7 @@ $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
 
-$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv dv/gcl/*.sv
+$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
 	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb

@@ -117,6 +117,16 @@ module sdr_gcl_port
   logic [GCL_IDX_W-1:0] copy_idx_q;
   gcl_entry_t copy_data_q;
   logic copy_first_q;
+  logic clear_bank_q;
+
+  typedef enum logic [1:0] {
+    COPY_IDLE,
+    COPY_READ,
+    COPY_WRITE,
+    COPY_CLEAR
+  } copy_state_e;
+
+  copy_state_e copy_q;
 
   // gate state
   logic realign_q;
@@ -172,6 +182,10 @@ module sdr_gcl_port
         ram_we = copy_wr_req;
         ram_addr = copy_wr_req ? {!oper_bank_q, copy_idx_q} : {oper_bank_q, copy_idx_q};
         ram_wdata = copy_first_q ? ram_rdata : copy_data_q;
+        if (copy_q == COPY_CLEAR) begin
+          ram_addr  = {clear_bank_q, copy_idx_q};
+          ram_wdata = '0;
+        end
       end
       ram_gnt[4]: ram_addr = walk_rd_addr[W_SEARCH];
       default: begin
@@ -355,6 +369,8 @@ module sdr_gcl_port
   logic cc_done;
   logic [SDR_TIME_W-1:0] cc_change;
   logic [SDR_TIME_W-1:0] pos_ref_q;
+  logic [1:0] step_delay_q;
+  logic [SDR_TIME_W-1:0] step_ref_q;
   logic [31:0] start_low_q;
   logic start_same_q;
 
@@ -541,8 +557,10 @@ module sdr_gcl_port
     end
   end
 
-  assign host_rd_req = (host_q == HOST_RAM) && !host_we_q;
-  assign host_wr_req = (host_q == HOST_RAM) && host_we_q;
+  // list accesses wait for the clear after reset, which ends long before
+  // the core reports ready
+  assign host_rd_req = (host_q == HOST_RAM) && !host_we_q && (copy_q != COPY_CLEAR);
+  assign host_wr_req = (host_q == HOST_RAM) && host_we_q && (copy_q != COPY_CLEAR);
   assign host_addr = host_addr_q;
   assign host_entry = host_entry_q;
   assign host_done_o = host_done_q;
@@ -660,7 +678,7 @@ module sdr_gcl_port
         // a time step recomputes a pending change time from the new time
         if (recompute) begin
           chg_q <= CHG_COMPUTE;
-          cap_q <= sched_lead_i;
+          cap_q <= step_ref_q;
         end
       end
     end
@@ -695,15 +713,23 @@ module sdr_gcl_port
       cc_start = 1'b1;
     end else if (recompute) begin
       cc_start = 1'b1;
-      cc_ref   = sched_lead_i;
+      cc_ref   = step_ref_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cc_use_q  <= CC_IDLE;
+      cc_use_q <= CC_IDLE;
       pos_ref_q <= '0;
+      step_delay_q <= '0;
+      step_ref_q <= '0;
     end else begin
+      // the schedule time after the step plus the lead, for a pending change
+      step_delay_q <= {step_delay_q[0], step_i};
+      if (step_delay_q[1]) begin
+        step_ref_q <= sched_lead_i;
+      end
+
       if (step_i && oper_q.enable) begin
         cc_use_q  <= CC_POSITION;
         pos_ref_q <= sched_i;
@@ -893,7 +919,7 @@ module sdr_gcl_port
     end else begin
       gates_prev_q <= gates_q;
       boot_q <= 1'b0;
-      realign_disabled_q <= step_i && !oper_q.enable;
+      realign_disabled_q <= step_delay_q[1] && !oper_q.enable;
 
       // gate slots
       if (fire_first) begin
@@ -997,19 +1023,13 @@ module sdr_gcl_port
   // Refill of the admin bank
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    COPY_IDLE,
-    COPY_READ,
-    COPY_WRITE
-  } copy_state_e;
-
-  copy_state_e copy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_q <= COPY_IDLE;
+      copy_q <= COPY_CLEAR;
       copy_idx_q <= '0;
       copy_first_q <= 1'b0;
+      clear_bank_q <= 1'b0;
     end else begin
       unique case (copy_q)
         COPY_IDLE: begin
@@ -1022,6 +1042,18 @@ module sdr_gcl_port
           if (copy_gnt) begin
             copy_q <= COPY_WRITE;
             copy_first_q <= 1'b1;
+          end
+        end
+        // both banks are cleared once after reset, so lists read empty
+        COPY_CLEAR: begin
+          if (copy_gnt) begin
+            copy_idx_q <= copy_idx_q + 1'b1;
+            if (copy_idx_q == '1) begin
+              clear_bank_q <= 1'b1;
+              if (clear_bank_q) begin
+                copy_q <= COPY_IDLE;
+              end
+            end
           end
         end
         default: begin
@@ -1042,7 +1074,7 @@ module sdr_gcl_port
   end
 
   assign copy_rd_req = (copy_q == COPY_READ);
-  assign copy_wr_req = (copy_q == COPY_WRITE);
+  assign copy_wr_req = (copy_q == COPY_WRITE) || (copy_q == COPY_CLEAR);
   assign copy_done   = (copy_q == COPY_WRITE) && copy_gnt && (copy_idx_q == '1);
 
   // ===========================================================================

@@ -7,9 +7,19 @@
 module sdr_gcl_tb;
 
   import sdr_pkg::*;
+  import sdr_gcl_tb_pkg::*;
+
+  localparam sdr_cfg_t CFG = SDR_CFG_BACKBONE;
+  localparam int NMAC = CFG.num_mac_ports;
+  localparam longint unsigned LEAD = CFG.config_change_lead_ns;
+  localparam int REALIGN_CYCLES = 1024;
+  localparam int REFILL_CYCLES = 1024;
+  // time to close may be 16 cycles old
+  localparam longint unsigned TTC_AGE_NS = 28;
+  localparam longint unsigned GATE_BASE = 64'h0000_0002_0000_0000;
 
   // ===========================================================================
-  // Clock and reset
+  // Clock, time base and reset
   // ===========================================================================
 
   logic clk;
@@ -23,14 +33,29 @@ module sdr_gcl_tb;
     end
   end
 
-  string       test_name;
-  int unsigned seed;
-  longint      cycle;
+  string                  test_name;
+  int unsigned            seed;
+  longint                 cycle;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  sdr_now_t               now;
+  logic            [31:0] frac;
+  longint unsigned        step_ns;
+  bit                     step_req;
+
+  // the schedule time advances by 1.739130 ns per cycle, as sdr_time does
+  always @(posedge clk) begin
+    logic [32:0] sum;
+    cycle <= cycle + 1;
+    sum = {1'b0, frac} + {1'b0, SDR_INCR_DEFAULT[31:0]};
+    frac <= sum[31:0];
+    now.sched <= now.sched + 64'(SDR_INCR_DEFAULT[39:32]) + 64'(sum[32]) + (step_req ? step_ns : 0);
+    now.step <= step_req;
+    step_req <= 1'b0;
+  end
 
   task automatic fail(input string reason);
-    $display("TEST FAILED %s gcl seed=%0d: %s", test_name, seed, reason);
+    $display("TEST FAILED %s gcl seed=%0d: %s (cycle %0d, sched %0d)", test_name, seed, reason,
+             cycle, now.sched);
     $finish;
   endtask
 
@@ -40,7 +65,265 @@ module sdr_gcl_tb;
   endtask
 
   // ===========================================================================
-  // Change time unit
+  // Design under test
+  // ===========================================================================
+
+  sdr_rcfg_t rcfg;
+  sdr_commit_evt_t commit;
+  logic host_fence;
+  logic ureg_valid;
+  logic ureg_ready;
+  sdr_ureg_req_t ureg;
+  logic ureg_rsp_valid;
+  sdr_ureg_rsp_t ureg_rsp;
+  sdr_bank_stat_t stat;
+  sdr_gate_t [NMAC-1:0] gate;
+
+  sdr_gcl #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rcfg_i          (rcfg),
+      .now_i           (now),
+      .commit_i        (commit),
+      .host_fence_i    (host_fence),
+      .ureg_valid_i    (ureg_valid),
+      .ureg_ready_o    (ureg_ready),
+      .ureg_i          (ureg),
+      .ureg_rsp_valid_o(ureg_rsp_valid),
+      .ureg_rsp_o      (ureg_rsp),
+      .stat_o          (stat),
+      .gate_o          (gate)
+  );
+
+  // ===========================================================================
+  // Host access
+  // ===========================================================================
+
+  sdr_ureg_rsp_t last_rsp;
+
+  task automatic access (input bit write, input logic [19:0] addr, input logic [31:0] data);
+    int waited;
+    @(negedge clk);
+    ureg_valid = 1'b1;
+    ureg.write = write;
+    ureg.addr  = addr;
+    ureg.wdata = data;
+    do @(posedge clk); while (!ureg_ready);
+    @(negedge clk);
+    ureg_valid = 1'b0;
+    waited = 0;
+    while (!ureg_rsp_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 60) fail($sformatf("no response to %05h", addr));
+    end
+    last_rsp = ureg_rsp;
+  endtask
+
+  function automatic logic [19:0] port_reg(input int port, input int offset);
+    return 20'h80000 + 20'(port) * 20'h4000 + 20'(offset);
+  endfunction
+
+  task automatic write_ok(input int port, input int offset, input logic [31:0] data);
+    access (1'b1, port_reg(port, offset), data);
+    if (last_rsp.err != SDR_UREG_OK || last_rsp.bad_write)
+      fail($sformatf("write %05h failed with %0d", port_reg(port, offset), last_rsp.err));
+  endtask
+
+  task automatic expect_write(input int port, input int offset, input logic [31:0] data,
+                              input sdr_ureg_err_e err);
+    access (1'b1, port_reg(port, offset), data);
+    if (last_rsp.err != err)
+      fail($sformatf(
+           "write %05h: error %0d, expected %0d", port_reg(port, offset), last_rsp.err, err));
+  endtask
+
+  task automatic read_reg(input int port, input int offset, output logic [31:0] data);
+    access (1'b0, port_reg(port, offset), 32'h0);
+    if (last_rsp.err != SDR_UREG_OK) fail($sformatf("read %05h failed", port_reg(port, offset)));
+    data = last_rsp.rdata;
+  endtask
+
+  task automatic expect_reg(input int port, input int offset, input logic [31:0] value);
+    logic [31:0] data;
+    read_reg(port, offset, data);
+    if (data !== value)
+      fail($sformatf("port %0d reg %03h reads %08h, expected %08h", port, offset, data, value));
+  endtask
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  gcl_port_model model[NMAC];
+  gcl_list admin[NMAC];
+  bit check_on[NMAC];
+  bit ttc_on[NMAC];
+  longint unsigned cap_from[NMAC];
+  longint unsigned cap_to[NMAC];
+  longint unsigned quiet_until[NMAC];
+  longint unsigned ttc_checks;
+  longint unsigned gate_checks;
+
+  task automatic write_list(input int port, input gcl_list list);
+    write_ok(port, 'h000, {16'h0, list.gates, 7'h0, list.enable});
+    write_ok(port, 'h004, 32'(list.len));
+    write_ok(port, 'h008, list.cycle[31:0]);
+    write_ok(port, 'h00C, list.ext[31:0]);
+    write_ok(port, 'h010, 32'(list.base % 1_000_000_000));
+    write_ok(port, 'h014, 32'(list.base / 1_000_000_000));
+    write_ok(port, 'h018, 32'((list.base / 1_000_000_000) >> 32));
+    write_ok(port, 'h01C, list.hold_adv[31:0]);
+    write_ok(port, 'h020, list.release_adv[31:0]);
+    for (int i = 0; i < list.len; i++) begin
+      write_ok(port, 'h1004 + 8 * i, list.interval[i][31:0]);
+      write_ok(port, 'h1000 + 8 * i, {22'h0, list.entry_op[i], list.entry_gates[i]});
+    end
+    admin[port] = list.copy();
+  endtask
+
+  // change time of the specification: first B + N x C at or after R
+  function automatic longint unsigned change_time(input gcl_list list, input longint unsigned r);
+    longint unsigned n;
+    if (list.base >= r) return list.base;
+    if (list.cycle == 0) return r;
+    n = (r - list.base + list.cycle - 1) / list.cycle;
+    return list.base + n * list.cycle;
+  endfunction
+
+  // commit: latch, then done a few cycles later, with the model updated
+  longint unsigned last_done;
+
+  task automatic commit_now(input bit [NMAC-1:0] ports, input int gap);
+    longint unsigned tc;
+    @(negedge clk);
+    commit.latch = 1'b1;
+    @(negedge clk);
+    commit.latch = 1'b0;
+    repeat (gap) @(negedge clk);
+    commit.done = 1'b1;
+    commit.done_time = now.sched;
+    last_done = now.sched;
+    for (int p = 0; p < NMAC; p++) begin
+      if (ports[p]) begin
+        tc = change_time(admin[p], now.sched + LEAD);
+        model[p].take(admin[p].copy(), tc);
+        cap_from[p] = now.sched;
+        cap_to[p]   = tc;
+      end
+    end
+    @(negedge clk);
+    commit.done = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Checks every cycle
+  // ===========================================================================
+
+  // Gates must match the model in every cycle. Time to close is a lower
+  // bound: now + ttc may not pass the model's close, or the change time
+  // while a change runs, by more than the age allowed.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NMAC; p++) begin
+        if (check_on[p] && now.sched >= quiet_until[p]) begin
+          bit [7:0] expected;
+          expected = model[p].gates_at(now.sched);
+          gate_checks++;
+          if (gate[p].open !== expected)
+            fail($sformatf("port %0d gates %02h, model %02h", p, gate[p].open, expected));
+        end
+        // a commit done less than the allowed age ago may not show yet
+        if (ttc_on[p] && (cycle % 4 == 0) && now.sched >= quiet_until[p] &&
+            !(now.sched >= cap_from[p] && now.sched < cap_from[p] + TTC_AGE_NS)) begin
+          for (int c = 0; c < 8; c++) begin
+            if (gate[p].open[c] && gate[p].ttc[c] != 0) begin
+              longint unsigned close, limit;
+              close = model[p].close_after(c, now.sched, now.sched + 64'h1_0000_0000);
+              if (now.sched >= cap_from[p] + TTC_AGE_NS && now.sched < cap_to[p] &&
+                  cap_to[p] < close)
+                close = cap_to[p];
+              limit = (close == NEVER) ? NEVER : close - now.sched + TTC_AGE_NS;
+              ttc_checks++;
+              if (gate[p].ttc[c] != '1 && 64'(gate[p].ttc[c]) > limit)
+                fail($sformatf(
+                     "port %0d class %0d ttc %0d past the close %0d ns ahead",
+                     p,
+                     c,
+                     gate[p].ttc[c],
+                     close - now.sched
+                     ));
+              if (gate[p].ttc[c] == '1 && close != NEVER)
+                fail($sformatf(
+                     "port %0d class %0d unbounded ttc with a close %0d ns ahead",
+                     p,
+                     c,
+                     close - now.sched
+                     ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // List makers
+  // ===========================================================================
+
+  function automatic gcl_list random_list(input int max_len, input longint unsigned max_cycle,
+                                          input bit ops);
+    gcl_list list;
+    longint unsigned sum;
+    list = new();
+    list.enable = 1;
+    list.gates = 8'($urandom());
+    list.len = $urandom_range(1, max_len);
+    sum = 0;
+    for (int i = 0; i < list.len; i++) begin
+      list.interval[i] = longint'($urandom_range(32, 1200));
+      list.entry_gates[i] = 8'($urandom());
+      list.entry_op[i] = ops ? 2'($urandom_range(0, 2)) : 2'd0;
+      sum += list.interval[i];
+    end
+    // some lists end early, some run past the cycle end
+    unique case ($urandom_range(
+        0, 2
+    ))
+      0: list.cycle = sum;
+      1: list.cycle = sum + longint'($urandom_range(1, 800));
+      default: list.cycle = (sum > 1100) ? sum - longint'($urandom_range(1, 100)) : sum;
+    endcase
+    if (list.cycle < 1000) list.cycle = 1000;
+    if (list.cycle > max_cycle) list.cycle = max_cycle;
+    list.ext = ($urandom_range(0, 1) == 1) ? longint'($urandom_range(0, 2 * list.cycle)) : 0;
+    list.base = GATE_BASE + longint'($urandom_range(0, 5000));
+    list.hold_adv = 0;
+    list.release_adv = 0;
+    list.finish();
+    return list;
+  endfunction
+
+  task automatic run_us(input int us);
+    repeat (us * 575) @(negedge clk);
+  endtask
+
+  // wait for the pending change of every listed port to finish its refill
+  task automatic wait_refill(input int port);
+    logic [31:0] status;
+    int tries;
+    tries = 0;
+    do begin
+      read_reg(port, 'h080, status);
+      tries++;
+      if (tries > 20000) fail($sformatf("port %0d stays pending", port));
+    end while (status[0]);
+  endtask
+
+  // ===========================================================================
+  // Change time unit (also inside every engine)
   // ===========================================================================
 
   logic                  cc_start;
@@ -84,7 +367,6 @@ module sdr_gcl_tb;
     return {$urandom(), $urandom()};
   endfunction
 
-  // one start, then wait for done and check the result and the latency
   task automatic cc_run(input longint unsigned sec, input longint unsigned ns,
                         input longint unsigned cycle_ns, input longint unsigned ref_time,
                         inout int worst);
@@ -173,6 +455,8 @@ module sdr_gcl_tb;
     if (worst > 132) fail($sformatf("change time took %0d cycles", worst));
   endtask
 
+  `include "sdr_gcl_tb_tests.svh"
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -181,17 +465,48 @@ module sdr_gcl_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cc_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
-    cycle    = 0;
+    cycle = 0;
     cc_start = 1'b0;
-    rst_n    = 1'b0;
+    now = '0;
+    now.sched = GATE_BASE;
+    frac = '0;
+    step_req = 1'b0;
+    step_ns = 0;
+    rcfg = '0;
+    for (int p = 0; p < SDR_MAX_PORTS; p++) rcfg.port[p].ps_per_byte = 16'd800;
+    commit = '0;
+    host_fence = 1'b0;
+    ureg_valid = 1'b0;
+    ureg = '0;
+    ttc_checks = 0;
+    gate_checks = 0;
+    for (int p = 0; p < NMAC; p++) begin
+      model[p] = new();
+      admin[p] = new();
+      check_on[p] = 1'b0;
+      ttc_on[p] = 1'b0;
+      cap_from[p] = NEVER;
+      cap_to[p] = 0;
+      quiet_until[p] = 0;
+    end
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    // the core reports ready only after the table sweeps
+    repeat (600) @(negedge clk);
 
     unique case (test_name)
       "cc_random": test_cc_random();
+      "regs": test_regs();
+      "lists": test_lists();
+      "change": test_change();
+      "cancel": test_cancel();
+      "hold": test_hold();
+      "step": test_step();
+      "dense": test_dense();
       default: fail("unknown test");
     endcase
+    $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);
     pass();
   end
 

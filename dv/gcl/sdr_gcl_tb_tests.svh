@@ -1,0 +1,410 @@
+// =============================================================================
+// sdr_gcl_tb_tests.svh : directed and random tests of the gate engines
+// =============================================================================
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+task automatic test_regs();
+  logic [31:0] data;
+
+  // reset values
+  for (int p = 0; p < NMAC; p++) begin
+    expect_reg(p, 'h000, 32'h0000_FF00);
+    expect_reg(p, 'h040, 32'h0000_FF00);
+    expect_reg(p, 'h080, 32'h0000_FF00);
+    expect_reg(p, 'h008, 32'h0);
+    expect_reg(p, 'h084, 32'h0);
+    if (gate[p].open !== 8'hFF || gate[p].hold !== 1'b0) fail("gates not open after reset");
+  end
+
+  // field rules
+  expect_write(0, 'h004, 32'd257, SDR_UREG_BAD_VALUE);
+  expect_write(0, 'h010, 32'd1_000_000_000, SDR_UREG_BAD_VALUE);
+  expect_write(0, 'h01C, 32'd5001, SDR_UREG_BAD_VALUE);
+  expect_write(0, 'h020, 32'd5001, SDR_UREG_BAD_VALUE);
+  expect_write(0, 'h1004, 32'd31, SDR_UREG_BAD_VALUE);
+  write_ok(0, 'h1004, 32'd100);
+  expect_write(0, 'h1000, 32'h0000_03FF, SDR_UREG_BAD_VALUE);
+  expect_reg(0, 'h080, 32'h0000_FF00);
+  write_ok(0, 'h004, 32'd256);
+  write_ok(0, 'h01C, 32'd5000);
+  expect_reg(0, 'h004, 32'd256);
+  expect_reg(0, 'h01C, 32'd5000);
+  expect_reg(0, 'h080, 32'h0000_FF04);
+
+  // list words
+  write_ok(1, 'h1004 + 8 * 7, 32'd4321);
+  write_ok(1, 'h1000 + 8 * 7, 32'h0000_01A5);
+  expect_reg(1, 'h1000 + 8 * 7, 32'h0000_01A5);
+  expect_reg(1, 'h1004 + 8 * 7, 32'd4321);
+  expect_reg(1, 'h2000 + 8 * 7, 32'h0);
+
+  // RO and unmapped
+  access(1'b1, port_reg(0, 'h040), 32'h1);
+  if (!last_rsp.bad_write) fail("write to OPER_CTRL not refused");
+  access(1'b1, port_reg(0, 'h080), 32'h1);
+  if (!last_rsp.bad_write) fail("write to GATE_STATUS not refused");
+  access(1'b1, port_reg(0, 'h2000), 32'h1);
+  if (!last_rsp.bad_write) fail("write to the oper list not refused");
+  for (int k = 0; k < 5; k++) begin
+    logic [19:0] addr;
+    unique case (k)
+      0: addr = port_reg(NMAC, 'h000);
+      1: addr = port_reg(0, 'h024);
+      2: addr = port_reg(0, 'h3000);
+      3: addr = port_reg(0, 'h1800);
+      default: addr = port_reg(9, 'h090);
+    endcase
+    access(1'b0, addr, 32'h0);
+    if (last_rsp.err != SDR_UREG_UNMAPPED) fail($sformatf("%05h is not unmapped", addr));
+  end
+
+  // GATE_CMD reads zero, a cancel with nothing pending does nothing
+  expect_reg(0, 'h08C, 32'h0);
+  write_ok(0, 'h08C, 32'h1);
+  access(1'b0, port_reg(0, 'h084), 32'h0);
+  if (!last_rsp.latch) fail("CHANGE_TIME_LO does not latch");
+
+  // a written bank that is enabled needs a list and a cycle of 1,000 ns
+  write_ok(2, 'h000, 32'h0000_FF01);
+  @(negedge clk);
+  if (!stat.bad_bank) fail("enabled bank with no list is not bad");
+  write_ok(2, 'h004, 32'd1);
+  write_ok(2, 'h008, 32'd999);
+  @(negedge clk);
+  if (!stat.bad_bank) fail("enabled bank with a short cycle is not bad");
+  write_ok(2, 'h008, 32'd1000);
+  @(negedge clk);
+  if (stat.bad_bank) fail("good bank reported bad");
+  write_ok(2, 'h008, 32'd0);
+  @(negedge clk);
+  host_fence = 1'b1;
+  @(negedge clk);
+  host_fence = 1'b0;
+  @(negedge clk);
+  if (stat.bad_bank) fail("host reset kept the written mark");
+  read_reg(2, 'h080, data);
+  if (data[2]) fail("WRITTEN survives a host reset");
+endtask
+
+// ============================================================================
+// Random lists and a second commit with cut and stretch
+// ============================================================================
+
+task automatic test_lists();
+  bit [NMAC-1:0] ports;
+  for (int round = 0; round < 4; round++) begin
+    for (int p = 0; p < NMAC; p++) begin
+      gcl_list list;
+      list = random_list((round % 2 == 0) ? 12 : 40, 9000, 1'b0);
+      if (round > 0) list.base = now.sched - longint'($urandom_range(0, 100_000));
+      write_list(p, list);
+      check_on[p] = 1'b1;
+      ttc_on[p] = 1'b1;
+    end
+    ports = '1;
+    commit_now(ports, $urandom_range(1, 20));
+    run_us(40);
+    for (int p = 0; p < NMAC; p++) wait_refill(p);
+    // the refilled admin bank holds the new oper list
+    for (int i = 0; i < admin[0].len; i++) begin
+      logic [31:0] a, o;
+      read_reg(0, 'h1000 + 8 * i, a);
+      read_reg(0, 'h2000 + 8 * i, o);
+      if (a !== o || o !== {22'h0, admin[0].entry_op[i], admin[0].entry_gates[i]})
+        fail($sformatf("entry %0d: admin %08h oper %08h", i, a, o));
+    end
+  end
+  run_us(20);
+endtask
+
+// ============================================================================
+// Config change in detail
+// ============================================================================
+
+task automatic test_change();
+  gcl_list first, second;
+  longint unsigned tc, done_at, seen;
+  logic [31:0] low, high, status;
+
+  first = random_list(8, 4000, 1'b0);
+  write_list(0, first);
+  check_on[0] = 1'b1;
+  ttc_on[0] = 1'b1;
+  commit_now(1, 3);
+  run_us(20);
+  wait_refill(0);
+
+  for (int round = 0; round < 6; round++) begin
+    // a base in the past whose boundary falls on the commit itself
+    second = random_list(8, 4000, 1'b0);
+    second.ext = (round % 3 == 0) ? 0 : (round % 3 == 1) ? second.cycle : 2 * second.cycle;
+    if (round % 2 == 0) second.cycle = 1250;
+    done_at = now.sched + 2000;
+    second.base = done_at - 20 * second.cycle;
+    write_list(0, second);
+    while (now.sched < done_at) @(negedge clk);
+    tc = change_time(second, done_at + LEAD);
+
+    // latch, then done with the commit time on the boundary
+    @(negedge clk);
+    commit.latch = 1'b1;
+    @(negedge clk);
+    commit.latch = 1'b0;
+    commit.done = 1'b1;
+    commit.done_time = done_at;
+    model[0].take(second.copy(), tc);
+    cap_from[0] = now.sched;
+    cap_to[0] = tc;
+    @(negedge clk);
+    commit.done = 1'b0;
+
+    read_reg(0, 'h080, status);
+    if (!status[0]) fail("PENDING low after the commit");
+    expect_write(0, 'h008, 32'd5000, SDR_UREG_LATCHED);
+    expect_write(0, 'h1000, 32'h1, SDR_UREG_LATCHED);
+    repeat (300) @(negedge clk);
+    read_reg(0, 'h084, low);
+    high = last_rsp.rlatch;
+    expect_reg(0, 'h088, high);
+    if ({high, low} != tc) fail($sformatf("change time %0d, expected %0d", {high, low}, tc));
+
+    // takeover at Tc, with the oper registers and GATE_CHANGE
+    seen = 0;
+    while (now.sched < tc + 100) begin
+      @(negedge clk);
+      if (stat.gate_change) seen = now.sched;
+    end
+    if (seen < tc || seen > tc + 2) fail($sformatf("gate change at %0d, Tc %0d", seen, tc));
+    expect_reg(0, 'h048, second.cycle[31:0]);
+    expect_reg(0, 'h04C, second.ext[31:0]);
+    wait_refill(0);
+    if (now.sched > tc + 2 * REFILL_CYCLES) fail("refill took too long");
+    write_ok(0, 'h008, second.cycle[31:0]);
+    run_us(10);
+  end
+endtask
+
+// ============================================================================
+// Cancel
+// ============================================================================
+
+task automatic test_cancel();
+  gcl_list first, second;
+  logic [31:0] status;
+
+  first = random_list(8, 4000, 1'b0);
+  write_list(1, first);
+  check_on[1] = 1'b1;
+  ttc_on[1] = 1'b1;
+  commit_now(2, 3);
+  run_us(15);
+  wait_refill(1);
+
+  for (int round = 0; round < 4; round++) begin
+    second = random_list(8, 4000, 1'b0);
+    second.ext = (round % 2 == 0) ? 0 : second.cycle;
+    write_list(1, second);
+    if (round == 0) begin
+      // cancel between latch and done: the done starts nothing
+      @(negedge clk);
+      commit.latch = 1'b1;
+      @(negedge clk);
+      commit.latch = 1'b0;
+      write_ok(1, 'h08C, 32'h1);
+      commit.done = 1'b1;
+      commit.done_time = now.sched;
+      @(negedge clk);
+      commit.done = 1'b0;
+    end else begin
+      commit_now(2, 2);
+      repeat ((round == 1) ? 20 : 400) @(negedge clk);
+      write_ok(1, 'h08C, 32'h1);
+      // the old list runs on
+      void'(model[1].lists.pop_back());
+      model[1].lists[$].ends = NEVER;
+      model[1].lists[$].stretched = 0;
+      cap_from[1] = NEVER;
+    end
+    read_reg(1, 'h080, status);
+    if (status[0]) fail("PENDING high after a cancel");
+    run_us(20);
+    if (stat.gate_change) fail("takeover after a cancel");
+  end
+endtask
+
+// ============================================================================
+// Hold and release
+// ============================================================================
+
+// hold level from the model list: the latest hold or release time at or
+// before t, over the cycles that can reach t
+function automatic bit hold_model(input gcl_list list, input longint unsigned t,
+                                  output bit known);
+  longint unsigned cs, best, at;
+  bit level;
+  known = 0;
+  best = 0;
+  level = 0;
+  cs = list.cycle_start(t);
+  for (int k = -1; k <= 8; k++) begin
+    longint unsigned start;
+    start = cs + longint'(k) * list.cycle;
+    if (start < list.takeover) continue;
+    for (int i = 0; i < list.len; i++) begin
+      if (list.start[i] >= list.cycle || list.entry_op[i] == 0) continue;
+      at = start + list.start[i] - ((list.entry_op[i] == 1) ? list.hold_adv : list.release_adv);
+      if (at <= t && (!known || at >= best)) begin
+        known = 1;
+        best  = at;
+        level = (list.entry_op[i] == 1);
+      end
+    end
+  end
+  return level;
+endfunction
+
+task automatic test_hold();
+  gcl_list list;
+  longint unsigned tc;
+  bit known, level;
+  int checked;
+  for (int round = 0; round < 3; round++) begin
+    list = random_list(10, 9000, 1'b1);
+    list.hold_adv = (round == 0) ? 0 : longint'($urandom_range(0, 5000));
+    list.release_adv = list.hold_adv;
+    list.ext = 0;
+    if (round > 0) list.base = now.sched - longint'($urandom_range(0, 100_000));
+    write_list(2, list);
+    check_on[2] = 1'b1;
+    ttc_on[2] = 1'b1;
+    commit_now(4, 2);
+    tc = model[2].lists[$].takeover;
+    checked = 0;
+    while (now.sched < tc + 60_000) begin
+      @(negedge clk);
+      if (now.sched >= tc + 6000) begin
+        level = hold_model(model[2].lists[$], now.sched, known);
+        if (known) begin
+          checked++;
+          if (gate[2].hold !== level)
+            fail($sformatf("hold %0d, model %0d", gate[2].hold, level));
+        end
+      end
+    end
+    $display("FIGURE gcl hold round %0d checked %0d cycles", round, checked);
+    wait_refill(2);
+  end
+endtask
+
+// ============================================================================
+// Time steps
+// ============================================================================
+
+task automatic test_step();
+  gcl_list list, second;
+  longint unsigned tc, step_at;
+  int closed;
+  for (int p = 0; p < NMAC; p++) begin
+    list = random_list(30, 9000, 1'b0);
+    list.base = now.sched - 64'd3_000_000_000;
+    write_list(p, list);
+    check_on[p] = 1'b1;
+    ttc_on[p] = 1'b1;
+  end
+  commit_now('1, 2);
+  run_us(30);
+
+  for (int round = 0; round < 6; round++) begin
+    // a pending change on port 3 in half of the rounds
+    if (round % 2 == 1) begin
+      second = random_list(12, 9000, 1'b0);
+      second.base = now.sched - 64'd1_000_000;
+      write_list(3, second);
+      commit_now(8, 2);
+      repeat ($urandom_range(10, 400)) @(negedge clk);
+    end
+
+    @(negedge clk);
+    step_ns = (round % 3 == 0) ? -longint'($urandom_range(1000, 300_000)) :
+        longint'($urandom_range(1000, 2_000_000));
+    step_req = 1'b1;
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
+    @(negedge clk);
+    step_at = cycle;
+    if (round % 2 == 1) begin
+      // the change time follows the time after the step
+      tc = change_time(second, now.sched + LEAD);
+      void'(model[3].lists.pop_back());
+      model[3].lists[$].ends = NEVER;
+      model[3].lists[$].stretched = 0;
+      model[3].take(second.copy(), tc);
+      cap_from[3] = now.sched;
+      cap_to[3] = tc;
+    end
+
+    // all gates closed while realigning, and realigned in time
+    closed = 0;
+    while (stat.realign) begin
+      for (int p = 0; p < NMAC; p++) begin
+        if (gate[p].open !== 8'h00) fail($sformatf("port %0d open while realigning", p));
+      end
+      if (cycle - step_at > REALIGN_CYCLES) fail("realignment over 1,024 cycles");
+      @(negedge clk);
+      closed++;
+    end
+    $display("FIGURE gcl realign %0d cycles", closed);
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b1;
+    run_us(25);
+    if (round % 2 == 1) wait_refill(3);
+  end
+endtask
+
+// ============================================================================
+// Dense list: close search across many short entries
+// ============================================================================
+
+task automatic test_dense();
+  gcl_list list;
+  longint unsigned tc, opened_at, reached;
+  rcfg.port[0].ps_per_byte = 16'd8000;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 64;
+  list.cycle = 64 * 488;
+  list.ext = 0;
+  list.base = now.sched - 64'd1_000_000;
+  list.hold_adv = 0;
+  list.release_adv = 0;
+  for (int i = 0; i < 64; i++) begin
+    list.interval[i] = 488;
+    list.entry_gates[i] = {7'($urandom()), (i < 56) ? 1'b1 : 1'b0};
+    list.entry_op[i] = 0;
+  end
+  list.finish();
+  write_list(0, list);
+  check_on[0] = 1'b1;
+  ttc_on[0] = 1'b1;
+  commit_now(1, 2);
+  tc = model[0].lists[$].takeover;
+  while (now.sched < tc + 2 * list.cycle) @(negedge clk);
+
+  // class 0 opens at the next cycle start; a 1,000-byte frame at 1 GbE
+  // needs 8,192 ns plus the dispatch latency
+  for (int round = 0; round < 3; round++) begin
+    opened_at = list.cycle_start(now.sched) + list.cycle;
+    while (now.sched < opened_at) @(negedge clk);
+    reached = 0;
+    while (now.sched < opened_at + 2000) begin
+      @(negedge clk);
+      if (reached == 0 && gate[0].open[0] && gate[0].ttc[0] >= 8320) reached = now.sched;
+    end
+    if (reached == 0) fail("time to close never covered a 1,000-byte frame");
+    $display("FIGURE gcl dense list: 1,000-byte frame fits %0d ns after the class opens",
+             reached - opened_at);
+    if (gate[0].ttc[0] < 16_000) fail($sformatf("time to close %0d after 2 us", gate[0].ttc[0]));
+  end
+endtask
