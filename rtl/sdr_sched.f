@@ -2,5 +2,6 @@ rtl/sdr_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_sched_txtime.sv
+rtl/sdr_sched_cbs.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched.sv

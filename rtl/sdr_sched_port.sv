@@ -10,15 +10,12 @@ module sdr_sched_port
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    // only the strip, latency, class map and ps per byte fields are used
+    // only the strip, latency, class map, ps per byte and shaper fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_port_cfg_t                   port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [  SDR_LEN_W-1:0] max_frame_len_i,
-    // hold_close is read once the partial fit at set-and-hold closes is built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_gate_t                       gate_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            pmac_active_i,
     input  logic          [            7:0] elapsed_ns_i,
     input  logic          [       NCLS-1:0] hoq_valid_i,
@@ -81,6 +78,7 @@ module sdr_sched_port
     op_e kind;
     logic [SDR_CLASS_W-1:0] cls;
     logic pre;
+    logic [SDR_LEN_W-1:0] bytes;
   } op_tag_t;
 
   function automatic logic [SDR_CLASS_W-1:0] top_class(input logic [NCLS-1:0] mask);
@@ -112,6 +110,7 @@ module sdr_sched_port
   logic [NCLS-1:0] open_fit_q;
   logic [NCLS-1:0] head_seen_q;
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
+  logic [NCLS-1:0] hold_close_q;
   logic hold_q;
   logic pmac_active_q;
   logic pmac_change;
@@ -122,6 +121,7 @@ module sdr_sched_port
       open_fit_q    <= '0;
       head_seen_q   <= '0;
       ttc_q         <= '0;
+      hold_close_q  <= '0;
       hold_q        <= 1'b0;
       pmac_active_q <= 1'b0;
     end else begin
@@ -129,6 +129,7 @@ module sdr_sched_port
       open_fit_q    <= open_q;
       head_seen_q   <= hoq_valid_i;
       ttc_q         <= gate_i.ttc;
+      hold_close_q  <= gate_i.hold_close;
       hold_q        <= gate_i.hold;
       pmac_active_q <= pmac_active_i && HAS_PRE;
     end
@@ -344,26 +345,26 @@ module sdr_sched_port
   always_comb begin
     op_valid = 1'b0;
     op_bytes = wire_bytes_q[load_class];
-    op_tag   = '{kind: OP_COMMIT, cls: load_class, pre: load[PRE]};
+    op_tag   = '{kind: OP_COMMIT, cls: load_class, pre: load[PRE], bytes: op_bytes};
     if (load_any) begin
       op_valid = 1'b1;
     end else if (need != '0) begin
       op_valid = 1'b1;
       op_bytes = wire_bytes_q[top_class(need)];
-      op_tag   = '{kind: OP_QUEUE, cls: top_class(need), pre: 1'b0};
+      op_tag   = '{kind: OP_QUEUE, cls: top_class(need), pre: 1'b0, bytes: op_bytes};
     end else if (refresh_q == 4'd8) begin
       op_valid = 1'b1;
       op_bytes = max_bytes_q;
-      op_tag   = '{kind: OP_MAX, cls: '0, pre: 1'b0};
+      op_tag   = '{kind: OP_MAX, cls: '0, pre: 1'b0, bytes: op_bytes};
     end else if (refresh_q == 4'd9) begin
       op_valid = 1'b1;
       op_bytes = SDR_LEN_W'(TAIL_BYTES);
-      op_tag   = '{kind: OP_TAIL, cls: '0, pre: 1'b0};
+      op_tag   = '{kind: OP_TAIL, cls: '0, pre: 1'b0, bytes: op_bytes};
     end else if (hoq_valid_i[refresh_q[2:0]] && head_seen_q[refresh_q[2:0]]
         && !calc_busy_q[refresh_q[2:0]]) begin
       op_valid = 1'b1;
       op_bytes = wire_bytes_q[refresh_q[2:0]];
-      op_tag   = '{kind: OP_QUEUE, cls: refresh_q[2:0], pre: 1'b0};
+      op_tag   = '{kind: OP_QUEUE, cls: refresh_q[2:0], pre: 1'b0, bytes: op_bytes};
     end
   end
 
@@ -504,11 +505,46 @@ module sdr_sched_port
   logic [NCLS-1:0] sum_exact_ok_q;
   logic [NCLS-1:0] fit_fast_q;
   logic [NCLS-1:0] fit_exact_q;
+  logic [NCLS-1:0][TX_W-1:0] part_ns_q;
+  logic [NCLS-1:0] part_own_q;
+  logic [NCLS-1:0][SUM_W-1:0] sum_part_q;
+  logic [NCLS-1:0] sum_part_own_q;
+  logic [NCLS-1:0] part_on_q;
+  logic [NCLS-1:0] fit_part_q;
   logic [NCLS-1:0] elig_q;
+  logic [NCLS-1:0] credit_ok;
   logic pre_busy;
 
   // the preemptable side adds its uncut tail unless idle or held
   assign pre_busy = (inflight[PRE] != '0) && !hold_q;
+
+  // Partial fit at a set-and-hold close: a preemptable frame needs only
+  // T(min(L_e, 124)) before the close, because the hold stops the rest. The
+  // part is taken as T(124) until the head's own time is known, and a result
+  // counts only while hold_close and the head's time stay valid through the
+  // three registered stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_ns_q      <= '1;
+      part_own_q     <= '0;
+      sum_part_q     <= '1;
+      sum_part_own_q <= '0;
+      part_on_q      <= '0;
+      fit_part_q     <= '0;
+    end else begin
+      for (int c = 0; c < NCLS; c++) begin
+        part_own_q[c] <= tx_valid_q[c] && (tx_ns_q[c] < tail_ns_q);
+        part_ns_q[c] <= (tx_valid_q[c] && (tx_ns_q[c] < tail_ns_q)) ? tx_ns_q[c] : tail_ns_q;
+        sum_part_q[c] <= SUM_W'(base_q[PRE]) + SUM_W'(part_ns_q[c]);
+        sum_part_own_q[c] <= part_own_q[c] && tx_valid_q[c];
+        part_on_q[c] <= pmac_active_q && map_q[c] && hold_close_q[c];
+        fit_part_q[c] <= part_on_q[c] && pmac_active_q && map_q[c] && hold_close_q[c]
+            && (!sum_part_own_q[c] || tx_valid_q[c]) && fits(
+            ttc_q[c], sum_part_q[c]
+        );
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,11 +570,32 @@ module sdr_sched_port
         sum_exact_ok_q[c] <= tx_valid_q[c];
         fit_fast_q[c] <= fits(ttc_q[c], sum_fast_q[map_q[c]]);
         fit_exact_q[c] <= sum_exact_ok_q[c] && tx_valid_q[c] && fits(ttc_q[c], sum_exact_q[c]);
-        elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c]
-            && (fit_fast_q[c] || fit_exact_q[c]);
+        elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c] && credit_ok[c]
+            && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c]);
       end
     end
   end
+
+  // ===========================================================================
+  // Credit-based shapers
+  // ===========================================================================
+
+  sdr_sched_cbs u_cbs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable_i        (port_cfg_i.cbs_en),
+      .idle_slope_i    (port_cfg_i.idle_slope),
+      .elapsed_ns_i    (elapsed_ns_i),
+      .waiting_i       (hoq_valid_i),
+      .open_i          (open_q),
+      .dispatch_i      (load_any),
+      .dispatch_class_i(load_class),
+      .sent_valid_i    (res_commit),
+      .sent_class_i    (res_tag.cls),
+      .sent_ns_i       (res_ns),
+      .sent_bytes_i    (res_tag.bytes),
+      .ready_o         (credit_ok)
+  );
 
   // ===========================================================================
   // Selection
