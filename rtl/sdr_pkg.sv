@@ -617,12 +617,14 @@ package sdr_pkg;
   } sdr_ureg_req_t;
 
   // latch = 1 stores rlatch in the host-side read latch (a later read of the
-  // high word returns it)
+  // high word returns it). bad_write marks a write to an RO register of the
+  // region, which the host sees as BAD_WRITE, and comes with err = OK.
   typedef struct packed {
     sdr_ureg_err_e err;
     logic [SDR_AXIL_DATA_W-1:0] rdata;
     logic latch;
     logic [SDR_AXIL_DATA_W-1:0] rlatch;
+    logic bad_write;
   } sdr_ureg_rsp_t;
 
   // commit steps seen by the owners of admin banks, each a one-cycle pulse
