@@ -1,0 +1,617 @@
+// =============================================================================
+// sdr_psfp_tb.sv : sdr_psfp unit testbench with filter and meter model
+// =============================================================================
+
+module sdr_psfp_tb;
+  import sdr_pkg::*;
+
+  localparam sdr_cfg_t CFG = SDR_CFG_ZONE;
+  localparam int unsigned FILTERS = 8;
+  localparam int unsigned METERS = 6;
+  localparam int unsigned NS_PER_CYCLE = 100;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic init_done;
+  sdr_now_t now;
+  logic in_valid;
+  logic in_ready;
+  sdr_cdesc_t in_desc;
+  logic out_valid;
+  logic out_ready;
+  sdr_cdesc_t out_desc;
+  logic stage_valid;
+  logic stage_ready;
+  sdr_stage_t stage;
+  logic hrd_valid;
+  logic hrd_ready;
+  sdr_tbl_rd_req_t hrd;
+  logic hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t hrd_rsp;
+  sdr_commit_evt_t commit;
+  logic ureg_valid;
+  logic ureg_ready;
+  sdr_ureg_req_t ureg;
+  logic ureg_rsp_valid;
+  sdr_ureg_rsp_t ureg_rsp;
+  sdr_bank_stat_t bank_stat;
+  logic blocked;
+  sdr_stat_evt_t sf_stat;
+  sdr_cnt_evt_t cnt;
+
+  sdr_psfp #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_o     (init_done),
+      .rcfg_i          ('0),
+      .now_i           (now),
+      .in_valid_i      (in_valid),
+      .in_ready_o      (in_ready),
+      .in_i            (in_desc),
+      .out_valid_o     (out_valid),
+      .out_ready_i     (out_ready),
+      .out_o           (out_desc),
+      .stage_valid_i   (stage_valid),
+      .stage_ready_o   (stage_ready),
+      .stage_i         (stage),
+      .stage_drop_i    (1'b0),
+      .hrd_valid_i     (hrd_valid),
+      .hrd_ready_o     (hrd_ready),
+      .hrd_i           (hrd),
+      .hrd_rsp_valid_o (hrd_rsp_valid),
+      .hrd_rsp_o       (hrd_rsp),
+      .commit_i        (commit),
+      .host_fence_i    (1'b0),
+      .ureg_valid_i    (ureg_valid),
+      .ureg_ready_o    (ureg_ready),
+      .ureg_i          (ureg),
+      .ureg_rsp_valid_o(ureg_rsp_valid),
+      .ureg_rsp_o      (ureg_rsp),
+      .stat_o          (bank_stat),
+      .blocked_o       (blocked),
+      .sf_stat_o       (sf_stat),
+      .cnt_o           (cnt)
+  );
+
+  // time base: schedule and monotonic time advance together
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now.sched <= now.sched + 64'(NS_PER_CYCLE);
+      now.mono  <= now.mono + 64'(NS_PER_CYCLE);
+      now.step  <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    bit valid;
+    int unsigned max_sdu;
+    bit block_oversize;
+    bit gate_en;
+    int unsigned gate;
+    bit meter_en;
+    int unsigned meter;
+    bit blocked;
+  } filter_m;
+
+  typedef struct {
+    bit valid;
+    bit coupling;
+    bit drop_yellow;
+    bit mark_red_en;
+    longint unsigned cir;
+    longint unsigned eir;
+    longint unsigned cbs;
+    longint unsigned ebs;
+    logic [127:0] tc;
+    logic [127:0] te;
+    logic [63:0] last;
+    bit red;
+  } meter_m;
+
+  filter_m flt[FILTERS];
+  meter_m  mtr[ METERS];
+
+  typedef struct {
+    sdr_cdesc_t desc;
+    bit drop;
+    sdr_drop_e reason;
+    bit check;
+    bit yellow;
+  } expect_t;
+
+  expect_t expect_q[$];
+  sdr_stat_evt_t stat_q[$];
+  sdr_cnt_evt_t cnt_q[$];
+  int errors = 0;
+  int frames_checked = 0;
+  int colour_seen[3];
+  int reason_seen[SDR_NUM_DROPS];
+
+  function automatic logic [127:0] filter_data(input filter_m f);
+    logic [127:0] d;
+    d = '0;
+    d[11:0] = 12'(f.max_sdu);
+    d[12] = f.block_oversize;
+    d[16] = f.gate_en;
+    d[31:24] = 8'(f.gate);
+    d[40:32] = 9'(f.meter);
+    d[44] = f.meter_en;
+    d[63] = f.valid;
+    return d;
+  endfunction
+
+  function automatic logic [127:0] meter_data(input meter_m m);
+    logic [127:0] d;
+    d = '0;
+    d[23:0] = 24'(m.cir);
+    d[24] = m.coupling;
+    d[25] = m.drop_yellow;
+    d[26] = m.mark_red_en;
+    d[31] = m.valid;
+    d[55:32] = 24'(m.eir);
+    d[87:64] = 24'(m.cbs);
+    d[119:96] = 24'(m.ebs);
+    return d;
+  endfunction
+
+  // 6.4: one frame of L bytes at monotonic time t; returns 0 green, 1 yellow, 2 red
+  function automatic int meter_frame(int unsigned index, logic [63:0] t, int unsigned len);
+    logic [127:0] dt;
+    logic [127:0] c;
+    logic [127:0] o;
+    logic [127:0] e;
+    logic [127:0] cap_c;
+    logic [127:0] cap_e;
+    logic [127:0] n;
+    int colour;
+    dt = (t > mtr[index].last) ? 128'(t - mtr[index].last) : '0;
+    if (t > mtr[index].last) mtr[index].last = t;
+    cap_c = 128'(mtr[index].cbs) * 8 * 1_000_000;
+    cap_e = 128'(mtr[index].ebs) * 8 * 1_000_000;
+    c = mtr[index].tc + 128'(mtr[index].cir) * dt;
+    o = '0;
+    if (c > cap_c) begin
+      o = c - cap_c;
+      c = cap_c;
+    end
+    mtr[index].tc = c;
+    e = mtr[index].te + 128'(mtr[index].eir) * dt + (mtr[index].coupling ? o : '0);
+    mtr[index].te = (e > cap_e) ? cap_e : e;
+    n = 128'(len) * 8 * 1_000_000;
+    if (mtr[index].red) begin
+      colour = 2;
+    end else if (n <= mtr[index].tc) begin
+      mtr[index].tc -= n;
+      colour = 0;
+    end else if (n <= mtr[index].te) begin
+      mtr[index].te -= n;
+      colour = 1;
+    end else begin
+      colour = 2;
+    end
+    if (colour == 2 && mtr[index].mark_red_en) mtr[index].red = 1'b1;
+    return colour;
+  endfunction
+
+  // 6.2 in order
+  function automatic expect_t model_frame(input sdr_cdesc_t d);
+    expect_t x;
+    int colour;
+    x.desc   = d;
+    x.drop   = 1'b0;
+    x.reason = SDR_DROP_NONE;
+    x.yellow = 1'b0;
+    x.check  = d.stream.handle_valid && !d.desc.cpu_directed && !d.stream.drop;
+    if (!x.check || !flt[d.stream.handle].valid) return x;
+    if (flt[d.stream.handle].blocked) begin
+      x.drop   = 1'b1;
+      x.reason = SDR_DROP_BLOCKED;
+      return x;
+    end
+    if (flt[d.stream.handle].max_sdu != 0 && d.desc.len > flt[d.stream.handle].max_sdu) begin
+      x.drop   = 1'b1;
+      x.reason = SDR_DROP_MAX_SDU;
+      if (flt[d.stream.handle].block_oversize) flt[d.stream.handle].blocked = 1'b1;
+      return x;
+    end
+    // gates are at their reset state, disabled and open
+    if (flt[d.stream.handle].meter_en && mtr[flt[d.stream.handle].meter].valid) begin
+      colour = meter_frame(flt[d.stream.handle].meter, d.desc.rx_mono, d.desc.len);
+      colour_seen[colour]++;
+      if (colour == 2 || (colour == 1 && mtr[flt[d.stream.handle].meter].drop_yellow)) begin
+        x.drop   = 1'b1;
+        x.reason = SDR_DROP_METER;
+      end else if (colour == 1) begin
+        x.yellow = 1'b1;
+      end
+    end
+    return x;
+  endfunction
+
+  // 10.3: a commit write of a filter or meter
+  function automatic void model_write_filter(int unsigned index, filter_m f);
+    flt[index] = f;
+    flt[index].blocked = 1'b0;
+  endfunction
+
+  // the meters as they were before the commit being applied
+  meter_m mtr_before[METERS];
+
+  function automatic void model_write_meter(int unsigned index, meter_m m, logic [63:0] mono);
+    logic [127:0] cap_c;
+    logic [127:0] cap_e;
+    cap_c = 128'(m.cbs) * 8 * 1_000_000;
+    cap_e = 128'(m.ebs) * 8 * 1_000_000;
+    // several writes to one index in a commit act as the last one alone
+    if (m.valid && !mtr_before[index].valid) begin
+      m.tc   = cap_c;
+      m.te   = cap_e;
+      m.last = mono;
+    end else begin
+      m.tc   = (mtr_before[index].tc > cap_c) ? cap_c : mtr_before[index].tc;
+      m.te   = (mtr_before[index].te > cap_e) ? cap_e : mtr_before[index].te;
+      m.last = mtr_before[index].last;
+    end
+    m.red = 1'b0;
+    mtr[index] = m;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  // drivers keep their own queues, so back-to-back transfers hold valid high
+  sdr_stage_t stage_pend[$];
+  sdr_cdesc_t desc_pend [$];
+
+  always @(posedge clk) begin
+    if (!stage_valid || stage_ready) begin
+      if (stage_pend.size() != 0) begin
+        stage <= stage_pend.pop_front();
+        stage_valid <= 1'b1;
+      end else begin
+        stage_valid <= 1'b0;
+      end
+    end
+    if (!in_valid || in_ready) begin
+      if (desc_pend.size() != 0) begin
+        in_desc  <= desc_pend.pop_front();
+        in_valid <= 1'b1;
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic stage_put(input logic marker, input logic [1:0] tbl, input int unsigned index,
+                           input logic [127:0] data);
+    stage_pend.push_back('{marker: marker, tbl: tbl, index: 16'(index), data: data});
+  endtask
+
+  int unsigned seq = 0;
+
+  task automatic send_desc(input sdr_cdesc_t d);
+    desc_pend.push_back(d);
+    while (desc_pend.size() > 2) @(posedge clk);
+  endtask
+
+  function automatic sdr_cdesc_t random_frame(input int unsigned handles);
+    sdr_cdesc_t d;
+    d = '0;
+    d.desc.src_port = 4'($urandom_range(0, 10));
+    d.desc.len = 12'($urandom_range(60, 1522));
+    d.desc.head = 13'(seq);
+    d.desc.da = {$urandom, $urandom};
+    d.desc.rx_sched = now.sched - 64'($urandom_range(0, 300));
+    d.desc.rx_mono = now.mono - 64'($urandom_range(0, 600));
+    d.desc.cpu_directed = ($urandom_range(0, 30) == 0);
+    d.stream.handle_valid = ($urandom_range(0, 10) != 0);
+    d.stream.handle = 9'($urandom_range(0, handles - 1));
+    if ($urandom_range(0, 40) == 0) begin
+      d.stream.drop = 1'b1;
+      d.stream.drop_reason = SDR_DROP_NO_DEST;
+    end
+    seq++;
+    return d;
+  endfunction
+
+  task automatic send_frame(input sdr_cdesc_t d);
+    expect_t x;
+    x = model_frame(d);
+    expect_q.push_back(x);
+    if (x.check) begin
+      sdr_stat_evt_t s;
+      s = '0;
+      s.valid = 1'b1;
+      s.index = d.stream.handle;
+      s.incr[SDR_SF_MATCHING] = 1'b1;
+      s.incr[SDR_SF_PASSING] = !x.drop;
+      s.incr[SDR_SF_SDU_DROPS] = x.drop &&
+          (x.reason == SDR_DROP_MAX_SDU || x.reason == SDR_DROP_BLOCKED);
+      s.incr[SDR_SF_GATE_DROPS] = x.drop &&
+          (x.reason == SDR_DROP_GATE_CLOSED || x.reason == SDR_DROP_GATE_REALIGN);
+      s.incr[SDR_SF_METER_DROPS] = x.drop && x.reason == SDR_DROP_METER;
+      s.incr[SDR_SF_YELLOW] = x.yellow;
+      stat_q.push_back(s);
+    end
+    if (x.drop) begin
+      cnt_q.push_back('{valid: 1'b1, kind: SDR_EVT_DROP, drop: x.reason, port: d.desc.src_port,
+                      bytes: d.desc.len});
+      reason_seen[x.reason]++;
+    end
+    send_desc(d);
+  endtask
+
+  // a commit: token in, staged entries applied before any frame behind it
+  task automatic send_token();
+    sdr_cdesc_t d;
+    expect_t x;
+    d = '0;
+    d.desc.token = 1'b1;
+    x.desc = d;
+    x.drop = 1'b0;
+    x.reason = SDR_DROP_NONE;
+    x.check = 1'b0;
+    x.yellow = 1'b0;
+    expect_q.push_back(x);
+    send_desc(d);
+  endtask
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      if (expect_q.size() == 0) begin
+        $error("unexpected output descriptor");
+        errors++;
+      end else begin
+        expect_t x;
+        sdr_cdesc_t want;
+        x = expect_q.pop_front();
+        want = x.desc;
+        if (x.drop) begin
+          want.stream.drop = 1'b1;
+          want.stream.drop_reason = x.reason;
+        end
+        if (out_desc !== want) begin
+          $error("frame %0d: drop %0b reason %0d, expected drop %0b reason %0d", x.desc.desc.head,
+                 out_desc.stream.drop, out_desc.stream.drop_reason, want.stream.drop,
+                 want.stream.drop_reason);
+          errors++;
+        end
+        frames_checked++;
+      end
+    end
+    if (rst_n && sf_stat.valid) begin
+      if (stat_q.size() == 0 || sf_stat !== stat_q[0]) begin
+        $error("filter statistic %p, expected %p", sf_stat, stat_q.size() ? stat_q[0] : '0);
+        errors++;
+      end
+      if (stat_q.size()) void'(stat_q.pop_front());
+    end
+    if (rst_n && cnt.valid) begin
+      if (cnt_q.size() == 0 || cnt !== cnt_q[0]) begin
+        $error("drop count %p, expected %p", cnt, cnt_q.size() ? cnt_q[0] : '0);
+        errors++;
+      end
+      if (cnt_q.size()) void'(cnt_q.pop_front());
+    end
+  end
+
+  // output backpressure
+  always @(posedge clk) out_ready <= ($urandom_range(0, 3) != 0);
+
+  // ===========================================================================
+  // Host reads
+  // ===========================================================================
+
+  task automatic host_read(input logic [1:0] tbl, input int unsigned index,
+                           output logic [127:0] data);
+    hrd_valid <= 1'b1;
+    hrd <= '{tbl: tbl, index: 16'(index)};
+    @(posedge clk);
+    while (!hrd_ready) @(posedge clk);
+    hrd_valid <= 1'b0;
+    while (!hrd_rsp_valid) @(posedge clk);
+    data = hrd_rsp.data;
+  endtask
+
+  task automatic check_tables();
+    logic [127:0] data;
+    logic [127:0] want;
+    for (int i = 0; i < FILTERS; i++) begin
+      host_read(SDR_TBL_FILTER, i, data);
+      want = filter_data(flt[i]);
+      want[96] = flt[i].blocked;
+      if (data !== want) begin
+        $error("filter %0d reads %h, expected %h", i, data, want);
+        errors++;
+      end
+    end
+    for (int i = 0; i < METERS; i++) begin
+      host_read(SDR_TBL_METER, i, data);
+      want = meter_data(mtr[i]);
+      want[127] = mtr[i].red;
+      if (data !== want) begin
+        $error("meter %0d reads %h, expected %h", i, data, want);
+        errors++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  function automatic filter_m random_filter();
+    filter_m f;
+    f.valid = ($urandom_range(0, 7) != 0);
+    f.max_sdu = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(100, 1600);
+    f.block_oversize = ($urandom_range(0, 5) == 0);
+    f.gate_en = ($urandom_range(0, 1) == 0);
+    f.gate = $urandom_range(0, 255);
+    f.meter_en = ($urandom_range(0, 4) != 0);
+    f.meter = $urandom_range(0, METERS - 1);
+    f.blocked = 1'b0;
+    return f;
+  endfunction
+
+  function automatic meter_m random_meter();
+    meter_m m;
+    m = '{default: '0};
+    m.valid = ($urandom_range(0, 5) != 0);
+    m.coupling = $urandom_range(0, 1);
+    m.drop_yellow = ($urandom_range(0, 3) == 0);
+    m.mark_red_en = ($urandom_range(0, 7) == 0);
+    m.cir = $urandom_range(1000, 8_000_000);
+    m.eir = $urandom_range(0, 8_000_000);
+    m.cbs = $urandom_range(1500, 12000);
+    m.ebs = $urandom_range(0, 12000);
+    if ($urandom_range(0, 9) == 0) m.cbs = $urandom_range(0, 16_777_215);
+    if ($urandom_range(0, 9) == 0) m.cir = $urandom_range(0, 16_777_215);
+    return m;
+  endfunction
+
+  // stage a random set of writes, with repeats of one index, then commit
+  task automatic commit_random(input int unsigned writes, input bit fresh_meters_allowed);
+    filter_m f[$];
+    meter_m m[$];
+    int unsigned fi[$];
+    int unsigned mi[$];
+    bit is_meter[$];
+    for (int w = 0; w < writes; w++) begin
+      if ($urandom_range(0, 1)) begin
+        filter_m nf;
+        int unsigned idx;
+        nf  = random_filter();
+        idx = $urandom_range(0, FILTERS - 1);
+        stage_put(1'b0, SDR_TBL_FILTER, idx, filter_data(nf));
+        f.push_back(nf);
+        fi.push_back(idx);
+        is_meter.push_back(1'b0);
+      end else begin
+        meter_m nm;
+        int unsigned idx;
+        nm  = random_meter();
+        idx = $urandom_range(0, METERS - 1);
+        if (!fresh_meters_allowed && nm.valid && !mtr[idx].valid) nm.valid = 1'b0;
+        stage_put(1'b0, SDR_TBL_METER, idx, meter_data(nm));
+        m.push_back(nm);
+        mi.push_back(idx);
+        is_meter.push_back(1'b1);
+      end
+    end
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    // the model applies the writes in order when the token passes
+    mtr_before = mtr;
+    foreach (is_meter[k]) begin
+      if (is_meter[k]) begin
+        model_write_meter(mi.pop_front(), m.pop_front(), now.mono);
+      end else begin
+        model_write_filter(fi.pop_front(), f.pop_front());
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (expect_q.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    int unsigned seed;
+    int unsigned frames;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", frames)) frames = 4000;
+    void'($urandom(seed));
+    in_valid = 1'b0;
+    stage_valid = 1'b0;
+    hrd_valid = 1'b0;
+    ureg_valid = 1'b0;
+    commit = '0;
+    out_ready = 1'b1;
+    foreach (flt[i]) flt[i] = '{default: '0};
+    foreach (mtr[i]) mtr[i] = '{default: '0};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    // tables at reset
+    check_tables();
+
+    // a first configuration with every meter made valid on a quiet pipeline
+    commit_random(24, 1'b1);
+    wait_idle();
+    repeat (8) @(posedge clk);
+    check_tables();
+
+    // traffic with commits in between, buckets kept across rewrites
+    for (int f = 0; f < frames; f++) begin
+      sdr_cdesc_t d;
+      d = random_frame(FILTERS);
+      // an occasional long idle period fills the buckets, and a huge dt
+      // exercises the saturation of the rate product
+      if ($urandom_range(0, 300) == 0) begin
+        d.desc.rx_mono = now.mono + 64'h0000_0100_0000_0000;
+      end
+      send_frame(d);
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      if ($urandom_range(0, 400) == 0) begin
+        commit_random($urandom_range(1, 20), 1'b0);
+      end
+      if ($urandom_range(0, 600) == 0) begin
+        wait_idle();
+        commit_random($urandom_range(1, 20), 1'b1);
+        wait_idle();
+        // frames that follow a fresh meter must be younger than its commit
+        repeat (8) @(posedge clk);
+        check_tables();
+      end
+    end
+    wait_idle();
+    check_tables();
+
+    $display("frames checked %0d, green %0d yellow %0d red %0d", frames_checked, colour_seen[0],
+             colour_seen[1], colour_seen[2]);
+    $display("drops: max_sdu %0d blocked %0d meter %0d", reason_seen[SDR_DROP_MAX_SDU],
+             reason_seen[SDR_DROP_BLOCKED], reason_seen[SDR_DROP_METER]);
+    if (stat_q.size() != 0 || cnt_q.size() != 0) begin
+      $error("events missing: %0d statistics, %0d drop counts", stat_q.size(), cnt_q.size());
+      errors++;
+    end
+    if (errors == 0 && frames_checked > 0) begin
+      $display("PASS sdr_psfp_tb seed %0d", seed);
+    end else begin
+      $display("FAIL sdr_psfp_tb seed %0d: %0d errors", seed, errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL sdr_psfp_tb: timeout");
+    $finish;
+  end
+
+endmodule
