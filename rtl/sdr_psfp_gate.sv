@@ -138,6 +138,7 @@ module sdr_psfp_gate
   logic [GATES-1:0] bad_set;
   logic [GATES-1:0] bad_clr;
   logic [GATES-1:0] takeover;
+  logic [GATES-1:0] refill;
   logic [GATES-1:0] refilled;
   logic [GATES-1:0] realigned;
   logic [GATES-1:0] change_taken;
@@ -159,7 +160,8 @@ module sdr_psfp_gate
       pending_q <= (pending_q | (commit_i.latch ? written_q : '0)) & ~cancel_set & ~refilled;
       bad_q <= (bad_q | bad_set) & ~bad_clr;
       oper_bank_q <= oper_bank_q ^ takeover;
-      stale_q <= now_i.step ? '1 : stale_q & ~realigned;
+      // a cancel after the change time entered the record rebuilds it
+      stale_q <= now_i.step ? '1 : (stale_q & ~realigned) | (cancel_set & ~change_q);
       change_q <= (change_q | (commit_i.done ? pending_q & ~change_q : '0)) & ~cancel_set &
           ~change_taken;
     end
@@ -344,7 +346,7 @@ module sdr_psfp_gate
 
   logic rec_req;
 
-  assign rec_req = h_rec_req || wk_rec_req;
+  assign rec_req = h_rec_req || (wk_rec_req && wk_rec_gnt);
 
   sdr_psfp_grec #(
       .CFG(CFG)
@@ -378,34 +380,58 @@ module sdr_psfp_gate
   logic wk_tc_gnt;
   logic wk_rec_gnt;
 
-  assign wk_ap_gnt    = !h_ap_req && !init_q;
-  assign wk_op_gnt    = !h_op_req && !init_q;
-  assign wk_lr_gnt    = !h_lr_req && !init_q;
-  assign wk_tc_gnt    = !h_tc_req && !init_q;
-  assign wk_rec_gnt   = !h_rec_req && !lk_i && rec_init_done;
+  assign wk_ap_gnt  = !h_ap_req && !init_q;
+  assign wk_op_gnt  = !h_op_req && !init_q;
+  assign wk_lr_gnt  = !h_lr_req && !init_q;
+  assign wk_tc_gnt  = !h_tc_req && !init_q;
+  assign wk_rec_gnt = !h_rec_req && !lk_i && rec_init_done;
 
-  assign wk_ap_req    = 1'b0;
-  assign wk_ap_addr   = '0;
-  assign wk_op_req    = 1'b0;
-  assign wk_op_we     = 1'b0;
-  assign wk_op_addr   = '0;
-  assign wk_op_wdata  = '0;
-  assign wk_lr_req    = 1'b0;
-  assign wk_lr_we     = 1'b0;
-  assign wk_lr_addr   = '0;
-  assign wk_lr_wdata  = '0;
-  assign wk_tc_req    = 1'b0;
-  assign wk_tc_we     = 1'b0;
-  assign wk_tc_addr   = '0;
-  assign wk_tc_wdata  = '0;
-  assign wk_rec_req   = 1'b0;
-  assign wk_rec_we    = 1'b0;
-  assign wk_rec_addr  = '0;
-  assign wk_rec_wdata = '0;
-  assign takeover     = '0;
-  assign refilled     = '0;
-  assign realigned    = '0;
-  assign change_taken = '0;
+  sdr_psfp_gwalk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_i         (init_done_o),
+      .now_i         (now_i),
+      .commit_i      (commit_i),
+      .change_i      (change_q),
+      .stale_i       (stale_q),
+      .oper_bank_i   (oper_bank_q),
+      .cancel_i      (cancel_set),
+      .refill_o      (refill),
+      .takeover_o    (takeover),
+      .refilled_o    (refilled),
+      .realigned_o   (realigned),
+      .change_taken_o(change_taken),
+      .ap_req_o      (wk_ap_req),
+      .ap_addr_o     (wk_ap_addr),
+      .ap_gnt_i      (wk_ap_gnt),
+      .ap_rdata_i    (ap_rdata),
+      .op_req_o      (wk_op_req),
+      .op_we_o       (wk_op_we),
+      .op_addr_o     (wk_op_addr),
+      .op_wdata_o    (wk_op_wdata),
+      .op_gnt_i      (wk_op_gnt),
+      .op_rdata_i    (op_rdata),
+      .lr_req_o      (wk_lr_req),
+      .lr_we_o       (wk_lr_we),
+      .lr_addr_o     (wk_lr_addr),
+      .lr_wdata_o    (wk_lr_wdata),
+      .lr_gnt_i      (wk_lr_gnt),
+      .lr_rdata_i    (lr_rdata),
+      .tc_req_o      (wk_tc_req),
+      .tc_we_o       (wk_tc_we),
+      .tc_addr_o     (wk_tc_addr),
+      .tc_wdata_o    (wk_tc_wdata),
+      .tc_gnt_i      (wk_tc_gnt),
+      .tc_rdata_i    (tc_rdata),
+      .rec_req_o     (wk_rec_req),
+      .rec_we_o      (wk_rec_we),
+      .rec_addr_o    (wk_rec_addr),
+      .rec_wdata_o   (wk_rec_wdata),
+      .rec_gnt_i     (wk_rec_gnt),
+      .rec_rdata_i   (rec_rdata)
+  );
 
   // ===========================================================================
   // Host register access
@@ -656,8 +682,9 @@ module sdr_psfp_gate
         bad_clr[h_gate_q] = !param_bad(h_ap_wdata);
       end
     end
+    // a takeover that came first wins over the cancel
     if (h_state_q == H_RSP && h_kind_q == K_CMD && h_write_q && h_wdata_q[0]) begin
-      cancel_set[h_gate_q] = 1'b1;
+      cancel_set[h_gate_q] = pending_q[h_gate_q] && !refill[h_gate_q] && !takeover[h_gate_q];
     end
   end
 

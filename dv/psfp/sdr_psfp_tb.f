@@ -4,9 +4,11 @@ rtl/sdr_fifo.sv
 rtl/sdr_ram_sp.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
+rtl/sdr_gate_cc.sv
 rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
 rtl/sdr_psfp_grec.sv
+rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
 dv/psfp/sdr_psfp_tb.sv

@@ -8,7 +8,7 @@ module sdr_psfp_tb;
   localparam sdr_cfg_t CFG = SDR_CFG_ZONE;
   localparam int unsigned FILTERS = 8;
   localparam int unsigned METERS = 6;
-  localparam int unsigned NS_PER_CYCLE = 100;
+  int unsigned ns_per_cycle = 100;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -81,14 +81,19 @@ module sdr_psfp_tb;
       .cnt_o           (cnt)
   );
 
-  // time base: schedule and monotonic time advance together
-  always_ff @(posedge clk) begin
+  // time base: schedule and monotonic time advance together, and a step
+  // moves the schedule time only
+  bit step_req = 1'b0;
+  logic [63:0] step_ns = '0;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       now <= '0;
     end else begin
-      now.sched <= now.sched + 64'(NS_PER_CYCLE);
-      now.mono  <= now.mono + 64'(NS_PER_CYCLE);
-      now.step  <= 1'b0;
+      now.sched <= now.sched + 64'(ns_per_cycle) + (step_req ? step_ns : '0);
+      now.mono  <= now.mono + 64'(ns_per_cycle);
+      now.step  <= step_req;
+      step_req = 1'b0;
     end
   end
 
@@ -131,12 +136,31 @@ module sdr_psfp_tb;
     sdr_drop_e reason;
     bit check;
     bit yellow;
+    bit free;
+    bit ipv_valid;
+    int unsigned ipv;
   } expect_t;
 
+  // a frame that may meet a realigning gate has a second accepted outcome
+  typedef struct {
+    sdr_stat_evt_t evt;
+    bit has_alt;
+    sdr_stat_evt_t alt;
+  } stat_x;
+
+  typedef struct {
+    sdr_cnt_evt_t evt;
+    bit optional;
+  } cnt_x;
+
   expect_t expect_q[$];
-  sdr_stat_evt_t stat_q[$];
-  sdr_cnt_evt_t cnt_q[$];
+  stat_x stat_q[$];
+  cnt_x cnt_q[$];
   int errors = 0;
+  int realign_seen = 0;
+  int ipv_seen = 0;
+  int steps_seen = 0;
+  always @(posedge clk) if (now.step) steps_seen++;
   int frames_checked = 0;
   int colour_seen[3];
   int reason_seen[SDR_NUM_DROPS];
@@ -207,6 +231,45 @@ module sdr_psfp_tb;
     return colour;
   endfunction
 
+  // stream gate model: one gate runs a list from its change time, every other
+  // gate stays at the reset state (disabled, open)
+  typedef struct {
+    bit open;
+    bit ipv_valid;
+    int unsigned ipv;
+    int unsigned interval;
+  } gentry_m;
+
+  int unsigned model_gate = 3;
+  bit gate_on = 1'b0;
+  logic [63:0] gate_tc;
+  logic [63:0] gate_cycle;
+  gentry_m gate_list[$];
+  // frames with rx_sched in this window may meet a realigning gate
+  logic [63:0] free_from = '1;
+  logic [63:0] free_to = '0;
+
+  function automatic void gate_state(input int unsigned gate, input logic [63:0] t, output bit open,
+                                     output bit ipv_valid, output int unsigned ipv);
+    logic [63:0] pos;
+    logic [63:0] start;
+    open = 1'b1;
+    ipv_valid = 1'b0;
+    ipv = 0;
+    if (gate != model_gate || !gate_on || t < gate_tc) return;
+    pos   = (t - gate_tc) % gate_cycle;
+    start = 0;
+    foreach (gate_list[i]) begin
+      if (pos >= start && (pos < start + gate_list[i].interval || i == gate_list.size() - 1)) begin
+        open = gate_list[i].open;
+        ipv_valid = gate_list[i].ipv_valid;
+        ipv = gate_list[i].ipv;
+        return;
+      end
+      start += gate_list[i].interval;
+    end
+  endfunction
+
   // 6.2 in order
   function automatic expect_t model_frame(input sdr_cdesc_t d);
     expect_t x;
@@ -228,7 +291,20 @@ module sdr_psfp_tb;
       if (flt[d.stream.handle].block_oversize) flt[d.stream.handle].blocked = 1'b1;
       return x;
     end
-    // gates are at their reset state, disabled and open
+    if (flt[d.stream.handle].gate_en) begin
+      bit open;
+      bit ipv_valid;
+      int unsigned ipv;
+      gate_state(flt[d.stream.handle].gate, d.desc.rx_sched, open, ipv_valid, ipv);
+      x.free = (d.desc.rx_sched >= free_from && d.desc.rx_sched < free_to);
+      if (!open) begin
+        x.drop   = 1'b1;
+        x.reason = SDR_DROP_GATE_CLOSED;
+        return x;
+      end
+      x.ipv_valid = ipv_valid;
+      x.ipv = ipv;
+    end
     if (flt[d.stream.handle].meter_en && mtr[flt[d.stream.handle].meter].valid) begin
       colour = meter_frame(flt[d.stream.handle].meter, d.desc.rx_mono, d.desc.len);
       colour_seen[colour]++;
@@ -335,6 +411,7 @@ module sdr_psfp_tb;
     expect_q.push_back(x);
     if (x.check) begin
       sdr_stat_evt_t s;
+      sdr_stat_evt_t alt;
       s = '0;
       s.valid = 1'b1;
       s.index = d.stream.handle;
@@ -346,11 +423,46 @@ module sdr_psfp_tb;
           (x.reason == SDR_DROP_GATE_CLOSED || x.reason == SDR_DROP_GATE_REALIGN);
       s.incr[SDR_SF_METER_DROPS] = x.drop && x.reason == SDR_DROP_METER;
       s.incr[SDR_SF_YELLOW] = x.yellow;
-      stat_q.push_back(s);
+      alt = '0;
+      alt.valid = 1'b1;
+      alt.index = d.stream.handle;
+      alt.incr[SDR_SF_MATCHING] = 1'b1;
+      alt.incr[SDR_SF_GATE_DROPS] = 1'b1;
+      stat_q.push_back('{evt: s, has_alt: x.free, alt: alt});
+    end
+    if (x.free && !x.drop) begin
+      cnt_q.push_back('{
+                      evt: '{
+                          valid: 1'b1,
+                          kind: SDR_EVT_DROP,
+                          drop: SDR_DROP_GATE_REALIGN,
+                          port: d.desc.src_port,
+                          bytes: d.desc.len
+                      },
+                      optional: 1'b1});
     end
     if (x.drop) begin
-      cnt_q.push_back('{valid: 1'b1, kind: SDR_EVT_DROP, drop: x.reason, port: d.desc.src_port,
-                      bytes: d.desc.len});
+      cnt_q.push_back('{
+                      evt: '{
+                          valid: 1'b1,
+                          kind: SDR_EVT_DROP,
+                          drop: x.reason,
+                          port: d.desc.src_port,
+                          bytes: d.desc.len
+                      },
+                      optional: 1'b0});
+      if (x.free) begin
+        cnt_q[$].optional = 1'b1;
+        cnt_q.push_back('{
+                        evt: '{
+                            valid: 1'b1,
+                            kind: SDR_EVT_DROP,
+                            drop: SDR_DROP_GATE_REALIGN,
+                            port: d.desc.src_port,
+                            bytes: d.desc.len
+                        },
+                        optional: 1'b1});
+      end
       reason_seen[x.reason]++;
     end
     send_desc(d);
@@ -367,6 +479,9 @@ module sdr_psfp_tb;
     x.reason = SDR_DROP_NONE;
     x.check = 1'b0;
     x.yellow = 1'b0;
+    x.free = 1'b0;
+    x.ipv_valid = 1'b0;
+    x.ipv = 0;
     expect_q.push_back(x);
     send_desc(d);
   endtask
@@ -388,6 +503,14 @@ module sdr_psfp_tb;
         if (x.drop) begin
           want.stream.drop = 1'b1;
           want.stream.drop_reason = x.reason;
+        end else if (x.ipv_valid) begin
+          want.stream.ipv_valid = 1'b1;
+          want.stream.ipv = 3'(x.ipv);
+          ipv_seen++;
+        end
+        if (x.free && out_desc.stream.drop && out_desc.stream.drop_reason == SDR_DROP_GATE_REALIGN) begin
+          want = out_desc;
+          realign_seen++;
         end
         if (out_desc !== want) begin
           $error("frame %0d: drop %0b reason %0d, expected drop %0b reason %0d", x.desc.desc.head,
@@ -399,18 +522,27 @@ module sdr_psfp_tb;
       end
     end
     if (rst_n && sf_stat.valid) begin
-      if (stat_q.size() == 0 || sf_stat !== stat_q[0]) begin
-        $error("filter statistic %p, expected %p", sf_stat, stat_q.size() ? stat_q[0] : '0);
+      if (stat_q.size() == 0 ||
+          !(sf_stat === stat_q[0].evt || (stat_q[0].has_alt && sf_stat === stat_q[0].alt))) begin
+        $error("filter statistic %p, expected %p", sf_stat, stat_q.size() ? stat_q[0].evt : '0);
         errors++;
       end
       if (stat_q.size()) void'(stat_q.pop_front());
     end
     if (rst_n && cnt.valid) begin
-      if (cnt_q.size() == 0 || cnt !== cnt_q[0]) begin
-        $error("drop count %p, expected %p", cnt, cnt_q.size() ? cnt_q[0] : '0);
+      while (cnt_q.size() != 0 && cnt_q[0].optional && cnt !== cnt_q[0].evt) begin
+        void'(cnt_q.pop_front());
+      end
+      if (cnt_q.size() == 0 || cnt !== cnt_q[0].evt) begin
+        $error("drop count %p, expected %p", cnt, cnt_q.size() ? cnt_q[0].evt : '0);
         errors++;
       end
       if (cnt_q.size()) void'(cnt_q.pop_front());
+      // a drop of a frame with two outcomes stands for both of its entries
+      while (cnt_q.size() != 0 && cnt_q[0].optional && cnt_q[0].evt.drop == SDR_DROP_GATE_REALIGN &&
+             cnt_q[0].evt.port == cnt.port && cnt_q[0].evt.bytes == cnt.bytes) begin
+        void'(cnt_q.pop_front());
+      end
     end
   end
 
@@ -452,6 +584,54 @@ module sdr_psfp_tb;
         $error("meter %0d reads %h, expected %h", i, data, want);
         errors++;
       end
+    end
+  endtask
+
+  // ===========================================================================
+  // Unit registers
+  // ===========================================================================
+
+  task automatic ureg_access(input logic write, input logic [19:0] addr, input logic [31:0] wdata,
+                             output sdr_ureg_rsp_t rsp);
+    ureg_valid <= 1'b1;
+    ureg <= '{write: write, addr: addr, wdata: wdata};
+    @(posedge clk);
+    while (!ureg_ready) @(posedge clk);
+    ureg_valid <= 1'b0;
+    while (!ureg_rsp_valid) @(posedge clk);
+    rsp = ureg_rsp;
+    @(posedge clk);
+  endtask
+
+  task automatic ureg_expect(input logic write, input logic [19:0] addr, input logic [31:0] wdata,
+                             input sdr_ureg_err_e err, input logic bad_write,
+                             input logic check_data, input logic [31:0] rdata);
+    sdr_ureg_rsp_t rsp;
+    ureg_access(write, addr, wdata, rsp);
+    if (rsp.err !== err || rsp.bad_write !== bad_write || (check_data && rsp.rdata !== rdata)) begin
+      $error(
+          "unit register %s %h: err %0d bad_write %0b data %h, expected err %0d bad_write %0b data %h",
+          write ? "write" : "read", addr, rsp.err, rsp.bad_write, rsp.rdata, err, bad_write, rdata);
+      errors++;
+    end
+  endtask
+
+  function automatic logic [19:0] gate_reg(input int unsigned gate, input int unsigned offset);
+    return 20'h60000 + 20'(gate * 'h80 + offset);
+  endfunction
+
+  function automatic logic [19:0] list_reg(input bit oper, input int unsigned gate,
+                                           input int unsigned entry, input int unsigned word);
+    return (oper ? 20'hE0000 : 20'hC0000) + 20'(gate * 'h200 + entry * 8 + word * 4);
+  endfunction
+
+  task automatic gate_status_expect(input int unsigned gate, input logic [31:0] mask,
+                                    input logic [31:0] value);
+    sdr_ureg_rsp_t rsp;
+    ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
+    if ((rsp.rdata & mask) !== value) begin
+      $error("gate %0d GATE_STATUS %h, expected %h under mask %h", gate, rsp.rdata, value, mask);
+      errors++;
     end
   endtask
 
@@ -536,6 +716,145 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Stream gate test
+  // ===========================================================================
+
+  task automatic gate_frames(input int unsigned count, input int unsigned gap);
+    for (int f = 0; f < count; f++) begin
+      sdr_cdesc_t d;
+      d = random_frame(1);
+      d.stream.handle_valid = 1'b1;
+      d.stream.drop = 1'b0;
+      d.desc.cpu_directed = 1'b0;
+      send_frame(d);
+      repeat ($urandom_range(gap / 2, gap)) @(posedge clk);
+    end
+  endtask
+
+  task automatic gate_test();
+    filter_m f;
+    gentry_m e;
+    logic [63:0] done_time;
+    logic [63:0] ref_time;
+    int unsigned list_len;
+    sdr_ureg_rsp_t rsp;
+
+    wait_idle();
+    ns_per_cycle = 2;
+
+    // filter 0 uses gate 3 and nothing else
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    gate_status_expect(model_gate, 32'h0000_0107, 32'h0000_0100);
+
+    // value checks and RO registers
+    ureg_expect(1'b1, gate_reg(model_gate, 'h04), 65, SDR_UREG_BAD_VALUE, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h10), 1_000_000_000, SDR_UREG_BAD_VALUE, 1'b0, 1'b0,
+                '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h20), 1, SDR_UREG_OK, 1'b1, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h1C), 1, SDR_UREG_UNMAPPED, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, list_reg(0, model_gate, 0, 1), 9_999, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, list_reg(0, model_gate, 0, 0), 1, SDR_UREG_BAD_VALUE, 1'b0, 1'b0, '0);
+
+    // admin bank: a random list of 2 to 5 entries
+    list_len = $urandom_range(2, 5);
+    gate_list.delete();
+    gate_cycle = 0;
+    for (int i = 0; i < list_len; i++) begin
+      e.open = (i % 2 == 0) ? 1'b1 : $urandom_range(0, 1);
+      e.ipv_valid = $urandom_range(0, 1);
+      e.ipv = $urandom_range(0, 7);
+      e.interval = $urandom_range(10_000, 40_000);
+      gate_list.push_back(e);
+      gate_cycle += e.interval;
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 1), e.interval, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 0), {e.ipv[2:0], e.ipv_valid, 3'b000, e.open},
+                  SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+    // the cycle cuts the last entry short
+    gate_cycle -= gate_list[$].interval / 2;
+    ureg_expect(1'b1, gate_reg(model_gate, 'h04), list_len, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h08), 5_000, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    repeat (2) @(posedge clk);
+    if (bank_stat.bad_bank !== 1'b1) begin
+      $error("bad_bank low for a cycle time of 5,000 ns");
+      errors++;
+    end
+    ureg_expect(1'b1, gate_reg(model_gate, 'h08), gate_cycle, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    repeat (2) @(posedge clk);
+    if (bank_stat.bad_bank !== 1'b0) begin
+      $error("bad_bank high for a good bank");
+      errors++;
+    end
+    ureg_expect(1'b0, gate_reg(model_gate, 'h08), '0, SDR_UREG_OK, 1'b0, 1'b1, gate_cycle);
+    ureg_expect(1'b0, list_reg(0, model_gate, 1, 1), '0, SDR_UREG_OK, 1'b0, 1'b1,
+                gate_list[1].interval);
+    gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0004);
+
+    // commit: latch, then done
+    gate_frames(20, 40);
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0001);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h0C), 7, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
+    gate_frames(20, 40);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    ref_time = done_time + 64'(CFG.config_change_lead_ns);
+    gate_tc  = ((ref_time + gate_cycle - 1) / gate_cycle) * gate_cycle;
+    gate_on  = 1'b1;
+    @(posedge clk);
+    commit <= '0;
+    $display("gate %0d: %0d entries, cycle %0d ns, change at %0d", model_gate, list_len,
+             gate_cycle, gate_tc);
+
+    // old state until Tc, then three cycles of the new list
+    while (now.sched < gate_tc + 3 * gate_cycle) gate_frames(1, 200);
+    ureg_expect(1'b0, gate_reg(model_gate, 'h44), '0, SDR_UREG_OK, 1'b0, 1'b1, gate_tc[31:0]);
+    gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0000);
+    ureg_expect(1'b0, gate_reg(model_gate, 'h28), '0, SDR_UREG_OK, 1'b0, 1'b1, gate_cycle);
+    ureg_expect(1'b0, gate_reg(model_gate, 'h20), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'h3);
+    for (int i = 0; i < list_len; i++) begin
+      ureg_expect(1'b0, list_reg(1, model_gate, i, 1), '0, SDR_UREG_OK, 1'b0, 1'b1,
+                  gate_list[i].interval);
+      ureg_expect(1'b0, list_reg(0, model_gate, i, 1), '0, SDR_UREG_OK, 1'b0, 1'b1,
+                  gate_list[i].interval);
+    end
+
+    // a step back keeps the gate in its list, which realigns meanwhile
+    free_from = '0;
+    free_to   = '1;
+    step_ns   = -64'(gate_cycle / 3);
+    step_req  = 1'b1;
+    @(posedge clk);
+    gate_frames(40, 200);
+    if (bank_stat.realign !== 1'b0) begin
+      $error("stream gates still realigning 8,000 cycles after a step");
+      errors++;
+    end
+    wait_idle();
+    free_from = '1;
+    free_to   = '0;
+    while (now.sched < gate_tc + 5 * gate_cycle) gate_frames(1, 200);
+    wait_idle();
+    $display("gate test: %0d steps, %0d frames met a realigning gate after the step", steps_seen,
+             realign_seen);
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -592,10 +911,14 @@ module sdr_psfp_tb;
     wait_idle();
     check_tables();
 
+    gate_test();
+
     $display("frames checked %0d, green %0d yellow %0d red %0d", frames_checked, colour_seen[0],
              colour_seen[1], colour_seen[2]);
-    $display("drops: max_sdu %0d blocked %0d meter %0d", reason_seen[SDR_DROP_MAX_SDU],
-             reason_seen[SDR_DROP_BLOCKED], reason_seen[SDR_DROP_METER]);
+    $display("drops: max_sdu %0d blocked %0d gate closed %0d meter %0d, frames with IPV %0d",
+             reason_seen[SDR_DROP_MAX_SDU], reason_seen[SDR_DROP_BLOCKED],
+             reason_seen[SDR_DROP_GATE_CLOSED], reason_seen[SDR_DROP_METER], ipv_seen);
+    while (cnt_q.size() != 0 && cnt_q[0].optional) void'(cnt_q.pop_front());
     if (stat_q.size() != 0 || cnt_q.size() != 0) begin
       $error("events missing: %0d statistics, %0d drop counts", stat_q.size(), cnt_q.size());
       errors++;

@@ -1,0 +1,1126 @@
+// =============================================================================
+// sdr_psfp_gwalk.sv : stream gate walker, change times and realignment
+// =============================================================================
+
+module sdr_psfp_gwalk
+  import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned GATES = CFG.num_stream_gates,
+    localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates),
+    localparam int unsigned LIST_W = 1 + GATE_W + SG_ENTRY_W
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             run_i,
+    input  sdr_now_t                         now_i,
+    input  sdr_commit_evt_t                  commit_i,
+    // bank flags of the gate unit
+    input  logic            [     GATES-1:0] change_i,
+    input  logic            [     GATES-1:0] stale_i,
+    input  logic            [     GATES-1:0] oper_bank_i,
+    input  logic            [     GATES-1:0] cancel_i,
+    output logic            [     GATES-1:0] refill_o,
+    output logic            [     GATES-1:0] takeover_o,
+    output logic            [     GATES-1:0] refilled_o,
+    output logic            [     GATES-1:0] realigned_o,
+    output logic            [     GATES-1:0] change_taken_o,
+    // admin parameters
+    output logic                             ap_req_o,
+    output logic            [    GATE_W-1:0] ap_addr_o,
+    input  logic                             ap_gnt_i,
+    input  gparam_t                          ap_rdata_i,
+    // oper parameters
+    output logic                             op_req_o,
+    output logic                             op_we_o,
+    output logic            [    GATE_W-1:0] op_addr_o,
+    output gparam_t                          op_wdata_o,
+    input  logic                             op_gnt_i,
+    input  gparam_t                          op_rdata_i,
+    // lists
+    output logic                             lr_req_o,
+    output logic                             lr_we_o,
+    output logic            [    LIST_W-1:0] lr_addr_o,
+    output gentry_t                          lr_wdata_o,
+    input  logic                             lr_gnt_i,
+    input  gentry_t                          lr_rdata_i,
+    // change times
+    output logic                             tc_req_o,
+    output logic                             tc_we_o,
+    output logic            [    GATE_W-1:0] tc_addr_o,
+    output logic            [SDR_TIME_W-1:0] tc_wdata_o,
+    input  logic                             tc_gnt_i,
+    input  logic            [SDR_TIME_W-1:0] tc_rdata_i,
+    // records
+    output logic                             rec_req_o,
+    output logic                             rec_we_o,
+    output logic            [    GATE_W-1:0] rec_addr_o,
+    output grec_t                            rec_wdata_o,
+    input  logic                             rec_gnt_i,
+    input  grec_t                            rec_rdata_i
+);
+
+  localparam int unsigned HALF_W = SDR_TIME_W / 2;
+  localparam logic [31:0] LEAD_NS = 32'(CFG.config_change_lead_ns);
+
+  // List position at t_after of the record. fresh marks a position in the
+  // admin bank (the list that takes over), and tc_at counts the record edges
+  // between it and the change time (2 at t_after, 1 at t_next).
+  typedef struct packed {
+    logic still;
+    logic fresh;
+    logic [1:0] tc_at;
+    logic [SG_ENTRY_W-1:0] entry;
+    logic [SDR_TIME_W-1:0] cycle_end;
+  } front_t;
+
+  localparam front_t FRONT_STILL = '{
+      still: 1'b1,
+      fresh: 1'b0,
+      tc_at: '0,
+      entry: '0,
+      cycle_end: '1
+  };
+
+  typedef enum logic [5:0] {
+    W_IDLE,
+    W_ALU,
+    W_V_READ,
+    W_V_CAP,
+    W_V_CMP,
+    W_A_PARAM,
+    W_A_ENTRY,
+    W_A_ENTRD,
+    W_A_TC,
+    W_A_TCRD,
+    W_A_CALC,
+    W_A_CAND,
+    W_A_END,
+    W_A_CUT,
+    W_A_EXT,
+    W_A_FRONT,
+    W_A_WRAP,
+    W_A_NEWP,
+    W_A_NEWC,
+    W_A_NEWF,
+    W_A_WRITE,
+    W_TAKE_RD,
+    W_TAKE_CAP,
+    W_TAKE_WR,
+    W_T_READ,
+    W_T_AP,
+    W_T_APRD,
+    W_T_CAP,
+    W_T_AFT,
+    W_T_NXT,
+    W_T_STILL,
+    W_T_FR,
+    W_T_WRITE,
+    W_CC_PARAM,
+    W_CC_GO,
+    W_CC_STORE,
+    W_R_START,
+    W_R_BASE,
+    W_R_RD,
+    W_R_CAP,
+    W_R_CAND,
+    W_R_END,
+    W_R_CMP,
+    W_R_WRAP,
+    W_R_FR,
+    W_R_WRITE
+  } walk_e;
+
+  function automatic gstate_t ctrl_state(input gparam_t p);
+    return '{entry: '0, open: p.open, ipv_valid: p.ipv_valid, ipv: p.ipv};
+  endfunction
+
+  function automatic gstate_t entry_state(input gentry_t e, input logic [SG_ENTRY_W-1:0] index);
+    return '{entry: index, open: e.open, ipv_valid: e.ipv_valid, ipv: e.ipv};
+  endfunction
+
+  // ===========================================================================
+  // Split 64-bit adder
+  // ===========================================================================
+
+  // Every 64-bit add or subtract runs as a low half and then a high half.
+  // After a subtract, alu_carry_q = 1 means a >= b.
+  logic alu_go;
+  logic [SDR_TIME_W-1:0] alu_a;
+  logic [SDR_TIME_W-1:0] alu_b;
+  logic alu_sub;
+  walk_e alu_ret;
+  logic [1:0] alu_step_q;
+  logic [SDR_TIME_W-1:0] alu_a_q;
+  logic [SDR_TIME_W-1:0] alu_b_q;
+  logic alu_carry_q;
+  logic [SDR_TIME_W-1:0] alu_sum_q;
+  logic [HALF_W:0] alu_half;
+  logic alu_done;
+  logic alu_ge;
+
+  assign alu_half = (alu_step_q == 2'd1) ?
+      {1'b0, alu_a_q[HALF_W-1:0]} + {1'b0, alu_b_q[HALF_W-1:0]} + (HALF_W + 1)'(alu_carry_q) :
+      {1'b0, alu_a_q[SDR_TIME_W-1:HALF_W]} + {1'b0, alu_b_q[SDR_TIME_W-1:HALF_W]} +
+      (HALF_W + 1)'(alu_carry_q);
+  assign alu_done = (alu_step_q == 2'd2);
+  assign alu_ge = alu_carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_step_q  <= '0;
+      alu_carry_q <= 1'b0;
+    end else if (alu_go) begin
+      alu_step_q  <= 2'd1;
+      alu_carry_q <= alu_sub;
+    end else if (alu_step_q != 2'd0) begin
+      alu_step_q  <= (alu_step_q == 2'd1) ? 2'd2 : 2'd0;
+      alu_carry_q <= alu_half[HALF_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_go) begin
+      alu_a_q <= alu_a;
+      alu_b_q <= alu_sub ? ~alu_b : alu_b;
+    end
+    if (alu_step_q == 2'd1) begin
+      alu_sum_q[HALF_W-1:0] <= alu_half[HALF_W-1:0];
+    end
+    if (alu_step_q == 2'd2) begin
+      alu_sum_q[SDR_TIME_W-1:HALF_W] <= alu_half[HALF_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Change time unit
+  // ===========================================================================
+
+  logic cc_start;
+  logic [SDR_SEC_W-1:0] cc_sec;
+  logic [SDR_NS_W-1:0] cc_ns;
+  logic [31:0] cc_cycle;
+  logic [SDR_TIME_W-1:0] cc_ref;
+  logic cc_busy;
+  logic cc_done;
+  logic [SDR_TIME_W-1:0] cc_change;
+
+  sdr_gate_cc u_cc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (cc_start),
+      .base_sec_i(cc_sec),
+      .base_ns_i (cc_ns),
+      .cycle_i   (cc_cycle),
+      .ref_i     (cc_ref),
+      .busy_o    (cc_busy),
+      .done_o    (cc_done),
+      .change_o  (cc_change)
+  );
+
+  // ===========================================================================
+  // Reference time of changes
+  // ===========================================================================
+
+  // R = commit time + lead, or schedule time + lead after a step, added in
+  // two halves
+  logic [SDR_TIME_W-1:0] ref_q;
+  logic [SDR_TIME_W-1:0] ref_base_q;
+  logic [1:0] ref_step_q;
+  logic ref_carry_q;
+  logic [HALF_W:0] ref_low;
+
+  assign ref_low = {1'b0, ref_base_q[HALF_W-1:0]} + {1'b0, LEAD_NS};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_q       <= '0;
+      ref_base_q  <= '0;
+      ref_step_q  <= '0;
+      ref_carry_q <= 1'b0;
+    end else begin
+      ref_step_q <= {ref_step_q[0], commit_i.done || now_i.step};
+      if (commit_i.done) begin
+        ref_base_q <= commit_i.done_time;
+      end else if (now_i.step) begin
+        ref_base_q <= now_i.sched;
+      end
+      if (ref_step_q[0]) begin
+        ref_q[HALF_W-1:0] <= ref_low[HALF_W-1:0];
+        ref_carry_q       <= ref_low[HALF_W];
+      end
+      if (ref_step_q[1]) begin
+        ref_q[SDR_TIME_W-1:HALF_W] <= ref_base_q[SDR_TIME_W-1:HALF_W] + HALF_W'(ref_carry_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-gate flags
+  // ===========================================================================
+
+  logic [GATES-1:0] tc_valid_q;
+  logic [GATES-1:0] tc_new_q;
+  logic [GATES-1:0] recalc_q;
+  logic [GATES-1:0] refill_q;
+  logic [GATES-1:0] tc_valid_set;
+  logic [GATES-1:0] tc_valid_clr;
+  logic [GATES-1:0] tc_new_set;
+  logic [GATES-1:0] tc_new_clr;
+  logic [GATES-1:0] recalc_clr;
+  logic [GATES-1:0] refill_set;
+  logic [GATES-1:0] refill_clr;
+  logic [GATES-1:0] cc_want;
+  logic cc_any;
+  logic [GATE_W-1:0] cc_pick;
+  logic realign_any;
+  logic [GATE_W-1:0] realign_pick;
+  logic refill_any;
+  logic [GATE_W-1:0] refill_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_valid_q <= '0;
+      tc_new_q   <= '0;
+      recalc_q   <= '0;
+      refill_q   <= '0;
+    end else begin
+      tc_valid_q <= (tc_valid_q | tc_valid_set) & ~tc_valid_clr & ~cancel_i;
+      tc_new_q   <= (tc_new_q | tc_new_set) & ~tc_new_clr & ~cancel_i;
+      recalc_q   <= ((now_i.step ? tc_valid_q : '0) | recalc_q) & ~recalc_clr & ~cancel_i;
+      refill_q   <= (refill_q | refill_set) & ~refill_clr;
+    end
+  end
+
+  assign refill_o = refill_q;
+  assign takeover_o = refill_set;
+  assign refilled_o = refill_clr;
+  assign cc_want = change_i | recalc_q;
+
+  // lowest pending gate of each kind
+  always_comb begin
+    cc_any = 1'b0;
+    cc_pick = '0;
+    realign_any = 1'b0;
+    realign_pick = '0;
+    refill_any = 1'b0;
+    refill_pick = '0;
+    for (int g = GATES - 1; g >= 0; g--) begin
+      if (cc_want[g]) begin
+        cc_any  = 1'b1;
+        cc_pick = GATE_W'(g);
+      end
+      if (stale_i[g]) begin
+        realign_any  = 1'b1;
+        realign_pick = GATE_W'(g);
+      end
+      if (refill_q[g]) begin
+        refill_any  = 1'b1;
+        refill_pick = GATE_W'(g);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // List position RAM
+  // ===========================================================================
+
+  logic fr_req;
+  logic fr_we;
+  front_t fr_wdata;
+  front_t fr_rdata;
+  logic fr_init_q;
+  logic [GATE_W-1:0] fr_init_gate_q;
+  logic [GATE_W-1:0] gate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_init_q      <= 1'b1;
+      fr_init_gate_q <= '0;
+    end else if (fr_init_q) begin
+      fr_init_gate_q <= fr_init_gate_q + GATE_W'(1);
+      if (fr_init_gate_q == GATE_W'(GATES - 1)) begin
+        fr_init_q <= 1'b0;
+      end
+    end
+  end
+
+  sdr_ram_sp #(
+      .WIDTH       ($bits(front_t)),
+      .DEPTH       (GATES),
+      .READ_LATENCY(1)
+  ) u_front_ram (
+      .clk    (clk),
+      .req_i  (fr_init_q || fr_req),
+      .we_i   (fr_init_q || fr_we),
+      .addr_i (fr_init_q ? fr_init_gate_q : gate_q),
+      .wdata_i(fr_init_q ? FRONT_STILL : fr_wdata),
+      .rdata_o(fr_rdata)
+  );
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  walk_e state_q;
+  walk_e ret_q;
+  logic [GATE_W-1:0] visit_q;
+  grec_t rec_q;
+  front_t front_q;
+  front_t front_new_q;
+  gparam_t param_q;
+  gparam_t new_param_q;
+  gentry_t entry_q;
+  gstate_t state_new_q;
+  logic [SDR_TIME_W-1:0] tc_q;
+  logic [SDR_TIME_W-1:0] cand_q;
+  logic [SDR_TIME_W-1:0] bound_q;
+  logic [SDR_TIME_W-1:0] start_q;
+  logic [SDR_TIME_W-1:0] cycle_end_q;
+  logic [SDR_TIME_W-1:0] align_ref_q;
+  logic [SG_ENTRY_W-1:0] walk_entry_q;
+  logic reach_end_q;
+  logic take_q;
+  logic short_q;
+  logic cut_ok_q;
+  logic turn_q;
+  logic vis_high_gt_q;
+  logic vis_high_eq_q;
+  logic vis_low_ge_q;
+  logic cc_pend_q;
+  logic cc_res_q;
+  logic cc_align_q;
+  logic cc_stepped_q;
+  logic [GATE_W-1:0] cc_gate_q;
+  logic [SG_ENTRY_W:0] entry_next;
+  logic entry_last;
+  logic [SG_ENTRY_W:0] walk_next;
+  logic walk_last;
+  logic take_now;
+  logic fsm_lr;
+  logic cc_store;
+  gparam_t cc_param_q;
+  logic [1:0] t_at_q;
+  grec_t rec_adv;
+  front_t front_out;
+
+  // a result is kept only if no step came and the gate still wants it
+  assign cc_store   = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
+
+  assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
+  assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
+  assign walk_next  = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
+  assign walk_last  = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
+  assign take_now   = !short_q && (front_q.tc_at == 2'd1);
+
+  // ===========================================================================
+  // RAM requests
+  // ===========================================================================
+
+  logic rf_busy_q;
+  logic [GATE_W-1:0] rf_gate_q;
+  logic [SG_ENTRY_W-1:0] rf_entry_q;
+  gentry_t rf_data_q;
+  logic rf_read;
+  logic rf_write;
+
+  always_comb begin
+    ap_req_o = 1'b0;
+    ap_addr_o = gate_q;
+    op_req_o = 1'b0;
+    op_we_o = 1'b0;
+    op_addr_o = gate_q;
+    op_wdata_o = new_param_q;
+    fsm_lr = 1'b0;
+    lr_addr_o = {front_q.fresh ? !oper_bank_i[gate_q] : oper_bank_i[gate_q], gate_q, front_q.entry};
+    tc_req_o = 1'b0;
+    tc_we_o = 1'b0;
+    tc_addr_o = gate_q;
+    tc_wdata_o = cc_change;
+    rec_req_o = 1'b0;
+    rec_we_o = 1'b0;
+    rec_addr_o = gate_q;
+    rec_wdata_o = rec_q;
+    fr_req = 1'b0;
+    fr_we = 1'b0;
+    fr_wdata = front_new_q;
+    unique case (state_q)
+      W_V_READ: begin
+        rec_req_o = 1'b1;
+        fr_req    = rec_gnt_i;
+      end
+      W_A_PARAM: begin
+        ap_req_o = front_q.fresh;
+        op_req_o = !front_q.fresh;
+      end
+      W_A_ENTRD: fsm_lr = !front_q.still;
+      W_A_TCRD, W_T_READ: tc_req_o = 1'b1;
+      W_A_NEWP, W_T_APRD, W_TAKE_RD: ap_req_o = 1'b1;
+      W_CC_PARAM: begin
+        ap_req_o = !cc_align_q;
+        op_req_o = cc_align_q;
+      end
+      W_A_WRITE, W_T_WRITE, W_R_WRITE: begin
+        rec_req_o = 1'b1;
+        rec_we_o  = 1'b1;
+        fr_req    = rec_gnt_i;
+        fr_we     = 1'b1;
+        if (state_q == W_A_WRITE) begin
+          rec_wdata_o = rec_adv;
+          fr_wdata    = front_out;
+        end
+      end
+      W_TAKE_WR: begin
+        op_req_o = 1'b1;
+        op_we_o  = 1'b1;
+      end
+      W_CC_STORE: begin
+        tc_req_o = cc_store;
+        tc_we_o  = 1'b1;
+      end
+      W_R_RD: begin
+        fsm_lr    = 1'b1;
+        lr_addr_o = {oper_bank_i[gate_q], gate_q, walk_entry_q};
+      end
+      default: begin
+      end
+    endcase
+
+    // the admin bank refill takes the list RAM when the walk leaves it free
+    lr_req_o   = fsm_lr || rf_read || rf_write;
+    lr_we_o    = !fsm_lr && rf_write;
+    lr_wdata_o = rf_data_q;
+    if (!fsm_lr && rf_write) begin
+      lr_addr_o = {!oper_bank_i[rf_gate_q], rf_gate_q, rf_entry_q};
+    end else if (!fsm_lr && rf_read) begin
+      lr_addr_o = {oper_bank_i[rf_gate_q], rf_gate_q, rf_entry_q};
+    end
+  end
+
+  // ===========================================================================
+  // Advanced record and list position
+  // ===========================================================================
+
+  // A short record (t_next = t_after) is filled in place, any other shifts by
+  // one interval.
+  always_comb begin
+    rec_adv = rec_q;
+    if (short_q) begin
+      rec_adv.s_next  = state_new_q;
+      rec_adv.t_after = bound_q;
+    end else begin
+      rec_adv.t_prev  = rec_q.t_cur;
+      rec_adv.s_prev  = rec_q.s_cur;
+      rec_adv.t_cur   = rec_q.t_next;
+      rec_adv.s_cur   = rec_q.s_next;
+      rec_adv.t_next  = rec_q.t_after;
+      rec_adv.s_next  = state_new_q;
+      rec_adv.t_after = bound_q;
+    end
+    front_out = front_new_q;
+    if (take_q) begin
+      front_out.tc_at = 2'd2;
+    end else if (!short_q && front_q.tc_at != '0) begin
+      front_out.tc_at = front_q.tc_at - 2'd1;
+    end else begin
+      front_out.tc_at = front_q.tc_at;
+    end
+    if (take_now) begin
+      front_out.fresh = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Admin bank refill
+  // ===========================================================================
+
+  // After a takeover the new oper list is copied back into the admin bank,
+  // one entry read and one written at a time.
+  logic [1:0] rf_phase_q;
+  logic rf_gnt;
+
+  assign rf_read  = rf_busy_q && (rf_phase_q == 2'd0);
+  assign rf_write = rf_busy_q && (rf_phase_q == 2'd2);
+  assign rf_gnt   = lr_gnt_i && !fsm_lr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_busy_q  <= 1'b0;
+      rf_gate_q  <= '0;
+      rf_entry_q <= '0;
+      rf_phase_q <= '0;
+    end else if (!rf_busy_q) begin
+      rf_phase_q <= '0;
+      if (refill_any) begin
+        rf_busy_q  <= 1'b1;
+        rf_gate_q  <= refill_pick;
+        rf_entry_q <= '0;
+      end
+    end else begin
+      unique case (rf_phase_q)
+        2'd0: if (rf_gnt) rf_phase_q <= 2'd1;
+        2'd1: rf_phase_q <= 2'd2;
+        default: begin
+          if (rf_gnt) begin
+            rf_phase_q <= 2'd0;
+            rf_entry_q <= rf_entry_q + SG_ENTRY_W'(1);
+            if (rf_entry_q == '1) begin
+              rf_busy_q <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rf_phase_q == 2'd1) begin
+      rf_data_q <= lr_rdata_i;
+    end
+  end
+
+  always_comb begin
+    refill_clr = '0;
+    if (rf_write && rf_gnt && rf_entry_q == '1) begin
+      refill_clr[rf_gate_q] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // ALU operands
+  // ===========================================================================
+
+  always_comb begin
+    alu_go  = 1'b0;
+    alu_a   = '0;
+    alu_b   = '0;
+    alu_sub = 1'b0;
+    alu_ret = W_IDLE;
+    unique case (state_q)
+      W_A_CALC: begin
+        alu_go  = !front_q.still;
+        alu_a   = rec_q.t_after;
+        alu_b   = SDR_TIME_W'(entry_q.interval);
+        alu_ret = W_A_CAND;
+      end
+      W_A_CAND: begin
+        alu_go  = 1'b1;
+        alu_a   = alu_sum_q;
+        alu_b   = front_q.cycle_end;
+        alu_sub = 1'b1;
+        alu_ret = W_A_END;
+      end
+      W_A_END: begin
+        alu_go  = cut_ok_q;
+        alu_a   = (entry_last || alu_ge) ? front_q.cycle_end : cand_q;
+        alu_b   = tc_q;
+        alu_sub = 1'b1;
+        alu_ret = W_A_CUT;
+      end
+      W_A_CUT: begin
+        alu_go  = !alu_ge && reach_end_q;
+        alu_a   = tc_q;
+        alu_b   = front_q.cycle_end;
+        alu_sub = 1'b1;
+        alu_ret = W_A_EXT;
+      end
+      W_A_FRONT: begin
+        alu_go  = reach_end_q;
+        alu_a   = front_q.cycle_end;
+        alu_b   = SDR_TIME_W'(param_q.cycle);
+        alu_ret = W_A_WRAP;
+      end
+      W_A_NEWC: begin
+        alu_go  = 1'b1;
+        alu_a   = bound_q;
+        alu_b   = SDR_TIME_W'(ap_rdata_i.cycle);
+        alu_ret = W_A_NEWF;
+      end
+      W_T_CAP: begin
+        alu_go  = 1'b1;
+        alu_a   = front_q.still ? tc_q : rec_q.t_after;
+        alu_b   = front_q.still ? rec_q.t_cur : tc_q;
+        alu_sub = 1'b1;
+        alu_ret = front_q.still ? W_T_STILL : W_T_AFT;
+      end
+      W_T_AFT: begin
+        alu_go  = alu_ge;
+        alu_a   = tc_q;
+        alu_b   = rec_q.t_next;
+        alu_sub = 1'b1;
+        alu_ret = W_T_NXT;
+      end
+      W_T_NXT: begin
+        alu_go  = 1'b1;
+        alu_a   = tc_q;
+        alu_b   = alu_ge ? SDR_TIME_W'(new_param_q.cycle) : rec_q.t_cur;
+        alu_sub = !alu_ge;
+        alu_ret = alu_ge ? W_T_FR : W_T_STILL;
+      end
+      W_T_STILL: begin
+        alu_go  = 1'b1;
+        alu_a   = alu_ge ? tc_q : rec_q.t_cur;
+        alu_b   = SDR_TIME_W'(new_param_q.cycle);
+        alu_ret = W_T_FR;
+      end
+      W_R_START: begin
+        alu_go  = !cc_stepped_q;
+        alu_a   = cc_change;
+        alu_b   = SDR_TIME_W'(cc_param_q.cycle);
+        alu_sub = 1'b1;
+        alu_ret = W_R_BASE;
+      end
+      W_R_CAP: begin
+        alu_go  = 1'b1;
+        alu_a   = start_q;
+        alu_b   = SDR_TIME_W'(lr_rdata_i.interval);
+        alu_ret = W_R_CAND;
+      end
+      W_R_CAND: begin
+        alu_go  = 1'b1;
+        alu_a   = alu_sum_q;
+        alu_b   = cycle_end_q;
+        alu_sub = 1'b1;
+        alu_ret = W_R_END;
+      end
+      W_R_END: begin
+        alu_go  = 1'b1;
+        alu_a   = align_ref_q;
+        alu_b   = (walk_last || alu_ge) ? cycle_end_q : cand_q;
+        alu_sub = 1'b1;
+        alu_ret = W_R_CMP;
+      end
+      W_R_CMP: begin
+        alu_go  = reach_end_q;
+        alu_a   = cycle_end_q;
+        alu_b   = SDR_TIME_W'(cc_param_q.cycle);
+        alu_ret = alu_ge ? W_R_WRAP : W_R_FR;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Walk sequence
+  // ===========================================================================
+
+  always_comb begin
+    cc_start = (state_q == W_CC_GO) && !(cc_align_q && !op_rdata_i.enable);
+    cc_sec   = cc_align_q ? op_rdata_i.base_sec : ap_rdata_i.base_sec;
+    cc_ns    = cc_align_q ? op_rdata_i.base_ns : ap_rdata_i.base_ns;
+    cc_cycle = cc_align_q ? op_rdata_i.cycle : ap_rdata_i.cycle;
+    cc_ref   = cc_align_q ? now_i.sched : ref_q;
+  end
+
+  always_comb begin
+    tc_valid_set   = '0;
+    tc_valid_clr   = '0;
+    tc_new_set     = '0;
+    tc_new_clr     = '0;
+    recalc_clr     = '0;
+    refill_set     = '0;
+    realigned_o    = '0;
+    change_taken_o = '0;
+    if (state_q == W_TAKE_WR && op_gnt_i) begin
+      refill_set[gate_q]   = 1'b1;
+      tc_valid_clr[gate_q] = 1'b1;
+    end
+    if (state_q == W_T_WRITE && rec_gnt_i) begin
+      tc_new_clr[gate_q] = 1'b1;
+    end
+    if (state_q == W_T_AFT && !alu_ge) begin
+      tc_new_clr[gate_q] = 1'b1;
+    end
+    if (state_q == W_CC_STORE && cc_store && tc_gnt_i) begin
+      tc_valid_set[gate_q]   = 1'b1;
+      tc_new_set[gate_q]     = 1'b1;
+      recalc_clr[gate_q]     = 1'b1;
+      change_taken_o[gate_q] = change_i[gate_q];
+    end
+    if (state_q == W_R_WRITE && rec_gnt_i) begin
+      realigned_o[gate_q] = 1'b1;
+      tc_new_set[gate_q]  = tc_valid_q[gate_q] && !recalc_q[gate_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= W_IDLE;
+      ret_q        <= W_IDLE;
+      visit_q      <= '0;
+      gate_q       <= '0;
+      cc_pend_q    <= 1'b0;
+      cc_res_q     <= 1'b0;
+      cc_align_q   <= 1'b0;
+      cc_stepped_q <= 1'b0;
+      cc_gate_q    <= '0;
+      turn_q       <= 1'b0;
+    end else begin
+      if (now_i.step) begin
+        cc_stepped_q <= 1'b1;
+      end
+      if (cc_done) begin
+        cc_res_q <= 1'b1;
+      end
+      begin
+        unique case (state_q)
+          W_IDLE: begin
+            if (!run_i) begin
+              state_q <= W_IDLE;
+            end else if (cc_res_q) begin
+              cc_res_q  <= 1'b0;
+              cc_pend_q <= 1'b0;
+              gate_q    <= cc_gate_q;
+              state_q   <= cc_align_q ? W_R_START : W_CC_STORE;
+            end else if (!cc_pend_q && (cc_any || realign_any) && !turn_q) begin
+              turn_q       <= 1'b1;
+              cc_align_q   <= !cc_any;
+              cc_gate_q    <= cc_any ? cc_pick : realign_pick;
+              gate_q       <= cc_any ? cc_pick : realign_pick;
+              cc_stepped_q <= 1'b0;
+              state_q      <= W_CC_PARAM;
+            end else begin
+              turn_q  <= 1'b0;
+              gate_q  <= visit_q;
+              visit_q <= visit_q + GATE_W'(1);
+              state_q <= W_V_READ;
+            end
+          end
+          W_ALU: begin
+            if (alu_done) begin
+              state_q <= ret_q;
+            end
+          end
+
+          // visit: advance the record once its current interval has ended
+          W_V_READ: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_CAP;
+            end
+          end
+          W_V_CAP: begin
+            rec_q <= rec_rdata_i;
+            front_q <= fr_rdata;
+            // all ones stands for no end, so a still record is never short
+            short_q <= (rec_rdata_i.t_next == rec_rdata_i.t_after) && (rec_rdata_i.t_after != '1);
+            // now >= t_next, in halves joined in the next state
+            vis_high_gt_q <= now_i.sched[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
+            vis_high_eq_q <= now_i.sched[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
+            vis_low_ge_q <= now_i.sched[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
+            if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
+              state_q <= W_IDLE;
+            end else if (tc_new_q[gate_q]) begin
+              state_q <= W_T_READ;
+            end else begin
+              state_q <= W_V_CMP;
+            end
+          end
+          W_V_CMP: begin
+            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q) begin
+              state_q <= W_A_PARAM;
+            end else begin
+              state_q <= W_IDLE;
+            end
+          end
+
+          // advance: state and end of the interval that starts at t_after
+          W_A_PARAM: begin
+            if (front_q.fresh ? ap_gnt_i : op_gnt_i) begin
+              state_q <= W_A_ENTRY;
+            end
+          end
+          W_A_ENTRY: begin
+            param_q <= front_q.fresh ? ap_rdata_i : op_rdata_i;
+            state_q <= W_A_ENTRD;
+          end
+          W_A_ENTRD: begin
+            if (front_q.still || lr_gnt_i) begin
+              state_q <= W_A_TC;
+            end
+          end
+          W_A_TC: begin
+            entry_q <= lr_rdata_i;
+            state_q <= W_A_TCRD;
+          end
+          W_A_TCRD: begin
+            if (tc_gnt_i) begin
+              state_q <= W_A_CALC;
+            end
+          end
+          W_A_CALC: begin
+            tc_q <= tc_rdata_i;
+            take_q <= 1'b0;
+            cut_ok_q <= tc_valid_q[gate_q] && !front_q.fresh;
+            state_new_q <= front_q.still ? ctrl_state(
+                param_q
+            ) : entry_state(
+                entry_q, front_q.entry
+            );
+            if (front_q.still) begin
+              if (tc_valid_q[gate_q] && !front_q.fresh) begin
+                bound_q <= tc_rdata_i;
+                take_q  <= 1'b1;
+                state_q <= W_A_NEWP;
+              end else begin
+                bound_q     <= '1;
+                front_new_q <= front_q;
+                state_q     <= W_A_WRITE;
+              end
+            end
+          end
+          W_A_CAND: begin
+            cand_q  <= alu_sum_q;
+            state_q <= W_A_END;
+          end
+          W_A_END: begin
+            reach_end_q <= entry_last || alu_ge;
+            bound_q     <= (entry_last || alu_ge) ? front_q.cycle_end : cand_q;
+            state_q     <= W_A_FRONT;
+          end
+          W_A_CUT: begin
+            if (alu_ge) begin
+              bound_q <= tc_q;
+              take_q  <= 1'b1;
+              state_q <= W_A_NEWP;
+            end else begin
+              state_q <= W_A_FRONT;
+            end
+          end
+          W_A_EXT: begin
+            // Tc - cycle end < OPER_CYCLE_EXT stretches the last entry to Tc
+            if (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0 && alu_sum_q[HALF_W-1:0] < param_q.ext) begin
+              bound_q <= tc_q;
+              take_q  <= 1'b1;
+              state_q <= W_A_NEWP;
+            end else begin
+              state_q <= W_A_FRONT;
+            end
+          end
+          W_A_FRONT: begin
+            front_new_q <= '{
+                still: 1'b0,
+                fresh: front_q.fresh,
+                tc_at: '0,
+                entry: front_q.entry + SG_ENTRY_W'(1),
+                cycle_end: front_q.cycle_end
+            };
+            state_q <= W_A_WRITE;
+          end
+          W_A_WRAP: begin
+            front_new_q <= '{
+                still: 1'b0,
+                fresh: front_q.fresh,
+                tc_at: '0,
+                entry: '0,
+                cycle_end: alu_sum_q
+            };
+            state_q <= W_A_WRITE;
+          end
+          W_A_NEWP: begin
+            if (ap_gnt_i) begin
+              state_q <= W_A_NEWC;
+            end
+          end
+          W_A_NEWC: new_param_q <= ap_rdata_i;
+          W_A_NEWF: begin
+            front_new_q <= '{
+                still: !new_param_q.enable,
+                fresh: 1'b1,
+                tc_at: '0,
+                entry: '0,
+                cycle_end: new_param_q.enable ? alu_sum_q : '1
+            };
+            state_q <= W_A_WRITE;
+          end
+          // a record written by any path is visited again at once, so a
+          // short one is filled and one that is behind catches up
+          W_A_WRITE: begin
+            if (rec_gnt_i) begin
+              state_q <= take_now ? W_TAKE_RD : W_V_READ;
+            end
+          end
+
+          // takeover: the oper registers take the admin values
+          W_TAKE_RD: begin
+            if (ap_gnt_i) begin
+              state_q <= W_TAKE_CAP;
+            end
+          end
+          W_TAKE_CAP: begin
+            new_param_q <= ap_rdata_i;
+            state_q     <= W_TAKE_WR;
+          end
+          W_TAKE_WR: begin
+            if (op_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+
+          // a new change time enters the record
+          W_T_READ: begin
+            if (tc_gnt_i) begin
+              state_q <= W_T_AP;
+            end
+          end
+          W_T_AP: begin
+            tc_q    <= tc_rdata_i;
+            state_q <= W_T_APRD;
+          end
+          W_T_APRD: begin
+            if (ap_gnt_i) begin
+              state_q <= W_T_CAP;
+            end
+          end
+          W_T_CAP: new_param_q <= ap_rdata_i;
+          W_T_AFT: state_q <= W_IDLE;
+          W_T_NXT: begin
+            // Tc within the next interval cuts it, earlier Tc empties it
+            if (alu_ge) begin
+              rec_q.t_after <= tc_q;
+              t_at_q        <= 2'd2;
+            end
+          end
+          W_T_STILL: begin
+            rec_q.t_next  <= alu_ge ? tc_q : rec_q.t_cur;
+            rec_q.t_after <= alu_ge ? tc_q : rec_q.t_cur;
+            t_at_q        <= 2'd1;
+          end
+          W_T_FR: begin
+            front_new_q <= '{
+                still: !new_param_q.enable,
+                fresh: 1'b1,
+                tc_at: t_at_q,
+                entry: '0,
+                cycle_end: new_param_q.enable ? alu_sum_q : '1
+            };
+            state_q <= W_T_WRITE;
+          end
+          W_T_WRITE: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+
+          // change time and realignment start
+          W_CC_PARAM: begin
+            if (cc_align_q ? op_gnt_i : ap_gnt_i) begin
+              state_q <= W_CC_GO;
+            end
+          end
+          W_CC_GO: begin
+            cc_param_q  <= cc_align_q ? op_rdata_i : ap_rdata_i;
+            align_ref_q <= now_i.sched;
+            if (cc_align_q && !op_rdata_i.enable) begin
+              rec_q       <= grec_still(ctrl_state(op_rdata_i));
+              front_new_q <= FRONT_STILL;
+              state_q     <= W_R_WRITE;
+            end else begin
+              cc_pend_q <= 1'b1;
+              state_q   <= W_IDLE;
+            end
+          end
+          W_CC_STORE: begin
+            if (tc_gnt_i || !tc_req_o) begin
+              state_q <= W_IDLE;
+            end
+          end
+
+          // realignment: walk the oper list from the start of the cycle
+          W_R_START: state_q <= W_IDLE;
+          W_R_BASE: begin
+            start_q      <= alu_sum_q;
+            cycle_end_q  <= cc_change;
+            walk_entry_q <= '0;
+            state_q      <= W_R_RD;
+          end
+          W_R_RD: begin
+            if (lr_gnt_i) begin
+              state_q <= W_R_CAP;
+            end
+          end
+          W_R_CAP:   entry_q <= lr_rdata_i;
+          W_R_CAND:  cand_q <= alu_sum_q;
+          W_R_END: begin
+            reach_end_q <= walk_last || alu_ge;
+            bound_q     <= (walk_last || alu_ge) ? cycle_end_q : cand_q;
+          end
+          W_R_CMP: begin
+            // not reached: the interval holds the reference time
+            rec_q <= '{
+                stale: 1'b0,
+                t_prev: start_q,
+                t_cur: start_q,
+                t_next: bound_q,
+                t_after: bound_q,
+                s_prev: entry_state(entry_q, walk_entry_q),
+                s_cur: entry_state(entry_q, walk_entry_q),
+                s_next: entry_state(entry_q, walk_entry_q)
+            };
+            front_new_q <= '{
+                still: 1'b0,
+                fresh: 1'b0,
+                tc_at: '0,
+                entry: walk_entry_q + SG_ENTRY_W'(1),
+                cycle_end: cycle_end_q
+            };
+            if (alu_ge) begin
+              start_q      <= bound_q;
+              walk_entry_q <= walk_entry_q + SG_ENTRY_W'(1);
+              state_q      <= W_R_RD;
+            end else begin
+              state_q <= W_R_WRITE;
+            end
+          end
+          W_R_WRAP: begin
+            cycle_end_q  <= alu_sum_q;
+            walk_entry_q <= '0;
+            state_q      <= W_R_RD;
+          end
+          W_R_FR: begin
+            front_new_q.entry     <= '0;
+            front_new_q.cycle_end <= alu_sum_q;
+            state_q               <= W_R_WRITE;
+          end
+          W_R_WRITE: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+          default:   state_q <= W_IDLE;
+        endcase
+      end
+      if (alu_go) begin
+        ret_q   <= alu_ret;
+        state_q <= W_ALU;
+      end
+    end
+  end
+
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_alu_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_go |-> (alu_step_q == '0))
+  else $error("sdr_psfp_gwalk: add started while one runs");
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_req_o && rec_we_o && rec_gnt_i |-> (rec_wdata_o.t_prev <= rec_wdata_o.t_cur) &&
+      (rec_wdata_o.t_cur <= rec_wdata_o.t_next) && (rec_wdata_o.t_next <= rec_wdata_o.t_after))
+  else $error("sdr_psfp_gwalk: record edges out of order");
+
+  a_one_cc :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_start |-> !cc_pend_q)
+  else $error("sdr_psfp_gwalk: change time unit started twice");
+
+  a_refill_latched :
+  assert property (@(posedge clk) disable iff (!rst_n) (refill_set & refill_q) == '0)
+  else $error("sdr_psfp_gwalk: takeover while the admin bank is refilled");
+`endif
+
+endmodule
