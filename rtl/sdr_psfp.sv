@@ -293,13 +293,13 @@ module sdr_psfp
   ) u_stage_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .drop_i     (stage_drop_i),
       .in_valid_i (stage_valid_i && init_done_o),
       .in_ready_o (stage_fifo_ready),
-      .in_data_i  (stage_i),
+      .in_i       (stage_i),
+      .drop_i     (stage_drop_i),
       .out_valid_o(stage_head_valid),
       .out_ready_i(stage_pop),
-      .out_data_o (stage_head),
+      .out_o      (stage_head),
       .count_o    ()
   );
 

@@ -188,6 +188,7 @@ module sdr_psfp_gate
   logic [LIST_W-1:0] lr_addr;
   gentry_t lr_wdata;
   gentry_t lr_rdata;
+  gentry_t lr_raw;
   logic tc_req;
   logic tc_we;
   logic [GATE_W-1:0] tc_addr;
@@ -215,7 +216,14 @@ module sdr_psfp_gate
   grec_t wk_rec_wdata;
   grec_t rec_rdata;
 
+  logic wk_ap_gnt;
+  logic wk_op_gnt;
+  logic wk_lr_gnt;
+  logic wk_tc_gnt;
+  logic wk_rec_gnt;
+
   // host side
+  logic [SG_ENTRY_W-1:0] h_entry_q;
   logic h_ap_req;
   logic h_ap_we;
   logic h_op_req;
@@ -230,8 +238,7 @@ module sdr_psfp_gate
 
   // the host comes first, the walker waits for its grant
   logic init_q;
-  logic [GATE_W-1:0] init_gate_q;
-  logic [LIST_W-1:0] init_entry_q;
+  logic [GATE_W:0] init_bank_q;
   logic rec_init_done;
 
   always_comb begin
@@ -254,33 +261,29 @@ module sdr_psfp_gate
     if (init_q) begin
       ap_req   = 1'b1;
       ap_we    = 1'b1;
-      ap_addr  = init_gate_q;
+      ap_addr  = init_bank_q[GATE_W-1:0];
       ap_wdata = GPARAM_RESET;
       op_req   = 1'b1;
       op_we    = 1'b1;
-      op_addr  = init_gate_q;
+      op_addr  = init_bank_q[GATE_W-1:0];
       op_wdata = GPARAM_RESET;
       tc_req   = 1'b1;
       tc_we    = 1'b1;
-      tc_addr  = init_gate_q;
+      tc_addr  = init_bank_q[GATE_W-1:0];
       tc_wdata = '0;
-      lr_req   = 1'b1;
-      lr_we    = 1'b1;
-      lr_addr  = init_entry_q;
-      lr_wdata = '0;
     end
   end
 
-  // the list sweep is the longest, and the smaller RAMs finish within it
+  // The sweep clears the entry masks of both banks, and the parameter RAMs
+  // twice within it. The lists themselves are never swept: an entry reads
+  // zero until its mask bit is set, so a reset takes 512 cycles, not 32,768.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_q       <= 1'b1;
-      init_gate_q  <= '0;
-      init_entry_q <= '0;
+      init_q      <= 1'b1;
+      init_bank_q <= '0;
     end else if (init_q) begin
-      init_gate_q  <= init_gate_q + GATE_W'(1);
-      init_entry_q <= init_entry_q + LIST_W'(1);
-      if (init_entry_q == '1) begin
+      init_bank_q <= init_bank_q + (GATE_W + 1)'(1);
+      if (init_bank_q == '1) begin
         init_q <= 1'b0;
       end
     end
@@ -320,12 +323,52 @@ module sdr_psfp_gate
       .READ_LATENCY(1)
   ) u_list_ram (
       .clk    (clk),
-      .req_i  (lr_req),
+      .req_i  (lr_req && !init_q),
       .we_i   (lr_we),
       .addr_i (lr_addr),
       .wdata_i(lr_wdata),
-      .rdata_o(lr_rdata)
+      .rdata_o(lr_raw)
   );
+
+  // written entries per bank, read with every list access
+  logic mask_we;
+  logic [ENTRIES-1:0] mask_wdata;
+  logic [ENTRIES-1:0] mask_rdata;
+  logic [SG_ENTRY_W-1:0] lr_entry_q;
+  logic [ENTRIES-1:0] h_mask_q;
+
+  always_comb begin
+    mask_we    = 1'b0;
+    mask_wdata = '1;
+    if (init_q) begin
+      mask_we    = 1'b1;
+      mask_wdata = '0;
+    end else if (h_lr_req && h_lr_we) begin
+      mask_we    = 1'b1;
+      mask_wdata = h_mask_q | (ENTRIES'(1) << h_entry_q);
+    end else if (lr_req && lr_we && (refilled != '0)) begin
+      mask_we = 1'b1;
+    end
+  end
+
+  sdr_ram_sp #(
+      .WIDTH       (ENTRIES),
+      .DEPTH       (2 * GATES),
+      .READ_LATENCY(1)
+  ) u_mask_ram (
+      .clk    (clk),
+      .req_i  (lr_req || init_q),
+      .we_i   (mask_we),
+      .addr_i (init_q ? init_bank_q : lr_addr[LIST_W-1:SG_ENTRY_W]),
+      .wdata_i(mask_wdata),
+      .rdata_o(mask_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    lr_entry_q <= lr_addr[SG_ENTRY_W-1:0];
+  end
+
+  assign lr_rdata = mask_rdata[lr_entry_q] ? lr_raw : '0;
 
   sdr_ram_sp #(
       .WIDTH       (SDR_TIME_W),
@@ -374,11 +417,6 @@ module sdr_psfp_gate
   // Walker
   // ===========================================================================
 
-  logic wk_ap_gnt;
-  logic wk_op_gnt;
-  logic wk_lr_gnt;
-  logic wk_tc_gnt;
-  logic wk_rec_gnt;
 
   assign wk_ap_gnt  = !h_ap_req && !init_q;
   assign wk_op_gnt  = !h_op_req && !init_q;
@@ -442,7 +480,6 @@ module sdr_psfp_gate
   logic h_write_q;
   logic [31:0] h_wdata_q;
   logic [2:0] h_word_q;
-  logic [SG_ENTRY_W-1:0] h_entry_q;
   logic h_high_q;
   logic [31:0] hold_q;
   sdr_ureg_err_e h_err_q;
@@ -578,7 +615,7 @@ module sdr_psfp_gate
                 end else if (hold_q < 32'(SG_MIN_INTERVAL)) begin
                   h_err_q <= SDR_UREG_BAD_VALUE;
                 end else begin
-                  h_state_q <= H_WRITE;
+                  h_state_q <= H_ISSUE;
                 end
               end
               default: begin
@@ -597,7 +634,7 @@ module sdr_psfp_gate
           end
         end
         H_DATA: begin
-          if (h_kind_q == K_ADMIN && h_write_q) begin
+          if ((h_kind_q == K_ADMIN || h_kind_q == K_ADMIN_LIST) && h_write_q) begin
             h_state_q <= H_WRITE;
           end else if (h_kind_q == K_STATUS) begin
             h_state_q <= H_STATUS;
@@ -626,6 +663,7 @@ module sdr_psfp_gate
       h_rdata_q <= '0;
     end
     if (h_state_q == H_DATA) begin
+      h_mask_q <= mask_rdata;
       unique case (h_kind_q)
         K_ADMIN: begin
           h_rdata_q  <= param_word(ap_rdata, h_word_q);

@@ -2,6 +2,7 @@ rtl/sdr_pkg.sv
 rtl/sdr_psfp_gate_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_ram_sp.sv
+rtl/sdr_ram_1r1w.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
 rtl/sdr_gate_cc.sv
