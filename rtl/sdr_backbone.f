@@ -1,4 +1,5 @@
 rtl/sdr_pkg.sv
+rtl/sdr_psfp_gate_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
@@ -13,6 +14,13 @@ rtl/sdr_ing_merge.sv
 rtl/sdr_ingress.sv
 rtl/sdr_fdb_pipe.sv
 rtl/sdr_fdb.sv
+rtl/sdr_gate_cc.sv
+rtl/sdr_psfp_mul.sv
+rtl/sdr_psfp_meter.sv
+rtl/sdr_psfp_grec.sv
+rtl/sdr_psfp_gwalk.sv
+rtl/sdr_psfp_gate.sv
+rtl/sdr_psfp.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
 rtl/sdr_buf_queue.sv

@@ -46,7 +46,6 @@ module sdr_psfp_gate
   localparam logic [19:0] OPER_LIST_BASE = 20'hE0000;
 
   // parameter words, by byte offset / 4
-  localparam logic [4:0] W_ADMIN_CTRL = 5'd0;
   localparam logic [4:0] W_ADMIN_BASE_SEC_HI = 5'd6;
   localparam logic [4:0] W_OPER_CTRL = 5'd8;
   localparam logic [4:0] W_OPER_BASE_SEC_HI = 5'd14;
@@ -119,9 +118,11 @@ module sdr_psfp_gate
     return merged;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic param_bad(input gparam_t p);
     return p.enable && (p.len == '0 || p.cycle < 32'(SG_MIN_INTERVAL));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Bank flags
@@ -487,7 +488,10 @@ module sdr_psfp_gate
   logic [31:0] h_rdata_q;
   logic h_latch_q;
   logic [31:0] h_rlatch_q;
+  // GATE_STATUS reads the states of the record, its times go to the compare
+  /* verilator lint_off UNUSEDSIGNAL */
   grec_t h_rec_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic h_high_ge_q;
   logic h_high_eq_q;
   logic h_low_ge_q;

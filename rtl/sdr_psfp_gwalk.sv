@@ -14,8 +14,11 @@ module sdr_psfp_gwalk
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             run_i,
+    // the walker reads the schedule time and the commit done event only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_now_t                         now_i,
     input  sdr_commit_evt_t                  commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // bank flags of the gate unit
     input  logic            [     GATES-1:0] change_i,
     input  logic            [     GATES-1:0] stale_i,
@@ -132,6 +135,7 @@ module sdr_psfp_gwalk
     W_R_WRITE
   } walk_e;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic gstate_t ctrl_state(input gparam_t p);
     return '{entry: '0, open: p.open, ipv_valid: p.ipv_valid, ipv: p.ipv};
   endfunction
@@ -139,6 +143,7 @@ module sdr_psfp_gwalk
   function automatic gstate_t entry_state(input gentry_t e, input logic [SG_ENTRY_W-1:0] index);
     return '{entry: index, open: e.open, ipv_valid: e.ipv_valid, ipv: e.ipv};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Split 64-bit adder
@@ -400,7 +405,10 @@ module sdr_psfp_gwalk
   logic take_now;
   logic fsm_lr;
   logic cc_store;
+  // a realignment reads the cycle time and list length of its parameters
+  /* verilator lint_off UNUSEDSIGNAL */
   gparam_t cc_param_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] t_at_q;
   grec_t rec_adv;
   front_t front_out;
@@ -1113,6 +1121,10 @@ module sdr_psfp_gwalk
       rec_req_o && rec_we_o && rec_gnt_i |-> (rec_wdata_o.t_prev <= rec_wdata_o.t_cur) &&
       (rec_wdata_o.t_cur <= rec_wdata_o.t_next) && (rec_wdata_o.t_next <= rec_wdata_o.t_after))
   else $error("sdr_psfp_gwalk: record edges out of order");
+
+  a_cc_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_busy |-> cc_pend_q)
+  else $error("sdr_psfp_gwalk: change time unit busy with no gate waiting for it");
 
   a_one_cc :
   assert property (@(posedge clk) disable iff (!rst_n) cc_start |-> !cc_pend_q)

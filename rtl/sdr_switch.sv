@@ -75,6 +75,7 @@ module sdr_switch
   logic fdb_init_done;
   logic buf_init_done;
   logic regs_init_done;
+  logic psfp_init_done;
   logic init_done;
 
   // cells and buffer writes
@@ -186,7 +187,7 @@ module sdr_switch
   sdr_gate_t [NMAC-1:0] gate;
   logic [SDR_CELL_CNT_W-1:0] free_cells;
 
-  assign init_done = fdb_init_done && buf_init_done && regs_init_done;
+  assign init_done = fdb_init_done && buf_init_done && regs_init_done && psfp_init_done;
 
   // ===========================================================================
   // Receive
@@ -238,23 +239,42 @@ module sdr_switch
   assign fdb_in_valid = desc_valid && sb_in_ready;
   assign sb_in = '{desc: desc, stream: '0};
 
-  // Stream identification, PSFP and FRER are not built yet, so descriptors
-  // take the stream branch as no-stream frames through this FIFO. It is deep
-  // enough to cover the FDB latency at one descriptor every four cycles.
-  sdr_fifo #(
-      .T    (sdr_cdesc_t),
-      .DEPTH(8)
-  ) u_stream_branch (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (sb_in_valid),
-      .in_ready_o (sb_in_ready),
-      .in_data_i  (sb_in),
-      .out_valid_o(sb_valid),
-      .out_ready_i(sb_ready),
-      .out_data_o (sb_out),
-      .count_o    ()
+  // Stream identification and FRER are not built yet, so descriptors reach
+  // sdr_psfp without a stream handle and go on from it to the join.
+  sdr_psfp #(
+      .CFG(CFG)
+  ) u_psfp (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .init_done_o     (psfp_init_done),
+      .rcfg_i          (rcfg),
+      .now_i           (now),
+      .in_valid_i      (sb_in_valid),
+      .in_ready_o      (sb_in_ready),
+      .in_i            (sb_in),
+      .out_valid_o     (sb_valid),
+      .out_ready_i     (sb_ready),
+      .out_o           (sb_out),
+      .stage_valid_i   (psfp_stage_valid),
+      .stage_ready_o   (psfp_stage_ready),
+      .stage_i         (psfp_stage),
+      .stage_drop_i    (host_fence),
+      .hrd_valid_i     (psfp_hrd_valid),
+      .hrd_ready_o     (psfp_hrd_ready),
+      .hrd_i           (psfp_hrd),
+      .hrd_rsp_valid_o (psfp_hrd_rsp_valid),
+      .hrd_rsp_o       (psfp_hrd_rsp),
+      .commit_i        (commit_evt),
+      .host_fence_i    (host_fence),
+      .ureg_valid_i    (sg_ureg_valid),
+      .ureg_ready_o    (sg_ureg_ready),
+      .ureg_i          (sg_ureg),
+      .ureg_rsp_valid_o(sg_ureg_rsp_valid),
+      .ureg_rsp_o      (sg_ureg_rsp),
+      .stat_o          (sg_stat),
+      .blocked_o       (stream_blocked),
+      .sf_stat_o       (sf_stat),
+      .cnt_o           (cnt_evt[4])
   );
 
   sdr_fdb #(
@@ -403,48 +423,42 @@ module sdr_switch
       .now_o (now)
   );
 
-  // Stand-ins until sdr_streamid, sdr_psfp, sdr_frer, sdr_gcl and sdr_egress
+  // Stand-ins until sdr_streamid, sdr_frer, sdr_gcl and sdr_egress
   // drive these: staged entries are taken and dropped, table reads and unit
   // register accesses are answered in the next cycle (tables with zero, unit
   // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
-  logic [2:0] hrd_stub_q;
-  logic [1:0] ureg_stub_q;
+  logic [1:0] hrd_stub_q;
+  logic ureg_stub_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       hrd_stub_q  <= '0;
       ureg_stub_q <= '0;
     end else begin
-      hrd_stub_q  <= {frer_hrd_valid, psfp_hrd_valid, sid_hrd_valid};
-      ureg_stub_q <= {sg_ureg_valid, gcl_ureg_valid};
+      hrd_stub_q  <= {frer_hrd_valid, sid_hrd_valid};
+      ureg_stub_q <= gcl_ureg_valid;
     end
   end
 
   assign sid_stage_ready = 1'b1;
-  assign psfp_stage_ready = 1'b1;
   assign frer_stage_ready = 1'b1;
   assign sid_hrd_ready = 1'b1;
-  assign psfp_hrd_ready = 1'b1;
   assign frer_hrd_ready = 1'b1;
-  assign {frer_hrd_rsp_valid, psfp_hrd_rsp_valid, sid_hrd_rsp_valid} = hrd_stub_q;
+  assign {frer_hrd_rsp_valid, sid_hrd_rsp_valid} = hrd_stub_q;
   assign sid_hrd_rsp = '0;
-  assign psfp_hrd_rsp = '0;
   assign frer_hrd_rsp = '0;
 
   // sdr_gcl replaces this
   assign gcl_ureg_ready = 1'b1;
-  assign gcl_ureg_rsp_valid = ureg_stub_q[0];
-  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
+  assign gcl_ureg_rsp_valid = ureg_stub_q;
+  assign gcl_ureg_rsp = '{
+          err: SDR_UREG_UNMAPPED,
+          rdata: '0,
+          latch: 1'b0,
+          rlatch: '0,
+          bad_write: 1'b0
+      };
   assign gcl_stat = '0;
-
-  // sdr_psfp replaces this
-  assign sg_ureg_ready = 1'b1;
-  assign sg_ureg_rsp_valid = ureg_stub_q[1];
-  assign sg_ureg_rsp = '{err: SDR_UREG_UNMAPPED, rdata: '0, latch: 1'b0, rlatch: '0};
-  assign sg_stat = '0;
-  assign stream_blocked = 1'b0;
-  assign sf_stat = '0;
-  assign cnt_evt[4] = '0;
 
   // sdr_frer replaces this
   assign rf_stat = '0;
