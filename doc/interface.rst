@@ -184,6 +184,17 @@ from the MAC merge sublayer that is high while preemption is verified and
 active on the port. The core samples it in every cycle, and a change affects
 only frames dispatched after it.
 
+The MAC merge sublayer follows the fragment rules of IEEE 802.3br, clause 99.
+Every fragment of a preemptable frame but the last carries at least 60 +
+64 x addFragSize bytes of frame data followed by a 4-byte mCRC, and the last
+fragment carries at least 60 bytes of frame data followed by the FCS.
+addFragSize is a MAC merge setting from 0 to 3. A preemptable frame can
+therefore be preempted only at a byte that leaves both limits met, and a frame
+of fewer than 120 + 64 x addFragSize bytes is never preempted. Every fragment
+costs 24 bytes of wire time besides its data (preamble or SMD, mCRC or FCS,
+and the interframe gap). The overrun rule of section 8.5 assumes addFragSize
+= 0.
+
 4 Reception
 ===========
 
