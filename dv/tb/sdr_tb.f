@@ -2,3 +2,4 @@
 dv/tb/sdr_tb_if.sv
 dv/tb/sdr_tb_pkg.sv
 dv/tb/sdr_tb_top.sv
+dv/tb/sdr_tb_gate_probe.sv

@@ -10,6 +10,7 @@ class sdr_tb_env;
   sdr_tb_report            report;
   sdr_tb_model             model;
   sdr_tb_scoreboard        sb;
+  sdr_tb_gate_model        gm;
   sdr_tb_host              host;
   sdr_tb_rx_port           rx          [NP];
   sdr_tb_tx_port           tx          [NP];
@@ -27,10 +28,12 @@ class sdr_tb_env;
     this.report = report;
     model       = new(report);
     sb          = new(report, model);
+    gm          = new(report, sb);
     host        = new(vif, report);
     for (int p = 0; p < NP; p++) begin
       rx[p]      = new(vif, report, sb, p);
       tx[p]      = new(vif, report, sb, p);
+      tx[p].gm   = gm;
       station[p] = {8'h02, 8'($urandom), 8'($urandom), 8'($urandom), 8'(p), 8'h01};
     end
     watchdog = 200_000;
@@ -66,7 +69,7 @@ class sdr_tb_env;
 
   function void step();
     cycle++;
-    now_ps       = cycle * TB_PERIOD_PS;
+    now_ps       = longint'(real'(cycle) * TB_MONO_PS);
     report.cycle = cycle;
     if (cycle > watchdog) report.fail($sformatf("watchdog expired after %0d cycles", watchdog));
 
@@ -80,6 +83,7 @@ class sdr_tb_env;
     end
 
     host.step(cycle);
+    gm.step(cycle, vif.hold_req);
     for (int p = 0; p < NP; p++) begin
       rx[p].step(cycle, now_ps);
       tx[p].step(cycle, now_ps);
@@ -126,6 +130,7 @@ class sdr_tb_env;
     for (int p = 0; p < NP; p++) rx[p].core_reset();
     sb.time_known      = 1'b1;
     sb.time_zero_cycle = cycle + 3;
+    gm.reset_core(sb.time_zero_cycle);
   endfunction
 
   task core_reset(int cycles);
@@ -428,6 +433,9 @@ class sdr_tb_env;
         for (int p = 0; p < NP; p++) model.preempt_changing[p] = 1'b0;
         return;
       end
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (!tx[p].idle()) $display("%s", tx[p].state_text());
     end
     report.fail($sformatf(
                 "traffic did not drain: %0d frames open, first %s", sb.pending(), sb.pending_text()

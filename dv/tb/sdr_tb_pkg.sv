@@ -23,6 +23,8 @@ package sdr_tb_pkg;
   localparam int TB_CPU = TB_CFG.cpu_port;
   localparam bit [SDR_MAX_PORTS-1:0] TB_ALL_PORTS = SDR_MAX_PORTS'((1 << TB_NPORTS) - 1);
   localparam longint TB_PERIOD_PS = 1739;
+  // the core's own period, which the time base and the MAC models follow
+  localparam real TB_MONO_PS = 1739.1304347826087;
   localparam bit [1:0] TB_RESP_ABORTED = 2'b11;
   localparam real TB_INCR_NS = 1.0 + real'(32'hBD37_A6F5) / 4294967296.0;
   localparam longint TB_TS_SLACK_NS = 12;
@@ -96,6 +98,9 @@ package sdr_tb_pkg;
   `include "sdr_tb_frame.svh"
   `include "sdr_tb_model.svh"
   `include "sdr_tb_scoreboard.svh"
+  `include "sdr_tb_gate_probe_log.svh"
+  `include "sdr_tb_gate_list.svh"
+  `include "sdr_tb_gate_model.svh"
   `include "sdr_tb_host.svh"
   `include "sdr_tb_rx_port.svh"
   `include "sdr_tb_tx_port.svh"
@@ -118,5 +123,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_commit_drain.svh"
   `include "sdr_tb_test_reset_cut.svh"
   `include "sdr_tb_test_reset_fence.svh"
+  `include "sdr_tb_test_sched.svh"
 
 endpackage

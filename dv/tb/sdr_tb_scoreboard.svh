@@ -99,6 +99,12 @@ class sdr_tb_scoreboard;
     return int'({bytes[offset+1], bytes[offset+2], bytes[offset+3]});
   endfunction
 
+  function sdr_tb_frame lookup(const ref byte unsigned bytes[$]);
+    int id = extract_id(bytes);
+    if (id < 0 || !frames.exists(id)) return null;
+    return frames[id];
+  endfunction
+
   function void tx_done(int port, bit preemptable, const ref byte unsigned bytes[$],
                         sdr_cpu_tx_user_t user, longint first_cycle, longint cycle);
     int           id;

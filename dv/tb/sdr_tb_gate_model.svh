@@ -1,0 +1,529 @@
+// =============================================================================
+// sdr_tb_gate_model.svh : reference model of port gates and the time base
+// =============================================================================
+
+// One list in operation on a port, from its change time to the next one.
+class sdr_tb_gate_span;
+
+  sdr_tb_gate_list list;
+  longint          start;
+  longint          stop;
+  longint          stretch_from;
+  bit      [  7:0] stretch_gates;
+  longint          commit_sched;
+
+  function new(sdr_tb_gate_list list, longint start);
+    this.list         = list;
+    this.start        = start;
+    this.stop         = 64'h7FFF_FFFF_FFFF_FFFF;
+    this.stretch_from = -1;
+    this.commit_sched = -1;
+  endfunction
+
+  function bit [7:0] gates_at(longint t);
+    if (!list.enable) return list.idle_gates;
+    if (stretch_from >= 0 && t >= stretch_from) return stretch_gates;
+    return list.gates_at_phase((t - list.base()) % list.cycle_time);
+  endfunction
+
+endclass
+
+class sdr_tb_gate_model;
+
+  localparam int NMAC = TB_NMAC;
+  localparam longint INCR_FP = 64'h1_BD37_A6F5;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam longint STEP_WINDOW = 64 + 1024 + 64;
+  localparam longint HOLD_SLACK_NS = 5_100;
+  localparam real OVERRUN_SLACK_NS = 2.0;
+  localparam longint TTC_HORIZON = 200_000;
+  localparam longint TTC_SLACK_NS = 16 * 2 + 2;
+
+  sdr_tb_report             report;
+  sdr_tb_scoreboard         sb;
+
+  // time base: schedule time of env cycle c is (c - zero_cycle) x increment
+  // plus the sum of the steps applied by then
+  longint                   zero_cycle;
+  longint                   step_cycle        [$];
+  longint                   step_ns           [$];
+  longint                   exempt_from       [$];
+  longint                   exempt_to         [$];
+
+  // lists in operation and the admin banks
+  sdr_tb_gate_span          spans             [NMAC] [$];
+  sdr_tb_gate_list          admin             [NMAC];
+  bit                       written           [NMAC];
+  bit                       pending           [NMAC];
+  longint                   config_lead;
+
+  // observations
+  bit                       active;
+  bit                       probe_seen;
+  longint                   check_from;
+  longint                   hold_cycle        [NMAC] [$];
+  bit                       hold_value        [NMAC] [$];
+  bit                       hold_last         [NMAC];
+  int                       frames_checked;
+  int                       fragments_checked;
+  int                       skipped;
+  real                      worst_margin_ns;
+  longint                   gate_error_cycles;
+  int                       ttc_errors;
+
+  function new(sdr_tb_report report, sdr_tb_scoreboard sb);
+    this.report      = report;
+    this.sb          = sb;
+    this.config_lead = TB_CFG.config_change_lead_ns;
+    reset_core(0);
+  endfunction
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+
+  function void reset_core(longint zero);
+    zero_cycle = zero;
+    step_cycle.delete();
+    step_ns.delete();
+    exempt_from.delete();
+    exempt_to.delete();
+    for (int p = 0; p < NMAC; p++) begin
+      sdr_tb_gate_list idle = new();
+      sdr_tb_gate_span first = new(idle, 0);
+      spans[p].delete();
+      spans[p].push_back(first);
+      admin[p]   = idle.copy();
+      written[p] = 1'b0;
+      pending[p] = 1'b0;
+      hold_cycle[p].delete();
+      hold_value[p].delete();
+      hold_last[p] = 1'b0;
+    end
+    check_from = zero + 16;
+  endfunction
+
+  function longint offset_at(longint cycle);
+    longint offset = 0;
+    foreach (step_cycle[i]) if (cycle >= step_cycle[i]) offset += step_ns[i];
+    return offset;
+  endfunction
+
+  function longint sched_of_cycle(longint cycle);
+    return ((cycle - zero_cycle) * INCR_FP >>> 32) + offset_at(cycle);
+  endfunction
+
+  // env time now_ps belongs to the cycle whose falling edge it is
+  function real sched_of_ps(longint ps);
+    real cycles = real'(ps) / TB_MONO_PS;
+    longint cycle = longint'($floor(cycles));
+    return (cycles - real'(zero_cycle)) * real'(INCR_FP) / 4294967296.0 + real'(offset_at(cycle));
+  endfunction
+
+  function longint cycle_of_sched(longint t, longint near);
+    longint cycle = near;
+    repeat (3) cycle = zero_cycle + ((t - offset_at(cycle)) <<< 32) / INCR_FP;
+    while (sched_of_cycle(cycle) >= t && cycle > zero_cycle) cycle--;
+    while (sched_of_cycle(cycle) < t) cycle++;
+    return cycle;
+  endfunction
+
+  // The step lands within 64 cycles of its write, so gates and frames near it
+  // are not judged until the engines have realigned.
+  function void time_step(longint write_cycle, longint amount_ns);
+    longint now = sched_of_cycle(write_cycle);
+    step_cycle.push_back(write_cycle + 32);
+    step_ns.push_back(amount_ns);
+    exempt_from.push_back(write_cycle - 2);
+    exempt_to.push_back(write_cycle + STEP_WINDOW);
+    for (int p = 0; p < NMAC; p++) begin
+      sdr_tb_gate_span last = spans[p][$];
+      if (spans[p].size() > 1 && last.start > now) begin
+        retime(p, last, sched_of_cycle(write_cycle + 64) + config_lead);
+      end
+    end
+  endfunction
+
+  function bit exempt(longint cycle);
+    foreach (exempt_from[i]) if (cycle >= exempt_from[i] && cycle <= exempt_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit exempt_range(longint first, longint last);
+    foreach (exempt_from[i]) if (last >= exempt_from[i] && first <= exempt_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Config change
+  // ===========================================================================
+
+  function void bank_written(int port);
+    written[port] = 1'b1;
+  endfunction
+
+  function void commit_request();
+    for (int p = 0; p < NMAC; p++) begin
+      if (written[p]) begin
+        pending[p] = 1'b1;
+        written[p] = 1'b0;
+      end
+    end
+  endfunction
+
+  // returns the change time of the port, or -1 when nothing was latched
+  function longint commit_done(int port, longint commit_time);
+    sdr_tb_gate_list list;
+    sdr_tb_gate_span span;
+    longint          change;
+    if (!pending[port]) return -1;
+    list   = admin[port].copy();
+    change = list.boundary_at_or_after(commit_time + config_lead);
+    span   = new(list, change);
+    span.commit_sched = commit_time;
+    close_old(port, change);
+    spans[port].push_back(span);
+    return change;
+  endfunction
+
+  // the old list ends at the change time, stretched or cut
+  function void close_old(int port, longint change);
+    sdr_tb_gate_span old = spans[port][$];
+    longint          boundary;
+    old.stop         = change;
+    old.stretch_from = -1;
+    if (!old.list.enable || change <= old.list.base()) return;
+    boundary = old.list.base() +
+        ((change - old.list.base()) / old.list.cycle_time) * old.list.cycle_time;
+    if (boundary < old.start) return;
+    if (change != boundary && change - boundary < old.list.cycle_ext && boundary > old.start) begin
+      old.stretch_from  = boundary;
+      old.stretch_gates = old.gates_at(boundary - 1);
+    end
+  endfunction
+
+  function void retime(int port, sdr_tb_gate_span span, longint reference);
+    span.start = span.list.boundary_at_or_after(reference);
+    spans[port].pop_back();
+    close_old(port, span.start);
+    spans[port].push_back(span);
+  endfunction
+
+  function void cancel(int port, longint now);
+    if (spans[port].size() > 1 && spans[port][$].start > now) begin
+      void'(spans[port].pop_back());
+      spans[port][$].stop         = NEVER;
+      spans[port][$].stretch_from = -1;
+    end
+    pending[port] = 1'b0;
+  endfunction
+
+  // the bank has taken over when its change time has passed
+  function void settle(int port, longint now);
+    if (pending[port] && spans[port][$].start <= now) pending[port] = 1'b0;
+  endfunction
+
+  function longint change_time(int port);
+    return spans[port][$].start;
+  endfunction
+
+  // ===========================================================================
+  // Timeline queries
+  // ===========================================================================
+
+  function sdr_tb_gate_span span_at(int port, longint t);
+    for (int i = spans[port].size() - 1; i > 0; i--) begin
+      if (t >= spans[port][i].start) return spans[port][i];
+    end
+    return spans[port][0];
+  endfunction
+
+  function bit [7:0] gates_at(int port, longint t);
+    return span_at(port, t).gates_at(t);
+  endfunction
+
+  // times in [from, to) where the gates may change, in order
+  function void change_times(int port, longint from, longint to, ref longint times[$]);
+    times.delete();
+    foreach (spans[port][s]) begin
+      sdr_tb_gate_span span = spans[port][s];
+      longint          lo = span.start > from ? span.start : from;
+      longint          hi = span.stop < to ? span.stop : to;
+      longint          cycle_start;
+      if (lo >= hi) continue;
+      if (span.start >= from) times.push_back(span.start);
+      if (!span.list.enable) continue;
+      cycle_start = span.list.base() +
+          ((lo - span.list.base()) / span.list.cycle_time) * span.list.cycle_time;
+      while (cycle_start < hi) begin
+        for (int i = 0; i < span.list.length(); i++) begin
+          longint offset = span.list.entry_start(i);
+          longint t = cycle_start + offset;
+          if (offset < 0) break;
+          if (t < lo || t >= hi) continue;
+          if (span.stretch_from >= 0 && t >= span.stretch_from) continue;
+          times.push_back(t);
+        end
+        cycle_start += span.list.cycle_time;
+      end
+    end
+    times.sort();
+  endfunction
+
+  // first time after t at which class cls is closed, with the change-time cap
+  function longint next_close(int port, int cls, longint t, longint horizon);
+    longint times[$];
+    longint close = NEVER;
+    if (!gates_at(port, t)[cls]) return t;
+    change_times(port, t + 1, t + horizon, times);
+    foreach (times[i]) begin
+      if (!gates_at(port, times[i])[cls]) begin
+        close = times[i];
+        break;
+      end
+    end
+    foreach (spans[port][s]) begin
+      sdr_tb_gate_span span = spans[port][s];
+      if (span.commit_sched >= 0 && span.commit_sched <= t && span.start > t && span.start < close)
+        close = span.start;
+    end
+    return close;
+  endfunction
+
+  // hold request rises and falls, each a programmed time and a level
+  function void hold_events(int port, longint from, longint to, ref longint times[$],
+                            ref bit levels[$]);
+    times.delete();
+    levels.delete();
+    foreach (spans[port][s]) begin
+      sdr_tb_gate_span span = spans[port][s];
+      longint          lo = span.start > from ? span.start : from;
+      longint          cycle_start;
+      if (!span.list.enable || lo >= span.stop) continue;
+      cycle_start = span.list.base() +
+          ((lo - span.list.base()) / span.list.cycle_time) * span.list.cycle_time;
+      while (cycle_start < span.stop && cycle_start < to + 10_000) begin
+        for (int i = 0; i < span.list.length(); i++) begin
+          longint offset = span.list.entry_start(i);
+          longint t = cycle_start + offset;
+          longint at;
+          if (offset < 0) break;
+          if (t < span.start || t >= span.stop) continue;
+          if (span.stretch_from >= 0 && t >= span.stretch_from) continue;
+          if (span.list.op[i] == sdr_tb_gate_list::OP_HOLD) begin
+            at = t - span.list.hold_advance;
+            if (at >= from && at < to) begin
+              times.push_back(at);
+              levels.push_back(1'b1);
+            end
+          end else if (span.list.op[i] == sdr_tb_gate_list::OP_RELEASE) begin
+            at = t - span.list.release_advance;
+            if (at >= from && at < to) begin
+              times.push_back(at);
+              levels.push_back(1'b0);
+            end
+          end
+        end
+        cycle_start += span.list.cycle_time;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Observations
+  // ===========================================================================
+
+  function void step(longint cycle, bit [SDR_MAX_MAC_PORTS-1:0] hold_pins);
+    for (int p = 0; p < NMAC; p++) begin
+      if (hold_pins[p] != hold_last[p]) begin
+        hold_cycle[p].push_back(cycle);
+        hold_value[p].push_back(hold_pins[p]);
+        hold_last[p] = hold_pins[p];
+      end
+    end
+  endfunction
+
+  // Every fragment of a frame must lie inside an open window of its class,
+  // and no frame started under one list may reach past the change time.
+  function void frame_on_wire(int port, sdr_tb_frame frame, bit preemptable, longint starts[$],
+                              longint ends[$], longint first_seen);
+    int     cls = frame.cls;
+    longint first_cycle = first_seen - 1;
+    bit     opened;
+    if (!active || port >= NMAC || first_cycle < check_from) return;
+    if (exempt_range(first_cycle - 2, first_seen + 2)) begin
+      skipped++;
+      return;
+    end
+    frames_checked++;
+
+    opened = 1'b0;
+    for (longint c = first_cycle - 1; c <= first_cycle + 1; c++) begin
+      opened |= gates_at(port, sched_of_cycle(c))[cls];
+    end
+    if (!opened) begin
+      report.error($sformatf(
+                   "port %0d: first beat of %s (class %0d) at schedule time %0d ns, gates %02h",
+                   port,
+                   frame.describe(),
+                   cls,
+                   sched_of_cycle(first_cycle),
+                   gates_at(port, sched_of_cycle(first_cycle))
+                   ));
+    end
+
+    foreach (starts[i]) begin
+      real    start_ns = sched_of_ps(starts[i]);
+      real    end_ns = sched_of_ps(ends[i]);
+      longint close;
+      longint from;
+      real    margin;
+      if (exempt_range(longint'(starts[i] / TB_MONO_PS) - 2, longint'(ends[i] / TB_MONO_PS) + 2)) begin
+        skipped++;
+        continue;
+      end
+      fragments_checked++;
+      from = longint'($floor(start_ns)) + 1;
+      if (i == 0 && !gates_at(port, from)[cls] && gates_at(port, from + 4)[cls]) from += 4;
+      close = next_close(port, cls, from, longint'(end_ns - start_ns) + 16);
+      margin = real'(close) - end_ns;
+      if (close != NEVER && (margin < worst_margin_ns || frames_checked == 1)) worst_margin_ns = margin;
+      if (margin < -OVERRUN_SLACK_NS) begin
+        report.error($sformatf(
+                     "port %0d: %s fragment %0d of %s (class %0d) on the wire %0.1f to %0.1f ns, past the close at %0d ns",
+                     port,
+                     preemptable ? "preemptable" : "express",
+                     i,
+                     frame.describe(),
+                     cls,
+                     start_ns,
+                     end_ns,
+                     close
+                     ));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Gate engine probe
+  // ===========================================================================
+
+  // compare gate_o as logged by the probe with the timeline, both ways
+  function void check_gates(longint first, longint last);
+    longint times[$];
+    if (!probe_seen) begin
+      report.error("the gate probe on sdr_gcl gate_o is not bound, so gate timing cannot be checked");
+      return;
+    end
+    for (int p = 0; p < NMAC; p++) begin
+
+      // every observed change lands within a cycle of a programmed one
+      foreach (sdr_tb_gate_probe_log::change_cycle[p][i]) begin
+        longint   seen_cycle = sdr_tb_gate_probe_log::change_cycle[p][i];
+        bit [7:0] seen = sdr_tb_gate_probe_log::change_gates[p][i];
+        bit       ok = 1'b0;
+        if (seen_cycle < first || seen_cycle > last || exempt(seen_cycle)) continue;
+        for (longint c = seen_cycle - 1; c <= seen_cycle + 1; c++) begin
+          if (gates_at(p, sched_of_cycle(c)) == seen) ok = 1'b1;
+        end
+        if (!ok) gate_error(p, seen_cycle, seen, gates_at(p, sched_of_cycle(seen_cycle)));
+      end
+
+      // every programmed change is seen within a cycle
+      change_times(p, sched_of_cycle(first), sched_of_cycle(last), times);
+      foreach (times[i]) begin
+        longint   c = cycle_of_sched(times[i], first);
+        bit [7:0] want = gates_at(p, times[i]);
+        bit [7:0] got;
+        if (exempt_range(c - 4, c + 4)) continue;
+        if (i + 1 < times.size() && times[i+1] - times[i] < 8) continue;
+        got = sdr_tb_gate_probe_log::value_at(p, c + 1);
+        if (got != want) gate_error(p, c + 1, got, want);
+      end
+    end
+  endfunction
+
+  function void gate_error(int port, longint cycle, bit [7:0] seen, bit [7:0] want);
+    gate_error_cycles++;
+    report.error($sformatf(
+                 "port %0d: gate_o reads %02h at schedule time %0d ns, the list gives %02h",
+                 port,
+                 seen,
+                 sched_of_cycle(cycle),
+                 want
+                 ));
+  endfunction
+
+  // hold_req_o against the set-and-hold and set-and-release entries
+  function void check_hold(longint first, longint last);
+    longint times [$];
+    bit     levels[$];
+    for (int p = 0; p < NMAC; p++) begin
+      hold_events(p, sched_of_cycle(first), sched_of_cycle(last), times, levels);
+      foreach (times[i]) begin
+        longint c = cycle_of_sched(times[i], first);
+        bit     got;
+        if (near_change(p, times[i]) || exempt_range(c - 4, c + 4)) continue;
+        got = hold_at(p, c + 1);
+        if (got != levels[i]) begin
+          report.error($sformatf(
+                       "port %0d: hold_req_o is %0b at schedule time %0d ns, expected %0b",
+                       p,
+                       got,
+                       sched_of_cycle(c + 1),
+                       levels[i]
+                       ));
+        end
+      end
+    end
+  endfunction
+
+  function bit near_change(int port, longint t);
+    foreach (spans[port][s]) begin
+      if (s > 0 && t >= spans[port][s].start - HOLD_SLACK_NS && t <= spans[port][s].start + 100)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit hold_at(int port, longint cycle);
+    bit level = 1'b0;
+    foreach (hold_cycle[port][i]) begin
+      if (hold_cycle[port][i] > cycle) break;
+      level = hold_value[port][i];
+    end
+    return level;
+  endfunction
+
+  // the time to close given to the dispatcher is a lower bound
+  function void check_ttc(longint first, longint last);
+    if (!probe_seen) return;
+    for (int p = 0; p < NMAC; p++) begin
+      foreach (sdr_tb_gate_probe_log::sample_cycle[p][i]) begin
+        longint              c = sdr_tb_gate_probe_log::sample_cycle[p][i];
+        sdr_gate_t           gate = sdr_tb_gate_probe_log::sample_gate[p][i];
+        longint              now;
+        if (c < first || c > last || exempt_range(c - 20, c + 20)) continue;
+        now = sched_of_cycle(c);
+        for (int cls = 0; cls < 8; cls++) begin
+          longint ttc = longint'(gate.ttc[cls]);
+          longint close;
+          if (!gate.open[cls]) continue;
+          close = next_close(p, cls, now, ttc > TTC_HORIZON ? TTC_HORIZON : ttc + 64);
+          if (close != NEVER && ttc > close - now + TTC_SLACK_NS) begin
+            ttc_errors++;
+            report.error($sformatf(
+                         "port %0d: time to close of class %0d reads %0d ns at schedule time %0d ns, but it closes at %0d ns",
+                         p,
+                         cls,
+                         ttc,
+                         now,
+                         close
+                         ));
+          end
+        end
+      end
+    end
+  endfunction
+
+endclass
