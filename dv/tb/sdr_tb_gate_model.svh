@@ -70,6 +70,9 @@ class sdr_tb_gate_model;
   real                      worst_margin_ns;
   longint                   gate_error_cycles;
   int                       ttc_errors;
+  int                       sent_class        [NMAC] [$];
+  longint                   sent_cycle        [NMAC] [$];
+  int                       sent_length       [NMAC] [$];
 
   function new(sdr_tb_report report, sdr_tb_scoreboard sb);
     this.report      = report;
@@ -120,15 +123,15 @@ class sdr_tb_gate_model;
     return (cycles - real'(zero_cycle)) * real'(INCR_FP) / 4294967296.0 + real'(offset_at(cycle));
   endfunction
 
-  function longint cycle_of_sched(longint t, longint near);
-    longint cycle = near;
+  function longint cycle_of_sched(longint t, longint hint);
+    longint cycle = hint;
     repeat (3) cycle = zero_cycle + ((t - offset_at(cycle)) <<< 32) / INCR_FP;
     while (sched_of_cycle(cycle) >= t && cycle > zero_cycle) cycle--;
     while (sched_of_cycle(cycle) < t) cycle++;
     return cycle;
   endfunction
 
-  // The step lands within 64 cycles of its write, so gates and frames near it
+  // The step lands within 64 cycles of its write, so gates and frames hint it
   // are not judged until the engines have realigned.
   function void time_step(longint write_cycle, longint amount_ns);
     longint now = sched_of_cycle(write_cycle);
@@ -202,8 +205,8 @@ class sdr_tb_gate_model;
     end
   endfunction
 
-  function void retime(int port, sdr_tb_gate_span span, longint reference);
-    span.start = span.list.boundary_at_or_after(reference);
+  function void retime(int port, sdr_tb_gate_span span, longint reference_time);
+    span.start = span.list.boundary_at_or_after(reference_time);
     spans[port].pop_back();
     close_old(port, span.start);
     spans[port].push_back(span);
@@ -346,10 +349,15 @@ class sdr_tb_gate_model;
   // Every fragment of a frame must lie inside an open window of its class,
   // and no frame started under one list may reach past the change time.
   function void frame_on_wire(int port, sdr_tb_frame frame, bit preemptable, longint starts[$],
-                              longint ends[$], longint first_seen);
+                              longint ends[$], longint first_seen, int length);
     int     cls = frame.cls;
     longint first_cycle = first_seen - 1;
     bit     opened;
+    if (port < NMAC) begin
+      sent_class[port].push_back(cls);
+      sent_cycle[port].push_back(first_cycle);
+      sent_length[port].push_back(length);
+    end
     if (!active || port >= NMAC || first_cycle < check_from) return;
     if (exempt_range(first_cycle - 2, first_seen + 2)) begin
       skipped++;

@@ -124,5 +124,16 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_cut.svh"
   `include "sdr_tb_test_reset_fence.svh"
   `include "sdr_tb_test_sched.svh"
+  `include "sdr_tb_test_gate_random.svh"
+  `include "sdr_tb_test_gate_dense_list.svh"
+  `include "sdr_tb_test_gate_shared_close.svh"
+  `include "sdr_tb_test_gate_express_window.svh"
+  `include "sdr_tb_test_gate_change_lead.svh"
+  `include "sdr_tb_test_gate_past_base.svh"
+  `include "sdr_tb_test_gate_step.svh"
+  `include "sdr_tb_test_gate_cycle_ext.svh"
+  `include "sdr_tb_test_gate_pending.svh"
+  `include "sdr_tb_test_cbs_slope.svh"
+  `include "sdr_tb_test_preempt_threshold.svh"
 
 endpackage

@@ -239,6 +239,33 @@ class sdr_tb_test_sched extends sdr_tb_test;
   endfunction
 
   // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  // frames of the given classes from src to the station of dst at a share of
+  // the line rate, starting at a chosen time
+  function void offer_classes(int src, int dst, int count, int load_percent, int low, int high,
+                              bit [7:0] classes, longint start_ps = -1);
+    longint at = start_ps < 0 ? env.now_ps : start_ps;
+    int     choices[$];
+    for (int c = 0; c < 8; c++) if (classes[c]) choices.push_back(c);
+    for (int i = 0; i < count; i++) begin
+      int          length = pick_length(low, high);
+      int          cls = choices[$urandom_range(choices.size() - 1, 0)];
+      sdr_tb_frame frame = env.make(src, env.station[dst], length, cls, 1'b1);
+      frame.ready_ps = at;
+      at += longint'(length + SDR_WIRE_OVERHEAD) * byte_ps(src) * 100 / load_percent;
+      env.send(frame);
+    end
+  endfunction
+
+  // frames needed to fill a span at a share of the line rate
+  function int frames_for(int port, longint span_ns, int load_percent, int mean_length);
+    longint per_frame = frame_ns(port, mean_length) * 100 / load_percent;
+    return int'(span_ns / per_frame) + 1;
+  endfunction
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 

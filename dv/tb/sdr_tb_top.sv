@@ -170,6 +170,61 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_random": begin
+        sdr_tb_test_gate_random t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_dense_list": begin
+        sdr_tb_test_gate_dense_list t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_shared_close": begin
+        sdr_tb_test_gate_shared_close t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_express_window": begin
+        sdr_tb_test_gate_express_window t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_change_lead": begin
+        sdr_tb_test_gate_change_lead t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_past_base": begin
+        sdr_tb_test_gate_past_base t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_step": begin
+        sdr_tb_test_gate_step t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_cycle_ext": begin
+        sdr_tb_test_gate_cycle_ext t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_pending": begin
+        sdr_tb_test_gate_pending t;
+        t    = new(env);
+        test = t;
+      end
+      "cbs_slope": begin
+        sdr_tb_test_cbs_slope t;
+        t    = new(env);
+        test = t;
+      end
+      "preempt_threshold": begin
+        sdr_tb_test_preempt_threshold t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end

@@ -62,9 +62,11 @@ class sdr_tb_tx_port;
   longint           express_wait_max;
   longint           express_wait_tail_max;
   int               express_waits;
+  longint           express_starts    [$];
 
   longint           cycle;
   longint           frames_out;
+  int               max_fragments;
 
   function new(sdr_tb_vif vif, sdr_tb_report report, sdr_tb_scoreboard sb, int port);
     this.vif               = vif;
@@ -192,6 +194,7 @@ class sdr_tb_tx_port;
         pre_frame    = null;
       end
       open_fragment(side, now_ps);
+      if (side == EXP && !is_cpu) express_starts.push_back(cycle - 1);
       if (side == EXP && exp_waiting) finish_wait();
     end else begin
       if (sof) report.fail($sformatf("port %0d: sof inside a frame", port));
@@ -246,10 +249,11 @@ class sdr_tb_tx_port;
 
   function void finish_frame(int side);
     sdr_tb_frame frame = sb.lookup(bytes[side]);
+    if (frag_start[side].size() > max_fragments) max_fragments = frag_start[side].size();
     sb.tx_done(port, side == PRE, bytes[side], user, first_cycle[side], cycle);
     if (frame != null && gm != null) begin
       gm.frame_on_wire(port, frame, side == PRE, frag_start[side], frag_end[side],
-                       first_cycle[side]);
+                       first_cycle[side], bytes[side].size());
     end
   endfunction
 
