@@ -131,7 +131,7 @@ class sdr_tb_gate_model;
     return cycle;
   endfunction
 
-  // The step lands within 64 cycles of its write, so gates and frames hint it
+  // The step lands within 64 cycles of its write, so gates and frames near it
   // are not judged until the engines have realigned.
   function void time_step(longint write_cycle, longint amount_ns);
     longint now = sched_of_cycle(write_cycle);
