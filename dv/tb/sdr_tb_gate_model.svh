@@ -468,6 +468,7 @@ class sdr_tb_gate_model;
     bit     levels[$];
     for (int p = 0; p < NMAC; p++) begin
       hold_events(p, sched_of_cycle(first), sched_of_cycle(last), times, levels);
+      check_hold_edges(p, first, last, times, levels);
       foreach (times[i]) begin
         longint c = cycle_of_sched(times[i], first);
         bit     got;
@@ -482,6 +483,27 @@ class sdr_tb_gate_model;
                        levels[i]
                        ));
         end
+      end
+    end
+  endfunction
+
+  // every observed edge of hold_req_o matches a programmed one within a cycle
+  function void check_hold_edges(int port, longint first, longint last, longint times[$],
+                                 bit levels[$]);
+    foreach (hold_cycle[port][i]) begin
+      longint c = hold_cycle[port][i];
+      bit     matched = 1'b0;
+      if (c < first || c > last || exempt_range(c - 4, c + 4)) continue;
+      if (near_change(port, sched_of_cycle(c))) continue;
+      foreach (times[k]) begin
+        longint expected = cycle_of_sched(times[k], c);
+        if (levels[k] == hold_value[port][i] && expected >= c - 1 && expected <= c + 1) begin
+          matched = 1'b1;
+        end
+      end
+      if (!matched) begin
+        report.error($sformatf("port %0d: hold_req_o changed to %0b at schedule time %0d ns, which no entry programs",
+                               port, hold_value[port][i], sched_of_cycle(c)));
       end
     end
   endfunction
