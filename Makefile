@@ -22,7 +22,7 @@ VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
-.PHONY: all lint test elab mutants synth clean
+.PHONY: all lint test elab mutants synth clean reconfig
 
 all: lint test elab
 
@@ -40,9 +40,26 @@ lint-%:
 # Tests
 # ============================================================================
 
+# The sdr_frer bench builds once its unit exists; until then its list lines fail.
+FRER_TB   := $(if $(wildcard rtl/sdr_frer.sv),$(BUILD)/tb_frer/Vsdr_frer_tb)
+FRER_RTL  := $(if $(wildcard rtl/sdr_frer.f),-f rtl/sdr_frer.f,rtl/sdr_pkg.sv \
+             $(filter-out rtl/sdr_pkg.sv,$(wildcard rtl/sdr_fifo.sv rtl/sdr_ram_*.sv rtl/sdr_frer*.sv)))
+
 test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
-      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb
+      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(FRER_TB)
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
+
+# 1,000 random commits under full traffic in each build, outside CI
+RECONFIG_COMMITS ?= 1000
+
+reconfig: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
+	mkdir -p $(BUILD)/logs
+	for build in $(BUILDS); do \
+	  $(BUILD)/tb_$$build/Vsdr_tb_top +test=reconfig +seed=1 +commits=$(RECONFIG_COMMITS) \
+	    +verilator+seed+1 +verilator+rand+reset+2 >$(BUILD)/logs/reconfig_$$build.log 2>&1; \
+	  grep -E '^(FIGURE|TEST|ERROR)' $(BUILD)/logs/reconfig_$$build.log; \
+	done
+	! grep -L '^TEST PASSED' $(addprefix $(BUILD)/logs/reconfig_,$(addsuffix .log,$(BUILDS))) | grep .
 
 $(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
 	mkdir -p $(dir $@)
@@ -63,6 +80,11 @@ $(BUILD)/tb_egress/Vsdr_egress_tb: rtl/*.sv dv/egress/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_egress --top-module sdr_egress_tb \
 	  -f rtl/sdr_egress.f $(shell cat dv/egress/sdr_egress_tb.f 2>/dev/null) -o Vsdr_egress_tb
+
+$(BUILD)/tb_frer/Vsdr_frer_tb: rtl/*.sv dv/frer/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_frer --top-module sdr_frer_tb \
+	  $(FRER_RTL) $(shell cat dv/frer/sdr_frer_tb.f 2>/dev/null) -o Vsdr_frer_tb
 
 $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	mkdir -p $(dir $@)
