@@ -27,6 +27,7 @@ class sdr_tb_scoreboard;
   longint       last_tx_cycle;
   bit           time_known;
   longint       time_zero_cycle;
+  sdr_tb_stream_clock clock;
 
   function new(sdr_tb_report report, sdr_tb_model model);
     this.report = report;
@@ -219,6 +220,14 @@ class sdr_tb_scoreboard;
     longint seen;
     longint error;
     if (!time_known) return;
+    if (clock != null) begin
+      if (!clock.stamp_ok(frame.first_cycle, longint'(model.rx_latency[frame.src_port]), stamp,
+                          TB_TS_SLACK_NS, expected)) begin
+        report.error($sformatf("%s reached the CPU with rx_ts %0h, expected about %0d ns",
+                               frame.describe(), stamp, expected));
+      end
+      return;
+    end
     expected = longint'(real'(frame.first_cycle - time_zero_cycle) * TB_INCR_NS) -
         longint'(model.rx_latency[frame.src_port]);
     if (expected < 0) expected += 64'd4 * 64'd1_000_000_000;
