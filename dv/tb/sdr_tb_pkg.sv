@@ -95,11 +95,13 @@ package sdr_tb_pkg;
   `include "sdr_tb_outcome.svh"
   `include "sdr_tb_frame.svh"
   `include "sdr_tb_model.svh"
+  `include "sdr_tb_stream_clock.svh"
   `include "sdr_tb_scoreboard.svh"
   `include "sdr_tb_host.svh"
   `include "sdr_tb_rx_port.svh"
   `include "sdr_tb_tx_port.svh"
   `include "sdr_tb_env.svh"
+  `include "sdr_tb_stream_servo.svh"
   `include "sdr_tb_test.svh"
   `include "sdr_tb_test_smoke.svh"
   `include "sdr_tb_test_learn.svh"
@@ -119,5 +121,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_cut.svh"
   `include "sdr_tb_test_reset_fence.svh"
   `include "sdr_tb_test_speeds.svh"
+  `include "sdr_tb_test_reconfig.svh"
+  `include "sdr_tb_test_mcast_threshold.svh"
 
 endpackage

@@ -175,6 +175,16 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "reconfig": begin
+        sdr_tb_test_reconfig t;
+        t    = new(env);
+        test = t;
+      end
+      "mcast_threshold": begin
+        sdr_tb_test_mcast_threshold t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
