@@ -28,6 +28,8 @@ class sdr_tb_model;
   bit             [ 7:0] preempt_staged  [     NP];
   bit             [ 7:0] preempt_oper    [     NP];
   bit                    preempt_changing[     NP];
+  bit             [ 7:0] preempt_asked   [     NP];
+  bit             [ 1:0] side_allowed    [     NP] [ 8];
   int                    ps_per_byte     [     NP];
   int                    rx_latency      [     NP];
 
@@ -83,6 +85,8 @@ class sdr_tb_model;
       preempt_staged[p]   = 8'h00;
       preempt_oper[p]     = 8'h00;
       preempt_changing[p] = 1'b0;
+      preempt_asked[p]    = 8'h00;
+      for (int c = 0; c < 8; c++) side_allowed[p][c] = 2'b01;
       ps_per_byte[p]      = TB_CFG.port_10g[p] ? 800 : 8000;
       rx_latency[p]       = 0;
       queued_port[p]      = 0;
@@ -226,6 +230,8 @@ class sdr_tb_model;
     commit_open = 1'b1;
     for (int p = 0; p < NP; p++) begin
       preempt_changing[p] = preempt_staged[p] != preempt_oper[p];
+      preempt_asked[p]    = preempt_staged[p];
+      for (int c = 0; c < 8; c++) side_allowed[p][c][preempt_staged[p][c]] = 1'b1;
     end
   endfunction
 
@@ -248,6 +254,14 @@ class sdr_tb_model;
     owned_index.delete();
     owned_entry.delete();
     commit_open = 1'b0;
+  endfunction
+
+  // A class moves to the side of a requested map once no frame of it is in
+  // flight, so the old side stays allowed until a frame leaves on the new one.
+  function bit side_ok(int port, int cls, bit preemptable);
+    if (!side_allowed[port][cls][preemptable]) return 1'b0;
+    if (preemptable == preempt_asked[port][cls]) side_allowed[port][cls] = 2'b01 << preemptable;
+    return 1'b1;
   endfunction
 
   // ===========================================================================

@@ -181,8 +181,7 @@ class sdr_tb_scoreboard;
         return;
       end
       check_timestamp(frame, user.rx_ts);
-    end else if (!model.preempt_changing[port] &&
-                 preemptable != model.preempt_oper[port][frame.cls]) begin
+    end else if (!model.side_ok(port, frame.cls, preemptable)) begin
       report.fail($sformatf(
                   "%s of class %0d left port %0d on the %s side",
                   frame.describe(),
