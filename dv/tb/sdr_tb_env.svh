@@ -441,6 +441,7 @@ class sdr_tb_env;
   task check_counters();
     int     ids   [$];
     longint value;
+    longint seen  [NP] [32];
     ids = '{
         TB_CNT_RX_FRAMES,
         TB_CNT_RX_BYTES,
@@ -452,6 +453,7 @@ class sdr_tb_env;
     for (int p = 0; p < NP; p++) begin
       foreach (ids[i]) begin
         read_counter(p, ids[i], value);
+        seen[p][ids[i]] = value;
         if (value != model.cnt[p][ids[i]]) begin
           report.error($sformatf(
                        "counter %s of port %0d reads %0d, expected %0d",
@@ -465,6 +467,7 @@ class sdr_tb_env;
         end
       end
     end
+    sdr_tb_stream_balance::check(report, sb, seen);
   endtask
 
   // Cells still allocated when the switch is idle may only be spares held by

@@ -97,6 +97,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_model.svh"
   `include "sdr_tb_stream_clock.svh"
   `include "sdr_tb_scoreboard.svh"
+  `include "sdr_tb_stream_balance.svh"
   `include "sdr_tb_host.svh"
   `include "sdr_tb_rx_port.svh"
   `include "sdr_tb_tx_port.svh"
