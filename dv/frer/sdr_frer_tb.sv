@@ -20,28 +20,28 @@ module sdr_frer_tb;
   // Clock and design under test
   // ===========================================================================
 
-  logic             clk;
-  logic             rst_n;
-  logic             init_done;
-  sdr_rcfg_t        rcfg;
-  sdr_now_t         now;
-  logic             in_valid;
-  logic             in_ready;
-  sdr_cdesc_t       in_desc;
-  logic             out_valid;
-  logic             out_ready;
-  sdr_cdesc_t       out_desc;
-  logic             stage_valid;
-  logic             stage_ready;
-  sdr_stage_t       stage;
-  logic             stage_drop;
-  logic             hrd_valid;
-  logic             hrd_ready;
-  sdr_tbl_rd_req_t  hrd;
-  logic             hrd_rsp_valid;
-  sdr_tbl_rd_rsp_t  hrd_rsp;
-  sdr_stat_evt_t    rf_stat;
-  sdr_cnt_evt_t     cnt;
+  logic            clk;
+  logic            rst_n;
+  logic            init_done;
+  sdr_rcfg_t       rcfg;
+  sdr_now_t        now;
+  logic            in_valid;
+  logic            in_ready;
+  sdr_cdesc_t      in_desc;
+  logic            out_valid;
+  logic            out_ready;
+  sdr_cdesc_t      out_desc;
+  logic            stage_valid;
+  logic            stage_ready;
+  sdr_stage_t      stage;
+  logic            stage_drop;
+  logic            hrd_valid;
+  logic            hrd_ready;
+  sdr_tbl_rd_req_t hrd;
+  logic            hrd_rsp_valid;
+  sdr_tbl_rd_rsp_t hrd_rsp;
+  sdr_stat_evt_t   rf_stat;
+  sdr_cnt_evt_t    cnt;
 
   initial begin
     clk = 1'b0;
@@ -82,31 +82,31 @@ module sdr_frer_tb;
   // Testbench state
   // ===========================================================================
 
-  string                  test_name;
-  int unsigned            seed;
-  int                     errors;
-  longint                 cycle;
-  longint                 mono_fs;
-  frer_model              model;
+  string                   test_name;
+  int unsigned             seed;
+  int                      errors;
+  longint                  cycle;
+  longint                  mono_fs;
+  frer_model               model;
 
-  sdr_cdesc_t             in_queue       [$];
-  sdr_cdesc_t             sent_desc      [$];
-  frer_verdict            sent_verdict   [$];
-  sdr_stage_t             stage_queue    [$];
-  sdr_tbl_rd_req_t        read_queue     [$];
-  bit             [127:0] read_data      [$];
-  int                     reads_open;
-  int                     in_gap_percent;
-  int                     out_stall_percent;
-  longint                 frames_checked;
-  longint                 last_out_cycle;
+  sdr_cdesc_t              in_queue          [            $];
+  sdr_cdesc_t              sent_desc         [            $];
+  frer_verdict             sent_verdict      [            $];
+  sdr_stage_t              stage_queue       [            $];
+  sdr_tbl_rd_req_t         read_queue        [            $];
+  bit              [127:0] read_data         [            $];
+  int                      reads_open;
+  int                      in_gap_percent;
+  int                      out_stall_percent;
+  longint                  frames_checked;
+  longint                  last_out_cycle;
 
-  longint                 stat_seen      [NUM_RCVY] [NUM_STATS];
-  longint                 drops_seen     [SDR_MAX_PORTS] [SDR_NUM_DROPS];
+  longint                  stat_seen         [     NUM_RCVY] [    NUM_STATS];
+  longint                  drops_seen        [SDR_MAX_PORTS] [SDR_NUM_DROPS];
 
   // numbers passed by each sequence recovery function since its last
   // take-any, for the no-second-pass check
-  bit                     passed_once    [NUM_RCVY] [bit [15:0]];
+  bit                      passed_once       [     NUM_RCVY] [bit             [15:0]];
 
   function automatic void error(string text);
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
@@ -147,8 +147,20 @@ module sdr_frer_tb;
           in_desc  <= in_queue[0];
         end else begin
           in_valid <= 1'b0;
-          in_desc  <= sdr_cdesc_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                    $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+          in_desc <= sdr_cdesc_t'({
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom
+          });
         end
       end
 
@@ -219,8 +231,13 @@ module sdr_frer_tb;
     in      = sent_desc.pop_front();
     verdict = sent_verdict.pop_front();
     frames_checked++;
-    what    = $sformatf("descriptor (token %0b, handle %0b/%0d, seq %0d)", in.desc.token,
-                        in.stream.handle_valid, in.stream.handle, in.desc.rtag_seq);
+    what = $sformatf(
+        "descriptor (token %0b, handle %0b/%0d, seq %0d)",
+        in.desc.token,
+        in.stream.handle_valid,
+        in.stream.handle,
+        in.desc.rtag_seq
+    );
 
     if (out.desc != in.desc) begin
       error($sformatf("%s left with its descriptor changed", what));
@@ -237,30 +254,53 @@ module sdr_frer_tb;
     end
     if (in.stream.drop) begin
       if (!out.stream.drop || out.stream.drop_reason != in.stream.drop_reason)
-        error($sformatf("%s dropped upstream left with drop %0b %s", what, out.stream.drop,
-                        out.stream.drop_reason.name()));
+        error($sformatf(
+              "%s dropped upstream left with drop %0b %s",
+              what,
+              out.stream.drop,
+              out.stream.drop_reason.name()
+              ));
       return;
     end
     if (out.stream.drop != verdict.drop ||
         (verdict.drop && out.stream.drop_reason != verdict.reason)) begin
-      error($sformatf("%s: drop %0b %s, expected %0b %s", what, out.stream.drop,
-                      out.stream.drop_reason.name(), verdict.drop, verdict.reason.name()));
+      error($sformatf(
+            "%s: drop %0b %s, expected %0b %s",
+            what,
+            out.stream.drop,
+            out.stream.drop_reason.name(),
+            verdict.drop,
+            verdict.reason.name()
+            ));
       return;
     end
     if (verdict.drop) return;
     if (out.stream.rtag_push != verdict.push || out.stream.rtag_pop != verdict.pop ||
         out.stream.rtag_rewrite != verdict.rewrite) begin
-      error($sformatf("%s: push %0b pop %0b rewrite %0b, expected %0b %0b %0b", what,
-                      out.stream.rtag_push, out.stream.rtag_pop, out.stream.rtag_rewrite,
-                      verdict.push, verdict.pop, verdict.rewrite));
+      error($sformatf(
+            "%s: push %0b pop %0b rewrite %0b, expected %0b %0b %0b",
+            what,
+            out.stream.rtag_push,
+            out.stream.rtag_pop,
+            out.stream.rtag_rewrite,
+            verdict.push,
+            verdict.pop,
+            verdict.rewrite
+            ));
     end
     if ((verdict.push || verdict.rewrite) && out.stream.seq != verdict.seq) begin
       error($sformatf("%s: generated number %0d, expected %0d", what, out.stream.seq, verdict.seq));
     end
     if (out.stream.split_valid != verdict.split ||
         (verdict.split && out.stream.split_mask != verdict.split_mask)) begin
-      error($sformatf("%s: split %0b mask %03h, expected %0b %03h", what, out.stream.split_valid,
-                      out.stream.split_mask, verdict.split, verdict.split_mask));
+      error($sformatf(
+            "%s: split %0b mask %03h, expected %0b %03h",
+            what,
+            out.stream.split_valid,
+            out.stream.split_mask,
+            verdict.split,
+            verdict.split_mask
+            ));
     end
 
     // no number passes one sequence recovery function twice
@@ -287,19 +327,31 @@ module sdr_frer_tb;
     endtask
 
     function sdr_cdesc_t frame(int handle, bit has_tag, int seq, int port = 0,
-                                         bit has_handle = 1'b1);
+                               bit has_handle = 1'b1);
       sdr_cdesc_t item;
-      item = sdr_cdesc_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-      item.desc.token       = 1'b0;
-      item.desc.src_port    = SDR_PORT_W'(port);
-      item.desc.rtag        = has_tag;
-      item.desc.rtag_seq    = 16'(seq);
-      item.desc.rx_mono     = 64'(mono_ns());
+      item = sdr_cdesc_t'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
+      item.desc.token = 1'b0;
+      item.desc.src_port = SDR_PORT_W'(port);
+      item.desc.rtag = has_tag;
+      item.desc.rtag_seq = 16'(seq);
+      item.desc.rx_mono = 64'(mono_ns());
       item.desc.cpu_directed = 1'b0;
-      item.stream           = '0;
+      item.stream = '0;
       item.stream.handle_valid = has_handle;
-      item.stream.handle    = SDR_HANDLE_W'(handle);
+      item.stream.handle = SDR_HANDLE_W'(handle);
       return item;
     endfunction
 
@@ -403,8 +455,14 @@ module sdr_frer_tb;
       drain();
       read_entry(int'(SDR_TBL_RECOVERY), r, data);
       if (data[112] != model.take_any[r] || (!model.take_any[r] && data[111:96] != model.recov_seq[r])) begin
-        error($sformatf("function %0d reads RECOV_SEQ %0d TAKE_ANY %0b, expected %0d %0b", r,
-                        data[111:96], data[112], model.recov_seq[r], model.take_any[r]));
+        error($sformatf(
+              "function %0d reads RECOV_SEQ %0d TAKE_ANY %0b, expected %0d %0b",
+              r,
+              data[111:96],
+              data[112],
+              model.recov_seq[r],
+              model.take_any[r]
+              ));
       end
     endtask
 
@@ -413,8 +471,8 @@ module sdr_frer_tb;
       drain();
       read_entry(int'(SDR_TBL_SEQGEN), g, data);
       if (data[15:0] != model.next_seq[g]) begin
-        error($sformatf("generator %0d reads NEXT_SEQ %0d, expected %0d", g, data[15:0],
-                        model.next_seq[g]));
+        error($sformatf(
+              "generator %0d reads NEXT_SEQ %0d, expected %0d", g, data[15:0], model.next_seq[g]));
       end
     endtask
 
@@ -425,16 +483,26 @@ module sdr_frer_tb;
       for (int r = 0; r < NUM_RCVY; r++) begin
         for (int i = 0; i < NUM_STATS; i++) begin
           if (stat_seen[r][i] != model.stat[r][i]) begin
-            error($sformatf("function %0d counter %0d counts %0d, expected %0d", r, i,
-                            stat_seen[r][i], model.stat[r][i]));
+            error($sformatf(
+                  "function %0d counter %0d counts %0d, expected %0d",
+                  r,
+                  i,
+                  stat_seen[r][i],
+                  model.stat[r][i]
+                  ));
           end
         end
       end
       for (int p = 0; p < SDR_MAX_PORTS; p++) begin
         for (int d = 0; d < SDR_NUM_DROPS; d++) begin
           if (drops_seen[p][d] != model.drops[p][d]) begin
-            error($sformatf("port %0d drop %s counts %0d, expected %0d", p, sdr_drop_e'(d),
-                            drops_seen[p][d], model.drops[p][d]));
+            error($sformatf(
+                  "port %0d drop %s counts %0d, expected %0d",
+                  p,
+                  sdr_drop_e'(d),
+                  drops_seen[p][d],
+                  model.drops[p][d]
+                  ));
           end
         end
       end
@@ -487,8 +555,26 @@ module sdr_frer_tb;
       set_rcvy(4, vector(16));
       set_map(5, map_rcvy(4));
       commit();
-      send_seqs(5, '{65530, 65532, 65531, 65535, 0, 65534, 65533, 65535, 2, 1, 0, 3, 65525, 65520,
-                     10, 65531, 17});
+      send_seqs(5,
+                '{
+                    65530,
+                    65532,
+                    65531,
+                    65535,
+                    0,
+                    65534,
+                    65533,
+                    65535,
+                    2,
+                    1,
+                    0,
+                    3,
+                    65525,
+                    65520,
+                    10,
+                    65531,
+                    17
+                });
       check_state(4);
       for (int i = 0; i < 300; i++) send(5, (65500 + i / 2 + $urandom_range(20, 0) - 15) % 65536);
       check_state(4);
@@ -587,7 +673,8 @@ module sdr_frer_tb;
 
       // The test instant is free, so a burst may be split over two tests.
       seen = stat_seen[9][SDR_RF_LATENT_ERRORS];
-      if (seen < 1 || seen > 2) error($sformatf("function 9 counts %0d latent errors, expected 1 or 2", seen));
+      if (seen < 1 || seen > 2)
+        error($sformatf("function 9 counts %0d latent errors, expected 1 or 2", seen));
       model.stat[9][SDR_RF_LATENT_ERRORS] = seen;
       check_counters();
     endtask
@@ -623,8 +710,8 @@ module sdr_frer_tb;
       set_map(16, map);
       map.pop = 1'b1;
       set_map(17, map);
-      map        = '{default: 0};
-      map.pop    = 1'b1;
+      map     = '{default: 0};
+      map.pop = 1'b1;
       set_map(18, map);
       map        = map_rcvy(14);
       map.gen_en = 1'b1;
@@ -727,7 +814,7 @@ module sdr_frer_tb;
       check_state(19);
 
       // parameters and handles rewritten in one commit
-      cfg                  = vector(12, 500);
+      cfg = vector(12, 500);
       set_rcvy(18, cfg);
       set_map(25, map_rcvy(-1));
       set_map(27, map_rcvy(18));
@@ -773,9 +860,9 @@ module sdr_frer_tb;
       commit();
       for (int round = 0; round < 30; round++) begin
         for (int i = 0; i < 40; i++) begin
-          int f     = $urandom_range(3, 0);
+          int f = $urandom_range(3, 0);
           int paths = 2 + f % 2;
-          int base  = next[f];
+          int base = next[f];
           for (int path = 0; path < paths; path++) begin
             int s = base;
             if ($urandom_range(9, 0) == 0) continue;
@@ -786,7 +873,9 @@ module sdr_frer_tb;
         end
         if ($urandom_range(2, 0) == 0) begin
           int f = $urandom_range(3, 0);
-          case ($urandom_range(2, 0))
+          case ($urandom_range(
+              2, 0
+          ))
             0: set_rcvy(functions[f], f % 3 == 2 ? match() : vector($urandom_range(32, 2)));
             1: set_map(32 + 3 * f + $urandom_range(2, 0), map_rcvy(functions[f]));
             default: set_map(32 + 3 * f + 2, map_rcvy($urandom_range(1, 0) ? functions[f] : -1));
@@ -820,10 +909,10 @@ module sdr_frer_tb;
     model             = new();
     in_gap_percent    = 20;
     out_stall_percent = 20;
-    rcfg       = '0;
-    rcfg.rtag_etype = SDR_RTAG_ETYPE_DEFAULT;
-    stage_drop = 1'b0;
-    rst_n      = 1'b0;
+    rcfg              = '0;
+    rcfg.rtag_etype   = SDR_RTAG_ETYPE_DEFAULT;
+    stage_drop        = 1'b0;
+    rst_n             = 1'b0;
     #1;
     repeat (10) @(posedge clk);
     rst_n = 1'b1;

@@ -28,40 +28,40 @@ package sdr_frer_tb_pkg;
   } frer_map_t;
 
   typedef struct {
-    bit     valid;
-    bit     match;
-    bit     latent_en;
-    int     history;
-    int     paths;
-    int     reset_timeout_us;
-    int     latent_diff;
-    int     latent_period_ms;
+    bit valid;
+    bit match;
+    bit latent_en;
+    int history;
+    int paths;
+    int reset_timeout_us;
+    int latent_diff;
+    int latent_period_ms;
   } frer_rcvy_cfg_t;
 
   function automatic bit [127:0] encode_map(frer_map_t map);
     bit [127:0] data = '0;
-    data[0]      = map.gen_en;
-    data[15:8]   = 8'(map.gen);
-    data[16]     = map.pop;
-    data[32]     = map.ind_en;
-    data[47:40]  = 8'(map.ind);
-    data[48]     = map.rcvy_en;
-    data[63:56]  = 8'(map.rcvy);
-    data[74:64]  = map.split_mask;
-    data[95]     = map.split_en;
+    data[0]     = map.gen_en;
+    data[15:8]  = 8'(map.gen);
+    data[16]    = map.pop;
+    data[32]    = map.ind_en;
+    data[47:40] = 8'(map.ind);
+    data[48]    = map.rcvy_en;
+    data[63:56] = 8'(map.rcvy);
+    data[74:64] = map.split_mask;
+    data[95]    = map.split_en;
     return data;
   endfunction
 
   function automatic bit [127:0] encode_rcvy(frer_rcvy_cfg_t cfg);
     bit [127:0] data = '0;
-    data[0]       = cfg.valid;
-    data[1]       = cfg.match;
-    data[2]       = cfg.latent_en;
-    data[13:8]    = 6'(cfg.history);
-    data[19:16]   = 4'(cfg.paths);
-    data[55:32]   = 24'(cfg.reset_timeout_us);
-    data[79:64]   = 16'(cfg.latent_diff);
-    data[95:80]   = 16'(cfg.latent_period_ms);
+    data[0]     = cfg.valid;
+    data[1]     = cfg.match;
+    data[2]     = cfg.latent_en;
+    data[13:8]  = 6'(cfg.history);
+    data[19:16] = 4'(cfg.paths);
+    data[55:32] = 24'(cfg.reset_timeout_us);
+    data[79:64] = 16'(cfg.latent_diff);
+    data[95:80] = 16'(cfg.latent_period_ms);
     return data;
   endfunction
 
@@ -75,46 +75,46 @@ package sdr_frer_tb_pkg;
 
   // the verdict of one frame, with what the output descriptor must carry
   class frer_verdict;
-    bit                     drop;
-    sdr_drop_e              reason;
-    bit                     push;
-    bit                     pop;
-    bit                     rewrite;
-    bit [             15:0] seq;
-    bit                     split;
-    bit [SDR_MAX_PORTS-1:0] split_mask;
+    bit                            drop;
+    sdr_drop_e                     reason;
+    bit                            push;
+    bit                            pop;
+    bit                            rewrite;
+    bit        [             15:0] seq;
+    bit                            split;
+    bit        [SDR_MAX_PORTS-1:0] split_mask;
     // vector recovery function met, and whether it took any number
-    int                     rcvy = -1;
-    bit                     restart;
+    int                            rcvy            = -1;
+    bit                            restart;
     // functions taking any number after a commit token
-    int                     fresh      [$];
+    int                            fresh      [$];
   endclass
 
   class frer_model;
 
     // operational tables
-    frer_map_t      map            [NUM_HANDLES];
-    bit [15:0]      next_seq       [NUM_GEN];
-    frer_rcvy_cfg_t cfg            [NUM_RCVY];
+    frer_map_t              map          [  NUM_HANDLES];
+    bit             [ 15:0] next_seq     [      NUM_GEN];
+    frer_rcvy_cfg_t         cfg          [     NUM_RCVY];
 
     // recovery state
-    bit [15:0]      recov_seq      [NUM_RCVY];
-    bit             take_any       [NUM_RCVY];
-    bit [31:0]      history        [NUM_RCVY];
-    bit             pass_seen      [NUM_RCVY];
-    longint         last_pass      [NUM_RCVY];
-    bit             expired        [NUM_RCVY];
-    longint         latent_passed  [NUM_RCVY];
-    longint         latent_dups    [NUM_RCVY];
+    bit             [ 15:0] recov_seq    [     NUM_RCVY];
+    bit                     take_any     [     NUM_RCVY];
+    bit             [ 31:0] history      [     NUM_RCVY];
+    bit                     pass_seen    [     NUM_RCVY];
+    longint                 last_pass    [     NUM_RCVY];
+    bit                     expired      [     NUM_RCVY];
+    longint                 latent_passed[     NUM_RCVY];
+    longint                 latent_dups  [     NUM_RCVY];
 
     // counters, by function and id, and drops by port and reason
-    longint         stat           [NUM_RCVY] [NUM_STATS];
-    longint         drops          [SDR_MAX_PORTS] [SDR_NUM_DROPS];
+    longint                 stat         [     NUM_RCVY] [    NUM_STATS];
+    longint                 drops        [SDR_MAX_PORTS] [SDR_NUM_DROPS];
 
     // entries owned by the next commit, in write order
-    int             staged_tbl     [$];
-    int             staged_index   [$];
-    bit [127:0]     staged_data    [$];
+    int                     staged_tbl   [            $];
+    int                     staged_index [            $];
+    bit             [127:0] staged_data  [            $];
 
     function new();
       reset();
@@ -254,9 +254,9 @@ package sdr_frer_tb_pkg;
 
     // returns the drop reason, or SDR_DROP_NONE when the frame passes
     function sdr_drop_e recover(int r, bit has_tag, bit [15:0] s, longint mono);
-      int         d;
-      int         length;
-      bit         any;
+      int d;
+      int length;
+      bit any;
       if (!cfg[r].valid) return SDR_DROP_NONE;
       if (!has_tag) begin
         stat[r][SDR_RF_TAGLESS]++;
@@ -297,7 +297,7 @@ package sdr_frer_tb_pkg;
       history[r] = history[r] << d;
       if (length < 32) history[r] &= (32'h1 << length) - 1;
       history[r][0] = 1'b1;
-      recov_seq[r] = s;
+      recov_seq[r]  = s;
       if (d > 1) stat[r][SDR_RF_OUT_OF_ORDER]++;
       return pass(r, mono);
     endfunction
@@ -336,7 +336,8 @@ package sdr_frer_tb_pkg;
       entry  = map[in.stream.handle];
       src    = int'(in.desc.src_port);
       reason = SDR_DROP_NONE;
-      if (entry.ind_en) reason = recover(entry.ind, in.desc.rtag, in.desc.rtag_seq, in.desc.rx_mono);
+      if (entry.ind_en)
+        reason = recover(entry.ind, in.desc.rtag, in.desc.rtag_seq, in.desc.rx_mono);
       if (reason == SDR_DROP_NONE && entry.rcvy_en) begin
         if (cfg[entry.rcvy].valid && !cfg[entry.rcvy].match) begin
           verdict.rcvy    = entry.rcvy;

@@ -11,11 +11,11 @@ class sdr_tb_stream_clock;
   // piecewise linear time: the rate changes at a cycle, and a step lands
   // somewhere in a window of cycles after its write
   longint zero_cycle;
-  longint rate_cycle   [$];
-  real    rate_ns      [$];
-  longint step_low     [$];
-  longint step_high    [$];
-  longint step_ns      [$];
+  longint rate_cycle [$];
+  real    rate_ns    [$];
+  longint step_low   [$];
+  longint step_high  [$];
+  longint step_ns    [$];
 
   function new(longint zero_cycle);
     this.zero_cycle = zero_cycle;
@@ -55,7 +55,7 @@ class sdr_tb_stream_clock;
     foreach (step_ns[i]) begin
       if (cycle >= step_high[i]) begin
         early += step_ns[i];
-        late  += step_ns[i];
+        late += step_ns[i];
       end else if (cycle >= step_low[i]) begin
         if (step_ns[i] < 0) early += step_ns[i];
         else late += step_ns[i];

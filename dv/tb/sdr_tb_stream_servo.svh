@@ -20,14 +20,14 @@ class sdr_tb_stream_servo;
   int                 steps;
 
   function new(sdr_tb_env env);
-    this.env   = env;
+    this.env = env;
     this.clock = new(env.sb.time_zero_cycle);
     env.sb.clock = clock;
   endfunction
 
   task adjust(int ppm);
-    real       incr;
-    bit [39:0] fixed;
+    real        incr;
+    bit  [39:0] fixed;
     incr  = TB_INCR_NS * (1.0 + real'(ppm) * 1.0e-6);
     fixed = 40'(longint'(incr * 4294967296.0));
     env.write_reg(REG_TIME_INCR_FRAC, fixed[31:0]);

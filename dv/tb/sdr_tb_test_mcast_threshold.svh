@@ -15,8 +15,9 @@ class sdr_tb_test_mcast_threshold extends sdr_tb_test;
   // frames of 5 cells, spaced so that admission of one ends before the next
   task spaced(int src, bit [47:0] da, int count);
     for (int i = 0; i < count; i++) begin
-      sdr_tb_frame frame = env.make(src, da, LENGTH, i % 2 ? PREEMPTABLE_PCP : EXPRESS_PCP, 1'b1,
-                                    12'd1, i % 2);
+      sdr_tb_frame frame = env.make(
+          src, da, LENGTH, i % 2 ? PREEMPTABLE_PCP : EXPRESS_PCP, 1'b1, 12'd1, i % 2
+      );
       frame.ready_ps = env.now_ps + longint'(i) * 600 * TB_PERIOD_PS;
       env.send(frame);
     end
@@ -41,8 +42,9 @@ class sdr_tb_test_mcast_threshold extends sdr_tb_test;
       group = {8'h01, 8'h00, 8'h5E, 8'h11, 16'($urandom)};
       index = env.model.free_way(group, 12'd1);
     end while (index < 0);
-    env.fdb_stage(index, '{valid: 1'b1, is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: group,
-                           mask: members});
+    env.fdb_stage(
+        index,
+        '{valid: 1'b1, is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: group, mask: members});
 
     // low classes preemptable, preemption active on every other port
     for (int p = 0; p < TB_NMAC; p++) begin

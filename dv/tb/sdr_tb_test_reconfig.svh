@@ -8,18 +8,18 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   localparam longint HORIZON_NS = 20_000;
   localparam int FEED_CYCLES = 2_000;
 
-  sdr_tb_stream_servo     servo;
-  bit                     stop;
-  int                     commits;
-  longint                 next_ps    [TB_NPORTS];
+  sdr_tb_stream_servo                     servo;
+  bit                                     stop;
+  int                                     commits;
+  longint                                 next_ps    [TB_NPORTS];
 
   // keys rewritten by the commits, each at a fixed FDB index
-  bit [             47:0] key_mac    [NUM_KEYS];
-  int                     key_index  [NUM_KEYS];
-  bit [SDR_MAX_PORTS-1:0] key_mask   [NUM_KEYS];
-  bit                     key_valid  [NUM_KEYS];
-  int                     fdb_writes;
-  int                     map_writes;
+  bit                 [             47:0] key_mac    [ NUM_KEYS];
+  int                                     key_index  [ NUM_KEYS];
+  bit                 [SDR_MAX_PORTS-1:0] key_mask   [ NUM_KEYS];
+  bit                                     key_valid  [ NUM_KEYS];
+  int                                     fdb_writes;
+  int                                     map_writes;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -51,8 +51,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
         int          share = bulk_load(p) * 10 + key_permille(p);
         if ($urandom_range(share - 1, 0) < key_permille(p)) begin
           length = pick_length(60, 256);
-          frame  = env.make(p, key_mac[$urandom_range(NUM_KEYS - 1, 0)], length, pcp, 1'b1, 12'd1,
-                            pcp < 4);
+          frame = env.make(p, key_mac[$urandom_range(NUM_KEYS-1, 0)], length, pcp, 1'b1, 12'd1,
+                           pcp < 4);
         end else begin
           length = pick_length(60, 1518);
           frame  = env.make(p, env.station[peer(p)], length, pcp, 1'b1, 12'd1, pcp < 4);
@@ -76,8 +76,16 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   // ===========================================================================
 
   function sdr_fdb_entry_t key_entry(int k);
-    return '{valid: key_valid[k], is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: key_mac[k],
-             mask: key_mask[k]};
+    return
+    '{
+        valid: key_valid[k],
+        is_static: 1'b1,
+        age: 2'd0,
+        vid: 12'd1,
+        mac: key_mac[k],
+        mask: key_mask[k]
+    }
+    ;
   endfunction
 
   function void pick_keys();
@@ -87,7 +95,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
         key_mac[k]   = k % 3 == 0 ? {8'h01, 8'h00, 8'h5E, 8'h7F, 16'($urandom)} :
                                     {8'h02, 8'hC0, 32'($urandom)};
         key_index[k] = env.model.free_way(key_mac[k], 12'd1);
-        taken        = key_index[k] < 0;
+        taken = key_index[k] < 0;
         for (int j = 0; j < k; j++) taken |= key_index[j] == key_index[k];
       end while (taken);
       key_valid[k] = 1'b0;
@@ -129,7 +137,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       if (i % 10 == 9) begin
         env.read_reg(TB_REG_CONFIG_VERSION, version);
         if (version != 32'(commits))
-          env.report.error($sformatf("CONFIG_VERSION reads %0d after %0d commits", version, commits));
+          env.report.error($sformatf("CONFIG_VERSION reads %0d after %0d commits", version, commits
+                           ));
       end
     end
   endtask

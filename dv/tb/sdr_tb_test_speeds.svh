@@ -6,7 +6,7 @@
 // line rate, in percent
 class sdr_tb_flow;
   int        src;
-  bit [47:0] dest[$];
+  bit [47:0] dest [$];
   int        load;
 endclass
 
@@ -54,8 +54,8 @@ class sdr_tb_test_speeds extends sdr_tb_test;
       mac   = {8'h01, 8'h00, 8'h5E, 8'h00, 16'($urandom)};
       index = env.model.free_way(mac, 12'd1);
     end while (index < 0);
-    env.fdb_stage(index, '{valid: 1'b1, is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: mac,
-                           mask: mask});
+    env.fdb_stage(
+        index, '{valid: 1'b1, is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: mac, mask: mask});
   endtask
 
   // ===========================================================================
@@ -72,9 +72,9 @@ class sdr_tb_test_speeds extends sdr_tb_test;
     longint carried;
     longint slowest_ps;
     int     overruns;
-    int     turn    [$];
+    int     turn       [$];
 
-    slowest_ps  = 800;
+    slowest_ps = 800;
     foreach (flows[i]) turn.push_back(0);
 
     for (int src = 0; src < TB_NPORTS; src++) begin
@@ -119,7 +119,8 @@ class sdr_tb_test_speeds extends sdr_tb_test;
     foreach (flows[i]) begin
       foreach (flows[i].dest[k]) begin
         for (int p = 0; p < TB_NPORTS; p++) begin
-          if (env.station[p] == flows[i].dest[k] && byte_ps(p) > slowest_ps) slowest_ps = byte_ps(p);
+          if (env.station[p] == flows[i].dest[k] && byte_ps(p) > slowest_ps)
+            slowest_ps = byte_ps(p);
         end
         if (flows[i].dest[k][40] && TB_NMAC > 4) slowest_ps = 8000;
       end
@@ -143,8 +144,9 @@ class sdr_tb_test_speeds extends sdr_tb_test;
     env.report.figure({"speeds_carried_gbps_", name},
                       real'(carried) * 8.0 / real'(SPAN_NS - WARM_NS));
     if (unicast && carried * 100 < offered * 95) begin
-      env.report.error($sformatf("%s: %0d bytes carried against %0d offered in the window", name,
-                                 carried, offered));
+      env.report.error(
+          $sformatf(
+          "%s: %0d bytes carried against %0d offered in the window", name, carried, offered));
     end
 
     while (1) begin
