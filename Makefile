@@ -43,10 +43,11 @@ lint-%:
 # The sdr_frer bench builds once its unit exists; until then its list lines fail.
 FRER_TB   := $(if $(wildcard rtl/sdr_frer.sv),$(BUILD)/tb_frer/Vsdr_frer_tb)
 FRER_RTL  := $(if $(wildcard rtl/sdr_frer.f),-f rtl/sdr_frer.f,rtl/sdr_pkg.sv \
-             $(filter-out rtl/sdr_pkg.sv,$(wildcard rtl/sdr_fifo.sv rtl/sdr_ram_*.sv rtl/sdr_frer*.sv)))
+             $(filter-out rtl/sdr_pkg.sv,$(wildcard rtl/sdr_fifo.sv rtl/sdr_stage_fifo.sv rtl/sdr_ram_*.sv rtl/sdr_frer*.sv)))
 
 test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
-      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(FRER_TB)
+      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(BUILD)/tb_gcl/Vsdr_gcl_tb \
+      $(FRER_TB)
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
 
 # 1,000 random commits under full traffic in each build, outside CI
@@ -90,6 +91,11 @@ $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
+
+$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv dv/gcl/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
+	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb
 
 # ============================================================================
 # Elaboration

@@ -3,6 +3,7 @@ rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv
+rtl/sdr_stage_fifo.sv
 rtl/sdr_rst_sync.sv
 rtl/sdr_rst_ctrl.sv
 rtl/macros/sdr_fakeram.sv
@@ -32,6 +33,8 @@ rtl/sdr_regs_axil.sv
 rtl/sdr_regs_cnt.sv
 rtl/sdr_regs_cnt_bank.sv
 rtl/sdr_regs_commit.sv
+rtl/sdr_regs_file.sv
+rtl/sdr_regs_ts.sv
 rtl/sdr_regs.sv
 rtl/sdr_switch.sv
 rtl/sdr_switch_zone.sv
