@@ -8,6 +8,7 @@ class sdr_tb_model;
   localparam int NUM_FDB = TB_CFG.fdb_sets * TB_CFG.fdb_ways;
 
   sdr_tb_report          report;
+  sdr_tb_stream_model    stream;
 
   // ===========================================================================
   // Configuration shadow
@@ -62,6 +63,7 @@ class sdr_tb_model;
 
   function new(sdr_tb_report report);
     this.report = report;
+    stream      = new();
     reset_core();
   endfunction
 
@@ -104,12 +106,14 @@ class sdr_tb_model;
     commit_open = 1'b0;
     version     = 0;
     used_cells  = 0;
+    stream.reset_core();
   endfunction
 
   // entries not yet owned by a commit are lost with the host domain
   function void reset_host();
     staged_index.delete();
     staged_entry.delete();
+    stream.reset_host();
   endfunction
 
   // ===========================================================================
@@ -228,6 +232,7 @@ class sdr_tb_model;
     staged_index.delete();
     staged_entry.delete();
     commit_open = 1'b1;
+    stream.commit_request();
     for (int p = 0; p < NP; p++) begin
       preempt_changing[p] = preempt_staged[p] != preempt_oper[p];
       preempt_asked[p]    = preempt_staged[p];
@@ -247,6 +252,7 @@ class sdr_tb_model;
     owned_entry.delete();
     commit_open = 1'b0;
     version++;
+    stream.commit_done();
     for (int p = 0; p < NP; p++) preempt_oper[p] = preempt_staged[p];
   endfunction
 
@@ -254,6 +260,7 @@ class sdr_tb_model;
     owned_index.delete();
     owned_entry.delete();
     commit_open = 1'b0;
+    stream.commit_aborted();
   endfunction
 
   // A class moves to the side of a requested map once no frame of it is in
@@ -377,9 +384,11 @@ class sdr_tb_model;
       hit_new = lookup(frame.da(), vid, 1'b1, entry_new);
       learn(frame.src_port, frame.sa(), vid);
       outcome = forward(frame, hit_old, entry_old, ptp, pcp);
+      outcome.handle_valid = stream.lookup(1'b0, frame.da(), frame.sa(), vid, outcome.handle);
       frame.outcomes.push_back(outcome);
       if (commit_open) begin
         outcome = forward(frame, hit_new, entry_new, ptp, pcp);
+        outcome.handle_valid = stream.lookup(1'b1, frame.da(), frame.sa(), vid, outcome.handle);
         if (!outcome.same(frame.outcomes[0])) frame.outcomes.push_back(outcome);
       end
     end
@@ -402,6 +411,7 @@ class sdr_tb_model;
     parse(frame, has_tag, vid, pcp, ptp);
     hit     = lookup(frame.da(), vid, 1'b1, entry);
     outcome = forward(frame, hit, entry, ptp, pcp);
+    outcome.handle_valid = stream.lookup(1'b1, frame.da(), frame.sa(), vid, outcome.handle);
     if (!outcome.same(frame.outcomes[0])) frame.outcomes.push_back(outcome);
   endfunction
 

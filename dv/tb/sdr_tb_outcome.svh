@@ -10,10 +10,13 @@ class sdr_tb_outcome;
   sdr_reason_e                     reason;
   sdr_drop_e                       drop;
   sdr_drop_e                       refused [SDR_MAX_PORTS];
+  bit                              handle_valid;
+  bit          [ SDR_HANDLE_W-1:0] handle;
 
   function bit same(sdr_tb_outcome other);
     if (dest != other.dest || deliver != other.deliver || cls != other.cls) return 1'b0;
     if (reason != other.reason || drop != other.drop) return 1'b0;
+    if (handle_valid != other.handle_valid || handle != other.handle) return 1'b0;
     for (int p = 0; p < SDR_MAX_PORTS; p++) begin
       if (refused[p] != other.refused[p]) return 1'b0;
     end

@@ -142,7 +142,11 @@ class sdr_tb_scoreboard;
     foreach (frame.outcomes[i]) begin
       if (frame.outcomes[i].deliver[port]) begin
         allowed = 1'b1;
-        if (user.reason == frame.outcomes[i].reason) reason_ok = 1'b1;
+        if (user.reason == frame.outcomes[i].reason &&
+            user.handle_valid == frame.outcomes[i].handle_valid &&
+            (!user.handle_valid || user.handle == frame.outcomes[i].handle)) begin
+          reason_ok = 1'b1;
+        end
       end
     end
     if (!allowed) begin
@@ -170,13 +174,14 @@ class sdr_tb_scoreboard;
 
     // egress side and CPU metadata
     if (port == TB_CPU) begin
-      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok || user.handle_valid) begin
+      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok) begin
         report.fail($sformatf(
-                    "%s reached the CPU with src_port %0d, reason %s, handle_valid %0b",
+                    "%s reached the CPU with src_port %0d, reason %s, handle %0b/%0d",
                     frame.describe(),
                     user.src_port,
                     user.reason.name(),
-                    user.handle_valid
+                    user.handle_valid,
+                    user.handle
                     ));
         return;
       end
