@@ -94,6 +94,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_axil_op.svh"
   `include "sdr_tb_outcome.svh"
   `include "sdr_tb_frame.svh"
+  `include "sdr_tb_stream_model.svh"
   `include "sdr_tb_model.svh"
   `include "sdr_tb_stream_clock.svh"
   `include "sdr_tb_scoreboard.svh"
@@ -124,5 +125,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_speeds.svh"
   `include "sdr_tb_test_reconfig.svh"
   `include "sdr_tb_test_mcast_threshold.svh"
+  `include "sdr_tb_test_stream_id.svh"
 
 endpackage

@@ -185,6 +185,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_id": begin
+        sdr_tb_test_stream_id t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
