@@ -870,6 +870,15 @@ module sdr_frer_tb;
             send(32 + 3 * f + path, s & 16'hFFFF, $urandom_range(19, 0) != 0, path);
           end
           next[f] = (base + ($urandom_range(9, 0) == 0 ? 2 : 1)) & 16'hFFFF;
+
+          // a frame the stream filter already dropped passes untouched
+          if ($urandom_range(15, 0) == 0) begin
+            sdr_cdesc_t item;
+            item                    = frame(32 + 3 * f, 1'b1, base);
+            item.stream.drop        = 1'b1;
+            item.stream.drop_reason = SDR_DROP_METER;
+            in_queue.push_back(item);
+          end
         end
         if ($urandom_range(2, 0) == 0) begin
           int f = $urandom_range(3, 0);
