@@ -1,5 +1,5 @@
 // =============================================================================
-// sdr_tb_stream_model.svh : stream identification reference model
+// sdr_tb_stream_model.svh : stream identification and FRER reference model
 // =============================================================================
 
 class sdr_tb_stream_entry;
@@ -37,6 +37,7 @@ class sdr_tb_stream_model;
   sdr_tb_stream_entry owned_entry [          $];
 
   function new();
+    frer = new();
     reset_core();
   endfunction
 
@@ -49,11 +50,16 @@ class sdr_tb_stream_model;
     staged_entry.delete();
     owned.delete();
     owned_entry.delete();
+    frer.reset();
+    frer_owned_tbl.delete();
+    frer_owned_index.delete();
+    frer_owned_data.delete();
   endfunction
 
   function void reset_host();
     staged.delete();
     staged_entry.delete();
+    frer.drop_staged();
   endfunction
 
   // ===========================================================================
@@ -73,18 +79,41 @@ class sdr_tb_stream_model;
     staged_entry.delete();
     table_next = table_now;
     foreach (owned[i]) table_next[owned[i]] = owned_entry[i];
+    frer_owned_tbl   = frer.staged_tbl;
+    frer_owned_index = frer.staged_index;
+    frer_owned_data  = frer.staged_data;
+    frer.drop_staged();
   endfunction
 
   function void commit_done();
+    bit [127:0] later_data [$];
+    int         later_tbl  [$];
+    int         later_index[$];
     table_now = table_next;
     owned.delete();
     owned_entry.delete();
+
+    // entries staged after the request belong to the next commit
+    later_tbl   = frer.staged_tbl;
+    later_index = frer.staged_index;
+    later_data  = frer.staged_data;
+    frer.drop_staged();
+    foreach (frer_owned_tbl[i])
+    frer.stage(frer_owned_tbl[i], frer_owned_index[i], frer_owned_data[i]);
+    frer.commit();
+    foreach (later_tbl[i]) frer.stage(later_tbl[i], later_index[i], later_data[i]);
+    frer_owned_tbl.delete();
+    frer_owned_index.delete();
+    frer_owned_data.delete();
   endfunction
 
   function void commit_aborted();
     table_next = table_now;
     owned.delete();
     owned_entry.delete();
+    frer_owned_tbl.delete();
+    frer_owned_index.delete();
+    frer_owned_data.delete();
   endfunction
 
   // ===========================================================================
@@ -117,6 +146,41 @@ class sdr_tb_stream_model;
     if (index < 0) index = find(with_owned, sa, vid, 1'b1);
     handle = index < 0 ? '0 : entry(with_owned, index).handle;
     return index >= 0;
+  endfunction
+
+  // ===========================================================================
+  // FRER
+  // ===========================================================================
+
+  // Recovery, generation, tag action and split of a frame with a handle, in
+  // the order the frames reach the unit. The outcome takes the result.
+  function void frer_apply(sdr_tb_outcome outcome, int src, bit rtag, bit [15:0] seq, longint mono);
+    sdr_cdesc_t                   item;
+    sdr_frer_tb_pkg::frer_verdict verdict;
+    if (!outcome.handle_valid) return;
+    item                     = '0;
+    item.desc.src_port       = SDR_PORT_W'(src);
+    item.desc.rtag           = rtag;
+    item.desc.rtag_seq       = seq;
+    item.desc.rx_mono        = 64'(mono);
+    item.stream.handle_valid = 1'b1;
+    item.stream.handle       = outcome.handle;
+    verdict                  = frer.process(item);
+    if (verdict.drop) begin
+      outcome.drop    = verdict.reason;
+      outcome.dest    = '0;
+      outcome.deliver = '0;
+      return;
+    end
+    outcome.rtag_push    = verdict.push;
+    outcome.rtag_pop     = verdict.pop;
+    outcome.rtag_rewrite = verdict.rewrite;
+    outcome.seq          = verdict.seq;
+    if (verdict.split) begin
+      outcome.dest    = verdict.split_mask & TB_ALL_PORTS & ~(SDR_MAX_PORTS'(1) << src);
+      outcome.deliver = outcome.dest;
+      outcome.drop    = outcome.dest == '0 ? SDR_DROP_NO_DEST : SDR_DROP_NONE;
+    end
   endfunction
 
 endclass
