@@ -385,16 +385,47 @@ class sdr_tb_model;
       learn(frame.src_port, frame.sa(), vid);
       outcome = forward(frame, hit_old, entry_old, ptp, pcp);
       outcome.handle_valid = stream.lookup(1'b0, frame.da(), frame.sa(), vid, outcome.handle);
+      stream_result(frame, outcome);
       frame.outcomes.push_back(outcome);
       if (commit_open) begin
         outcome = forward(frame, hit_new, entry_new, ptp, pcp);
         outcome.handle_valid = stream.lookup(1'b1, frame.da(), frame.sa(), vid, outcome.handle);
+        copy_stream_result(frame.outcomes[0], outcome);
         if (!outcome.same(frame.outcomes[0])) frame.outcomes.push_back(outcome);
       end
     end
     frame.cls = frame.outcomes[0].cls;
     if (frame.outcomes.size() == 1) admit(frame, frame.outcomes[0]);
     return SDR_DROP_NONE;
+  endfunction
+
+  // offset of the R-TAG behind SA or the C-tag, or -1
+  function int rtag_offset(byte unsigned bytes[$]);
+    int offset = 12;
+    if ({bytes[12], bytes[13]} == SDR_TPID_CTAG) offset = 16;
+    if (offset + 1 < bytes.size() && {bytes[offset], bytes[offset+1]} == rtag_etype) return offset;
+    return -1;
+  endfunction
+
+  // FRER state moves once per frame, by the old tables. A frame that may
+  // meet the new tables of a commit takes the same FRER result, so tests
+  // that commit FRER entries keep their streams idle across the commit.
+  function void stream_result(sdr_tb_frame frame, sdr_tb_outcome outcome);
+    int        offset = rtag_offset(frame.data);
+    bit [15:0] seq = offset < 0 ? 16'h0 : {frame.data[offset+4], frame.data[offset+5]};
+    stream.frer_apply(outcome, frame.src_port, offset >= 0, seq,
+                      longint'(real'(frame.last_cycle) * TB_INCR_NS));
+  endfunction
+
+  function void copy_stream_result(sdr_tb_outcome from, sdr_tb_outcome to);
+    if (!from.handle_valid || !to.handle_valid || from.handle != to.handle) return;
+    to.drop         = from.drop;
+    to.dest         = from.dest;
+    to.deliver      = from.deliver;
+    to.rtag_push    = from.rtag_push;
+    to.rtag_pop     = from.rtag_pop;
+    to.rtag_rewrite = from.rtag_rewrite;
+    to.seq          = from.seq;
   endfunction
 
   // a frame received just before a commit request may still meet the new table
@@ -412,6 +443,7 @@ class sdr_tb_model;
     hit     = lookup(frame.da(), vid, 1'b1, entry);
     outcome = forward(frame, hit, entry, ptp, pcp);
     outcome.handle_valid = stream.lookup(1'b1, frame.da(), frame.sa(), vid, outcome.handle);
+    copy_stream_result(frame.outcomes[0], outcome);
     if (!outcome.same(frame.outcomes[0])) frame.outcomes.push_back(outcome);
   endfunction
 
@@ -419,10 +451,33 @@ class sdr_tb_model;
   // Egress
   // ===========================================================================
 
-  function void edit(sdr_tb_frame frame, int port, ref byte unsigned out[$]);
+  function void edit(sdr_tb_frame frame, int port, ref byte unsigned out[$],
+                     input sdr_tb_outcome outcome = null);
+    int offset;
     out = frame.data;
     if (vlan_strip[port] && frame.vlan_tagged) begin
       for (int i = 0; i < SDR_VLAN_TAG_BYTES; i++) out.delete(12);
+    end
+
+    // R-TAG pop, push and rewrite
+    if (outcome != null) begin
+      offset = rtag_offset(out);
+      if (outcome.rtag_pop && offset >= 0) begin
+        for (int i = 0; i < SDR_RTAG_BYTES; i++) out.delete(offset);
+      end
+      if (outcome.rtag_push) begin
+        offset = {out[12], out[13]} == SDR_TPID_CTAG ? 16 : 12;
+        out.insert(offset, outcome.seq[7:0]);
+        out.insert(offset, outcome.seq[15:8]);
+        out.insert(offset, 8'h00);
+        out.insert(offset, 8'h00);
+        out.insert(offset, rtag_etype[7:0]);
+        out.insert(offset, rtag_etype[15:8]);
+      end
+      if (outcome.rtag_rewrite && offset >= 0) begin
+        out[offset+4] = outcome.seq[15:8];
+        out[offset+5] = outcome.seq[7:0];
+      end
     end
     while (out.size() < SDR_MIN_FRAME) out.push_back(8'h00);
   endfunction

@@ -12,11 +12,19 @@ class sdr_tb_outcome;
   sdr_drop_e                       refused [SDR_MAX_PORTS];
   bit                              handle_valid;
   bit          [ SDR_HANDLE_W-1:0] handle;
+  bit                              rtag_push;
+  bit                              rtag_pop;
+  bit                              rtag_rewrite;
+  bit          [             15:0] seq;
 
   function bit same(sdr_tb_outcome other);
     if (dest != other.dest || deliver != other.deliver || cls != other.cls) return 1'b0;
     if (reason != other.reason || drop != other.drop) return 1'b0;
     if (handle_valid != other.handle_valid || handle != other.handle) return 1'b0;
+    if ({rtag_push, rtag_pop, rtag_rewrite, seq} !=
+        {other.rtag_push, other.rtag_pop, other.rtag_rewrite, other.seq}) begin
+      return 1'b0;
+    end
     for (int p = 0; p < SDR_MAX_PORTS; p++) begin
       if (refused[p] != other.refused[p]) return 1'b0;
     end

@@ -159,9 +159,14 @@ class sdr_tb_scoreboard;
       return;
     end
 
-    // contents after the tag edits
-    model.edit(frame, port, wanted);
-    if (wanted != bytes) begin
+    // contents after the tag edits of any outcome allowed here
+    allowed = 1'b0;
+    foreach (frame.outcomes[i]) begin
+      if (!frame.outcomes[i].deliver[port]) continue;
+      model.edit(frame, port, wanted, frame.outcomes[i]);
+      if (wanted == bytes) allowed = 1'b1;
+    end
+    if (!allowed) begin
       report.fail($sformatf(
                   "%s left port %0d with %0d bytes that differ from the %0d expected",
                   frame.describe(),
