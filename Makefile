@@ -62,12 +62,12 @@ reconfig: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
 	done
 	! grep -L '^TEST PASSED' $(addprefix $(BUILD)/logs/reconfig_,$(addsuffix .log,$(BUILDS))) | grep .
 
-$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_zone.f dv/tb/sdr_tb.f
+$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
 	  -f rtl/sdr_zone.f $(TB_FILES) -o Vsdr_tb_top
 
-$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh rtl/sdr_backbone.f dv/tb/sdr_tb.f
+$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_backbone.f dv/tb/sdr_tb.f
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) +define+SDR_TB_BACKBONE --Mdir $(BUILD)/tb_backbone \
 	  --top-module sdr_tb_top -f rtl/sdr_backbone.f $(TB_FILES) -o Vsdr_tb_top

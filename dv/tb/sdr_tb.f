@@ -1,4 +1,5 @@
 +incdir+dv/tb
 dv/tb/sdr_tb_if.sv
+dv/frer/sdr_frer_tb_pkg.sv
 dv/tb/sdr_tb_pkg.sv
 dv/tb/sdr_tb_top.sv

@@ -126,5 +126,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reconfig.svh"
   `include "sdr_tb_test_mcast_threshold.svh"
   `include "sdr_tb_test_stream_id.svh"
+  `include "sdr_tb_test_stream_frer.svh"
 
 endpackage

@@ -190,6 +190,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_frer": begin
+        sdr_tb_test_stream_frer t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
