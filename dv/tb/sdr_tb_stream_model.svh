@@ -29,12 +29,18 @@ class sdr_tb_stream_model;
   localparam int NUM_SET_ENTRIES = TB_CFG.sid_sets * TB_CFG.sid_ways;
   localparam int NUM_ENTRIES = NUM_SET_ENTRIES + TB_CFG.sid_cam;
 
-  sdr_tb_stream_entry table_now   [NUM_ENTRIES];
-  sdr_tb_stream_entry table_next  [NUM_ENTRIES];
-  int                 staged      [          $];
-  sdr_tb_stream_entry staged_entry[          $];
-  int                 owned       [          $];
-  sdr_tb_stream_entry owned_entry [          $];
+  sdr_tb_stream_entry                 table_now       [NUM_ENTRIES];
+  sdr_tb_stream_entry                 table_next      [NUM_ENTRIES];
+  int                                 staged          [          $];
+  sdr_tb_stream_entry                 staged_entry    [          $];
+  int                                 owned           [          $];
+  sdr_tb_stream_entry                 owned_entry     [          $];
+
+  // FRER tables and state; entries owned by a running commit wait here
+  sdr_frer_tb_pkg::frer_model         frer;
+  int                                 frer_owned_tbl  [          $];
+  int                                 frer_owned_index[          $];
+  bit                         [127:0] frer_owned_data [          $];
 
   function new();
     frer = new();
