@@ -222,6 +222,28 @@ module sdr_tb_top;
       end
       "preempt_threshold": begin
         sdr_tb_test_preempt_threshold t;
+      "speeds": begin
+        sdr_tb_test_speeds t;
+        t    = new(env);
+        test = t;
+      end
+      "reconfig": begin
+        sdr_tb_test_reconfig t;
+        t    = new(env);
+        test = t;
+      end
+      "mcast_threshold": begin
+        sdr_tb_test_mcast_threshold t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_id": begin
+        sdr_tb_test_stream_id t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_frer": begin
+        sdr_tb_test_stream_frer t;
         t    = new(env);
         test = t;
       end
