@@ -222,6 +222,9 @@ module sdr_tb_top;
       end
       "preempt_threshold": begin
         sdr_tb_test_preempt_threshold t;
+        t    = new(env);
+        test = t;
+      end
       "speeds": begin
         sdr_tb_test_speeds t;
         t    = new(env);
