@@ -31,6 +31,14 @@ module sdr_tb_top;
 
   sdr_tb_if tb_if (.clk(clk));
 
+  // Flops whose reset net starts low see no edge at power-on and clear only at
+  // the first clock edge, so assertions wait for the second one.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   // ===========================================================================
   // Design under test
   // ===========================================================================
