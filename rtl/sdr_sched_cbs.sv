@@ -51,14 +51,28 @@ module sdr_sched_cbs
   // Growth per cycle
   // ===========================================================================
 
+  // The growth of a cycle counts only the ns after a hold ends, so a hold
+  // that ends inside a cycle costs no credit.
+  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
   logic [NCLS-1:0][INC_W-1:0] inc_q;
+  logic [NCLS-1:0][7:0] grow_ns;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      if (quiet_q[c][QUIET_W-1:8] != '0 || quiet_q[c][7:0] >= elapsed_ns_i) begin
+        grow_ns[c] = '0;
+      end else begin
+        grow_ns[c] = elapsed_ns_i - quiet_q[c][7:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inc_q <= '0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
-        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(elapsed_ns_i);
+        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(grow_ns[c]);
       end
     end
   end
@@ -121,10 +135,10 @@ module sdr_sched_cbs
 
   // A dispatched class holds its credit from the dispatch until its charge is
   // applied (busy), then for the rest of its transmission time (quiet),
-  // because the charge already contains the growth over the frame.
+  // because the charge already contains the growth over the frame. Growth is
+  // applied a cycle late, so the hold counts from the dispatch cycle itself.
 
   logic [NCLS-1:0] busy_q;
-  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
   logic [NCLS-1:0][SINCE_W-1:0] since_q;
   logic [NCLS-1:0][CREDIT_W-1:0] credit_q;
   logic [NCLS-1:0][FRAC_W-1:0] frac_q;
@@ -165,11 +179,12 @@ module sdr_sched_cbs
           since_q[c] <= (since_q[c] > ~elapsed_ns_i) ? '1 : since_q[c] + elapsed_ns_i;
         end
         if (sent_valid_i && sent_class_i == SDR_CLASS_W'(c)) begin
-          quiet_q[c] <= (sent_ns_i > QUIET_W'(since_q[c])) ? sent_ns_i - QUIET_W'(since_q[c]) : '0;
+          quiet_q[c] <= (sent_ns_i > QUIET_W'(since_q[c]) + QUIET_W'(elapsed_ns_i)) ?
+              sent_ns_i - QUIET_W'(since_q[c]) - QUIET_W'(elapsed_ns_i) : '0;
         end
         if (dispatch_i && dispatch_class_i == SDR_CLASS_W'(c)) begin
           busy_q[c]  <= 1'b1;
-          since_q[c] <= '0;
+          since_q[c] <= elapsed_ns_i;
         end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
           busy_q[c] <= 1'b0;
         end

@@ -142,6 +142,21 @@ module sdr_sched_tb;
   bit                         gate_cycling;
   longint                     win_reopen       [ NMAC];
 
+  // set-and-hold closes and the hold level
+  bit                         hold_close_in    [ NMAC] [8];
+  bit                         hold_drv1        [ NMAC];
+  bit                         hold_drv2        [ NMAC];
+  int unsigned                pre_held_starts;
+  int unsigned                pre_free_starts;
+
+  // shaper model, credit in microbits
+  longint                     cbs_credit       [NPORT] [8];
+  longint                     cbs_quiet_end    [NPORT] [8];
+  longint                     cbs_sent_bits    [NPORT] [8];
+  longint                     cbs_open_ns      [NPORT] [8];
+  longint                     cbs_prev_ns;
+  int unsigned                cbs_checked;
+
   // ===========================================================================
   // Reporting
   // ===========================================================================
@@ -286,6 +301,71 @@ module sdr_sched_tb;
     end
     hold_block = port != CPU && ctx % 2 == 1 && pmac_active[port] && hold_run[port] >= PRIO_RUN;
     if (hold_block) fail($sformatf("port %0d preemptable class %0d started under hold", port, cls));
+    if (port != CPU && ctx % 2 == 1 && pmac_active[port]) begin
+      if (hold_req[port]) pre_held_starts++;
+      else pre_free_starts++;
+    end
+    cbs_dispatch(port, cls);
+  endtask
+
+  // ===========================================================================
+  // Shaper model
+  // ===========================================================================
+
+  // The dispatch decision is taken up to an arbitration round before the
+  // request is seen, so the credit check allows that many cycles of growth.
+  function automatic longint cbs_tolerance(input int port, input int cls);
+    return longint'(rcfg.port[port].idle_slope[cls]) * CBS_SLACK_CYCLES * CLK_PS / 1000 + 4096;
+  endfunction
+
+  // The cycle that ended spans cbs_prev_ns to now_ns, and a hold after a
+  // dispatch ends inside it at cbs_quiet_end.
+  task automatic cbs_step();
+    longint elapsed, from_ns;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        longint grow;
+        bit open;
+        if (!rcfg.port[p].cbs_en[c]) begin
+          cbs_credit[p][c] = 0;
+          continue;
+        end
+        open = (p == CPU) ? 1'b1 : gate[p].open[c];
+        elapsed = now_ns - cbs_prev_ns;
+        if (open && time_ps >= win_low_ps && time_ps < win_high_ps) cbs_open_ns[p][c] += elapsed;
+        from_ns = (cbs_quiet_end[p][c] > cbs_prev_ns) ? cbs_quiet_end[p][c] : cbs_prev_ns;
+        if (!open || now_ns <= from_ns) continue;
+        grow = longint'(rcfg.port[p].idle_slope[c]) * (now_ns - from_ns);
+        if (hoq_valid[8*p+c]) cbs_credit[p][c] += grow;
+        else if (cbs_credit[p][c] > 0) cbs_credit[p][c] = 0;
+        else begin
+          cbs_credit[p][c] += grow;
+          if (cbs_credit[p][c] > 0) cbs_credit[p][c] = 0;
+        end
+      end
+    end
+    cbs_prev_ns = now_ns;
+  endtask
+
+  task automatic cbs_dispatch(input int port, input int cls);
+    longint len_e, tx, slope;
+    if (!rcfg.port[port].cbs_en[cls]) return;
+    if (frames[8*port+cls].size() == 0) return;
+    len_e = edited_len(frames[8*port+cls][0], rcfg.port[port].vlan_strip);
+    tx = tx_ns(len_e, ps_per_byte(port));
+    slope = longint'(rcfg.port[port].idle_slope[cls]);
+    if (cbs_credit[port][cls] < -cbs_tolerance(port, cls))
+      fail($sformatf(
+           "port %0d shaped class %0d started with credit %0d microbits",
+           port,
+           cls,
+           cbs_credit[port][cls]
+           ));
+    cbs_credit[port][cls] += slope * tx - 8_000_000 * (len_e + SDR_WIRE_OVERHEAD);
+    cbs_quiet_end[port][cls] = now_ns + tx;
+    if (time_ps >= win_low_ps && time_ps < win_high_ps)
+      cbs_sent_bits[port][cls] += 8 * (len_e + SDR_WIRE_OVERHEAD);
+    cbs_checked++;
   endtask
 
   task automatic accept();
@@ -329,12 +409,14 @@ module sdr_sched_tb;
       rec.close_ns = gate_close[port][cls];
       if (ttc >= 0 && gate[port].ttc[cls] != TTC_NONE) begin
         fit = DISPATCH_NS + longint'(rcfg.port[port].tx_latency_ns);
-        if (pmac_active[port] && side == 1) begin
+        if (pmac_active[port] && side == 1 && hold_close_in[port][cls]) begin
           fit +=
               tx_ns((rec.len_e < NONBLOCK_BYTES) ? rec.len_e : NONBLOCK_BYTES, ps_per_byte(port));
         end else begin
           fit += tx_ns(rec.len_e, ps_per_byte(port));
         end
+        if (pmac_active[port] && side == 0 && flight[2*port+1].size() != 0 && !hold_in[port])
+          fit += tx_ns(NONBLOCK_BYTES, ps_per_byte(port));
         if (fit > ttc + MARGIN_NS)
           fail($sformatf(
                "port %0d class %0d len %0d L_e %0d dispatched with ttc %0d ns, needs %0d ns",
@@ -514,6 +596,9 @@ module sdr_sched_tb;
       port = q / 8;
       cls  = q % 8;
       ok   = hoq_valid[q] && ctx_idle[ctx_of(port, cls)];
+      if (rcfg.port[port].cbs_en[cls])
+        ok = ok && now_ns >= cbs_quiet_end[port][cls] &&
+            cbs_credit[port][cls] >= cbs_tolerance(port, cls);
       if (port != CPU)
         ok = ok && gate[port].open[cls] && gate[port].ttc[cls] == TTC_NONE && map_settled[port][cls];
       elig_run[q] = ok ? elig_run[q] + 1 : 0;
@@ -556,9 +641,11 @@ module sdr_sched_tb;
     for (int p = 0; p < NMAC; p++) begin
       sdr_gate_t g;
       g.hold = hold_in[p];
+      g.hold_close = '0;
       for (int c = 0; c < 8; c++) begin
         longint ttc;
         g.open[c] = gate_is_open(p, c);
+        g.hold_close[c] = hold_close_in[p][c];
         ttc = ttc_of(p, c);
         if (ttc < 0) g.ttc[c] = TTC_NONE;
         else if (ttc >= longint'(TTC_NONE)) g.ttc[c] = TTC_NONE - 1;
@@ -589,6 +676,13 @@ module sdr_sched_tb;
 
     // handshake of the cycle that ended
     update_runs();
+    cbs_step();
+    for (int p = 0; p < NMAC; p++) begin
+      if (!rst_n && hold_req[p]) fail($sformatf("port %0d hold request high in reset", p));
+      if (running && cycle > 4 && hold_req[p] != hold_drv2[p])
+        fail($sformatf("port %0d hold request %0d against a gate hold of %0d", p, hold_req[p],
+                       hold_drv2[p]));
+    end
     if (running) begin
       if (pend_valid && !(deq_valid && deq == pend_deq))
         fail("dequeue request withdrawn or changed before acceptance");
@@ -615,6 +709,10 @@ module sdr_sched_tb;
     if (trial_on && !trial_done && cycle == trial_offer + REACT)
       trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
     drive();
+    for (int p = 0; p < NMAC; p++) begin
+      hold_drv2[p] = hold_drv1[p];
+      hold_drv1[p] = hold_in[p];
+    end
   endtask
 
   task automatic run(input int cycles);
@@ -713,8 +811,23 @@ module sdr_sched_tb;
         class_order[p][c].delete();
       end
     end
+    pre_held_starts = 0;
+    pre_free_starts = 0;
+    cbs_checked = 0;
+    cbs_prev_ns = SCHED_BASE;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        cbs_credit[p][c] = 0;
+        cbs_quiet_end[p][c] = 0;
+        cbs_sent_bits[p][c] = 0;
+        cbs_open_ns[p][c] = 0;
+      end
+    end
     for (int p = 0; p < NMAC; p++) begin
       hold_in[p]  = 1'b0;
+      hold_drv1[p] = 1'b0;
+      hold_drv2[p] = 1'b0;
+      for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
       hold_run[p] = 0;
       map_seen[p] = rcfg.port[p].preempt_map;
       for (int c = 0; c < 8; c++) begin
@@ -781,9 +894,12 @@ module sdr_sched_tb;
   // Test: fit
   // ===========================================================================
 
-  task automatic test_fit();
+  // With with_pmac set, each trial also draws preemption active, a
+  // set-and-hold close for preemptable classes, and a long preemptable frame
+  // in flight ahead of an express trial.
+  task automatic test_fit(input bit with_pmac);
     longint idle_at[NMAC];
-    int trials, required_seen, refused_seen;
+    int trials, required_seen, refused_seen, partial_seen, tail_seen;
     int deltas[14] = '{-80, -40, -29, -20, -10, 0, 10, 20, 27, 42, 56, 80, 200, 5000};
     logic [15:0] latencies[NMAC] = '{0, 48, 250, 1000, 0, 48, 250, 1000, 250, 0};
     watchdog  = 110_000;
@@ -799,11 +915,13 @@ module sdr_sched_tb;
     trials = 0;
     required_seen = 0;
     refused_seen = 0;
+    partial_seen = 0;
+    tail_seen = 0;
 
     while (cycle < 95_000) begin
       int port, cls, queue, delta;
       int unsigned len, edit;
-      bit vlan_on, rpush, rpop, strip, closed;
+      bit vlan_on, rpush, rpop, strip, closed, partial, pre_ahead;
       longint fit, txl, wait_start;
       sdr_sched_tb_frame_t frame;
 
@@ -837,6 +955,37 @@ module sdr_sched_tb;
       frame.rtag_push = rpush;
       frame.rtag_pop = rpop;
       fit = DISPATCH_NS + txl + tx_ns(edited_len(frame, strip), ps_per_byte(port));
+      partial = 1'b0;
+      pre_ahead = 1'b0;
+      if (with_pmac) begin
+        pmac_active[port] = $urandom_range(0, 3) != 0;
+        if (pmac_active[port] && rcfg.port[port].preempt_map[cls]) partial = $urandom_range(0, 1);
+        else if (pmac_active[port] && rcfg.port[port].preempt_map[0])
+          pre_ahead = $urandom_range(0, 1);
+      end
+      if (partial) begin
+        int unsigned part;
+        part = edited_len(frame, strip);
+        if (part > NONBLOCK_BYTES) part = NONBLOCK_BYTES;
+        fit = DISPATCH_NS + txl + tx_ns(part, ps_per_byte(port));
+        partial_seen++;
+      end
+      if (pre_ahead) begin
+        longint ahead_start;
+        fit += tx_ns(NONBLOCK_BYTES, ps_per_byte(port));
+        gate_enable[port][0] = 1'b1;
+        gate_close[port][0]  = -1;
+        push_frame(8 * port, 1500, 1'b0, 1'b0, 1'b0);
+        ahead_start = cycle;
+        while (flight[2*port+1].size() == 0) begin
+          tick();
+          if (cycle - ahead_start > 400) fail($sformatf("port %0d long preemptable frame not sent", port));
+        end
+        gate_enable[port][0] = 1'b0;
+        run(8);
+        tail_seen++;
+      end
+      hold_close_in[port][cls] = partial;
       closed = $urandom_range(0, 15) == 0;
       if ($urandom_range(0, 2) == 0) delta = $urandom_range(0, 160) - 60;
       else delta = deltas[$urandom_range(0, 13)];
@@ -921,6 +1070,7 @@ module sdr_sched_tb;
       run(1);
       gate_enable[port][cls] = 1'b0;
       gate_close[port][cls] = -1;
+      hold_close_in[port][cls] = 1'b0;
       idle_at[port] = time_ps + 1000 * (fit + 300);
       trials++;
     end
@@ -928,7 +1078,10 @@ module sdr_sched_tb;
     if (required_seen < 20 || refused_seen < 20)
       fail($sformatf("%0d dispatched and %0d refused trials, too few", required_seen, refused_seen
            ));
-    $display("fit: %0d trials, %0d dispatched, %0d refused", trials, required_seen, refused_seen);
+    if (with_pmac && (partial_seen < 20 || tail_seen < 20))
+      fail($sformatf("%0d partial and %0d tail trials, too few", partial_seen, tail_seen));
+    $display("fit: %0d trials, %0d dispatched, %0d refused, %0d partial, %0d behind a tail", trials,
+             required_seen, refused_seen, partial_seen, tail_seen);
   endtask
 
   // ===========================================================================
@@ -1116,6 +1269,115 @@ module sdr_sched_tb;
   endtask
 
   // ===========================================================================
+  // Test: hold
+  // ===========================================================================
+
+  task automatic test_hold();
+    int hold_left[NMAC];
+    watchdog  = 120_000;
+    ready_pct = 90;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 150));
+      rcfg.port[p].preempt_map = 8'h0F;
+      pmac_active[p] = 1'b1;
+      hold_left[p] = $urandom_range(100, 2000);
+    end
+    reset_all();
+    gates_all_open();
+    repeat (1500) begin
+      run(50);
+      load_ports(6, 60, 200, 60, 600);
+      for (int p = 0; p < NMAC; p++) begin
+        hold_left[p] -= 50;
+        if (hold_left[p] <= 0) begin
+          hold_in[p]   = !hold_in[p];
+          hold_left[p] = $urandom_range(100, 2000);
+        end
+      end
+    end
+    drain(40_000);
+    if (pre_free_starts < 100) fail($sformatf("only %0d preemptable starts", pre_free_starts));
+    $display("hold: %0d preemptable starts, %0d within the reaction time of a hold",
+             pre_free_starts, pre_held_starts);
+  endtask
+
+  // ===========================================================================
+  // Test: cbs
+  // ===========================================================================
+
+  // Classes 6 and 4 are shaped on every port and class 1 fills the rest of
+  // the wire. On even MAC ports the class 6 gate opens and closes, and its
+  // credit must hold while it is closed.
+  task automatic test_cbs();
+    longint rate_kbps, window_ns, worst_permille;
+    int shaped[2] = '{6, 4};
+    watchdog  = 150_000;
+    ready_pct = 95;
+    for (int p = 0; p < NPORT; p++) begin
+      longint share6, share4;
+      rate_kbps = 64'd8_000_000_000 / longint'(rcfg.port[p].ps_per_byte);
+      share6 = longint'($urandom_range(5, 40));
+      share4 = longint'($urandom_range(5, 30));
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 100));
+      rcfg.port[p].preempt_map = '0;
+      rcfg.port[p].cbs_en = 8'b0101_0000;
+      rcfg.port[p].idle_slope[6] = SDR_SLOPE_W'(rate_kbps * share6 / 100);
+      rcfg.port[p].idle_slope[4] = SDR_SLOPE_W'(rate_kbps * share4 / 100);
+      if (p < NMAC) pmac_active[p] = 1'b0;
+    end
+    reset_all();
+    gates_all_open();
+    win_low_ps  = time_ps + 3000 * CLK_PS;
+    win_high_ps = win_low_ps + 100_000 * CLK_PS;
+    for (int p = 0; p < NMAC; p++) win_reopen[p] = 0;
+    while (time_ps < win_high_ps + 2000 * CLK_PS) begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (frames[8*p+6].size() < 3) push_random(8 * p + 6, 60, 400);
+        if (frames[8*p+4].size() < 3) push_random(8 * p + 4, 60, 400);
+        if (frames[8*p+1].size() < 3) push_random(8 * p + 1, 60, 400);
+      end
+      for (int p = 0; p < NMAC; p += 2) begin
+        if (now_ns >= win_reopen[p]) begin
+          gate_enable[p][6] = !gate_enable[p][6];
+          win_reopen[p] = now_ns + model_rand(2000, 9000);
+        end
+      end
+      tick();
+    end
+
+    // rate of every shaped class against its idle slope over its open time
+    window_ns = (win_high_ps - win_low_ps) / 1000;
+    worst_permille = 1000;
+    for (int p = 0; p < NPORT; p++) begin
+      foreach (shaped[i]) begin
+        int c;
+        longint expected, sent, frame_bits, tol;
+        c = shaped[i];
+        expected = longint'(rcfg.port[p].idle_slope[c]) * cbs_open_ns[p][c] / 1_000_000;
+        sent = cbs_sent_bits[p][c];
+        frame_bits = 8 * (400 + 6 + SDR_WIRE_OVERHEAD);
+        tol = cbs_tolerance(p, c) / 1_000_000;
+        $display("cbs: port %0d class %0d slope %0d kbit/s open %0d of %0d ns, sent %0d bits, expected %0d",
+                 p, c, rcfg.port[p].idle_slope[c], cbs_open_ns[p][c], window_ns, sent, expected);
+        if (expected > 50 * frame_bits && sent * 1000 / expected < worst_permille)
+          worst_permille = sent * 1000 / expected;
+        if (sent > expected + frame_bits + tol)
+          fail($sformatf("port %0d class %0d sent %0d bits, above %0d + one frame", p, c, sent,
+                         expected));
+        if (sent * 100 < expected * 95 - 200 * frame_bits)
+          fail($sformatf("port %0d class %0d sent %0d bits, below 95%% of %0d", p, c, sent,
+                         expected));
+      end
+    end
+    $display("FIGURE sched cbs: lowest shaped rate %0d.%0d%% of the idle slope over the open time",
+             worst_permille / 10, worst_permille % 10);
+    for (int p = 0; p < NMAC; p++) gate_enable[p][6] = 1'b1;
+    for (int p = 0; p < NPORT; p++) rcfg.port[p].cbs_en = '0;
+    drain(40_000);
+    if (cbs_checked < 500) fail($sformatf("only %0d shaped dispatches checked", cbs_checked));
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
 
@@ -1133,7 +1395,10 @@ module sdr_sched_tb;
     ready_pct = 100;
     case (test_name)
       "priority": test_priority();
-      "fit": test_fit();
+      "fit": test_fit(1'b0);
+      "fit_pmac": test_fit(1'b1);
+      "hold": test_hold();
+      "cbs": test_cbs();
       "txl_change": test_txl_change();
       "one_at_a_time": test_one_at_a_time();
       "class_map": test_class_map();

@@ -14,6 +14,7 @@ package sdr_sched_tb_pkg;
   localparam longint DISPATCH_NS = 128;
   localparam longint MARGIN_NS = 28;
   localparam longint NONBLOCK_BYTES = 124;
+  localparam longint CBS_SLACK_CYCLES = 40;
 
   // ===========================================================================
   // Records
