@@ -14,9 +14,10 @@ module sdr_egress
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    // only the R-TAG EtherType and the per-port VLAN strip bits are used
+    // only the R-TAG EtherType and the per-port VLAN strip and TX latency are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_rcfg_t                rcfg_i,
+    input  sdr_now_t                 now_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     rd_valid_i,
     input  sdr_rd_beat_t             rd_i,
@@ -28,7 +29,8 @@ module sdr_egress
     output cpu_beat_t                cpu_tx_o,
     input  logic                     cpu_tx_tready_i,
     output logic         [ NCTX-1:0] tx_done_o,
-    output sdr_cnt_evt_t [NPORT-1:0] cnt_o
+    output sdr_cnt_evt_t [NPORT-1:0] cnt_o,
+    output sdr_ts_evt_t  [ NMAC-1:0] ts_o
 );
 
   // ===========================================================================
@@ -44,13 +46,19 @@ module sdr_egress
   sdr_cpu_tx_user_t [NCTX-1:0] tx_user;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NCTX-1:0] tx_ready;
+  // the CPU context takes no timestamps
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NCTX-1:0] tx_ts_req;
+  logic [NCTX-1:0][SDR_COOKIE_W-1:0] tx_cookie;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NCTX-1:0][SDR_LEN_W-1:0] done_bytes;
 
   for (genvar x = 0; x < NCTX; x++) begin : g_ctx
     localparam int unsigned PORT = x / 2;
 
     sdr_egress_ctx #(
-        .FIFO_BEATS(CFG.eg_fifo_beats)
+        .FIFO_BEATS(CFG.eg_fifo_beats),
+        .IS_CPU    (x == NCTX - 1)
     ) u_ctx (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -65,6 +73,8 @@ module sdr_egress
         .tx_last_o   (tx_last[x]),
         .tx_user_o   (tx_user[x]),
         .tx_ready_i  (tx_ready[x]),
+        .tx_ts_req_o (tx_ts_req[x]),
+        .tx_cookie_o (tx_cookie[x]),
         .done_o      (tx_done_o[x]),
         .done_bytes_o(done_bytes[x])
     );
@@ -104,6 +114,99 @@ module sdr_egress
     cpu_tx_o.tkeep = tx_keep[NCTX-1];
     cpu_tx_o.tlast = tx_last[NCTX-1];
     cpu_tx_o.tuser = tx_user[NCTX-1];
+  end
+
+  // ===========================================================================
+  // Egress timestamps
+  // ===========================================================================
+
+  // The corrected time of the accepting cycle is formed in that cycle by a
+  // carry select over the ns wrap, so that the event leaves one cycle after
+  // the first beat. Both sides of a port can start in the same cycle, so the
+  // preemptable event then waits one cycle in a pending register.
+
+  localparam int unsigned NS_SUM_W = SDR_NS_W + 1;
+  localparam logic [NS_SUM_W:0] NS_PER_SEC = (NS_SUM_W + 1)'(1_000_000_000);
+
+  logic [31:0] sec_next;
+
+  assign sec_next = now_i.sec[31:0] + 32'd1;
+
+  for (genvar p = 0; p < NMAC; p++) begin : g_ts
+    logic [NS_SUM_W:0] txl_wrap_q;
+    logic [SDR_NS_W-1:0] ns_plain;
+    logic [NS_SUM_W:0] ns_wrap;
+    logic wrap;
+    logic [31:0] ts_sec;
+    logic [SDR_NS_W-1:0] ts_ns;
+    logic [1:0] take;
+    logic pend_q;
+    logic ts_valid_q;
+    logic [SDR_COOKIE_W-1:0] ts_cookie_q;
+    logic [31:0] ts_sec_q;
+    logic [SDR_NS_W-1:0] ts_ns_q;
+    logic [SDR_COOKIE_W-1:0] pend_cookie_q;
+    logic [31:0] pend_sec_q;
+    logic [SDR_NS_W-1:0] pend_ns_q;
+
+    // TX_LATENCY minus one second, in two's complement
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        txl_wrap_q <= '0;
+      end else begin
+        txl_wrap_q <= (NS_SUM_W + 1)'(rcfg_i.port[p].tx_latency_ns) - NS_PER_SEC;
+      end
+    end
+
+    assign ns_plain = now_i.ns + SDR_NS_W'(rcfg_i.port[p].tx_latency_ns);
+    assign ns_wrap = (NS_SUM_W + 1)'(now_i.ns) + txl_wrap_q;
+    assign wrap = !ns_wrap[NS_SUM_W];
+    assign ts_sec = wrap ? sec_next : now_i.sec[31:0];
+    assign ts_ns = wrap ? ns_wrap[SDR_NS_W-1:0] : ns_plain;
+
+    for (genvar s = 0; s < 2; s++) begin : g_side
+      assign take[s] = tx_valid[2*p+s] && tx_ready[2*p+s] && tx_user[2*p+s].sof && tx_ts_req[2*p+s];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ts_valid_q <= 1'b0;
+        pend_q     <= 1'b0;
+      end else begin
+        ts_valid_q <= take[0] || take[1] || pend_q;
+        pend_q <= take[0] && take[1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pend_q) begin
+        ts_cookie_q <= pend_cookie_q;
+        ts_sec_q    <= pend_sec_q;
+        ts_ns_q     <= pend_ns_q;
+      end else if (take[0]) begin
+        ts_cookie_q <= tx_cookie[2*p];
+        ts_sec_q    <= ts_sec;
+        ts_ns_q     <= ts_ns;
+      end else begin
+        ts_cookie_q <= tx_cookie[2*p+1];
+        ts_sec_q    <= ts_sec;
+        ts_ns_q     <= ts_ns;
+      end
+      if (take[1]) begin
+        pend_cookie_q <= tx_cookie[2*p+1];
+        pend_sec_q    <= ts_sec;
+        pend_ns_q     <= ts_ns;
+      end
+    end
+
+    assign ts_o[p] = '{valid: ts_valid_q, cookie: ts_cookie_q, sec: ts_sec_q, ns: ts_ns_q};
+
+`ifndef SYNTHESIS
+    // a frame is at least 8 words, so no first beat follows one a cycle later
+    a_ts_no_clash :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> take == '0)
+    else $error("sdr_egress: port %0d timestamp event lost behind a pending one", p);
+`endif
   end
 
   // ===========================================================================

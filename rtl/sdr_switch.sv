@@ -377,6 +377,7 @@ module sdr_switch
       .clk            (clk),
       .rst_n          (core_rst_n),
       .rcfg_i         (rcfg),
+      .now_i          (now),
       .rd_valid_i     (rd_valid),
       .rd_i           (rd_beat),
       .eg_credit_o    (eg_credit),
@@ -387,7 +388,8 @@ module sdr_switch
       .cpu_tx_o       (cpu_tx_o),
       .cpu_tx_tready_i(cpu_tx_tready_i),
       .tx_done_o      (tx_done),
-      .cnt_o          (cnt_evt[NLANES-1:6])
+      .cnt_o          (cnt_evt[NLANES-1:6]),
+      .ts_o           (ts_evt)
   );
 
   // ===========================================================================
@@ -449,9 +451,6 @@ module sdr_switch
   // sdr_frer replaces this
   assign rf_stat = '0;
   assign cnt_evt[5] = '0;
-
-  // sdr_egress replaces this
-  assign ts_evt = '0;
 
   sdr_regs #(
       .CFG       (CFG),

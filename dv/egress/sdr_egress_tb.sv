@@ -25,6 +25,8 @@ module sdr_egress_tb;
   logic                         cpu_tx_tready;
   logic             [ NCTX-1:0] tx_done;
   sdr_cnt_evt_t     [NPORT-1:0] cnt;
+  sdr_now_t                     now;
+  sdr_ts_evt_t      [ NMAC-1:0] ts;
 
   initial begin
     clk = 1'b0;
@@ -40,6 +42,7 @@ module sdr_egress_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .rcfg_i         (rcfg),
+      .now_i          (now),
       .rd_valid_i     (rd_valid),
       .rd_i           (rd),
       .eg_credit_o    (eg_credit),
@@ -50,7 +53,8 @@ module sdr_egress_tb;
       .cpu_tx_o       (cpu_tx),
       .cpu_tx_tready_i(cpu_tx_tready),
       .tx_done_o      (tx_done),
-      .cnt_o          (cnt)
+      .cnt_o          (cnt),
+      .ts_o           (ts)
   );
 
   // ===========================================================================
@@ -93,6 +97,16 @@ module sdr_egress_tb;
   int unsigned                stall_left           [ NMAC];
   int unsigned                tx_bytes_due         [NPORT] [$];
   int unsigned                tx_events;
+
+  // PTP time driven to the design, and the timestamps it owes
+  longint unsigned            ptp_sec;
+  longint unsigned            ptp_ns;
+  longint unsigned            ptp_ps;
+  sdr_ts_evt_t                ts_due               [ NMAC] [$];
+  longint unsigned            ts_due_cycle         [ NMAC] [$];
+  longint unsigned            ts_start_cycle       [ NMAC];
+  int unsigned                ts_events;
+  int unsigned                ts_wraps;
 
   // resume statistics
   int unsigned                stalls_mid_frame;
@@ -202,7 +216,10 @@ module sdr_egress_tb;
     rcfg.rtag_etype = 1'($urandom_range(1)) ? SDR_RTAG_ETYPE_DEFAULT :
         16'($urandom_range(16'h0600, 16'hFFFF));
     if (rcfg.rtag_etype == SDR_TPID_CTAG) rcfg.rtag_etype = SDR_RTAG_ETYPE_DEFAULT;
-    for (int unsigned p = 0; p < NPORT; p++) rcfg.port[p].vlan_strip = 1'($urandom_range(1));
+    for (int unsigned p = 0; p < NPORT; p++) begin
+      rcfg.port[p].vlan_strip = 1'($urandom_range(1));
+      rcfg.port[p].tx_latency_ns = ($urandom_range(3) == 0) ? 16'd0 : 16'($urandom);
+    end
     rcfg.port[0].vlan_strip = 1'b1;
     rcfg.port[1].vlan_strip = 1'b0;
 
@@ -287,6 +304,7 @@ module sdr_egress_tb;
       current[ctx]  = expect_q[ctx].pop_front();
       in_frame[ctx] = 1'b1;
       got[ctx].delete();
+      if (ctx != CPU_CTX && current[ctx].meta.ts_req) owe_timestamp(ctx, current[ctx].meta.cookie);
       if (ctx == CPU_CTX) begin
         frame = current[ctx];
         if (cpu_user.src_port != frame.meta.src_port || cpu_user.reason != frame.meta.reason ||
@@ -362,8 +380,83 @@ module sdr_egress_tb;
     tx_bytes_due[frame.port].push_back(frame.expected.size());
   endfunction
 
+  // PTP time of the cycle that just ended plus TX_LATENCY, carried into the
+  // seconds. The event is due one cycle later, or two for the preemptable
+  // side when the express side of the port started in the same cycle.
+  function automatic void owe_timestamp(int unsigned ctx, logic [SDR_COOKIE_W-1:0] cookie);
+    sdr_ts_evt_t     evt;
+    int unsigned     port;
+    longint unsigned ns_sum, sec;
+    port = ctx / 2;
+    ns_sum = longint'(now.ns) + longint'(rcfg.port[port].tx_latency_ns);
+    sec = longint'(now.sec);
+    if (ns_sum >= 1_000_000_000) begin
+      ns_sum -= 1_000_000_000;
+      sec++;
+      ts_wraps++;
+    end
+    evt.valid = 1'b1;
+    evt.cookie = cookie;
+    evt.sec = 32'(sec);
+    evt.ns = SDR_NS_W'(ns_sum);
+    ts_due[port].push_back(evt);
+    if (ctx % 2 == 1 && ts_start_cycle[port] == cycle) ts_due_cycle[port].push_back(cycle + 2);
+    else ts_due_cycle[port].push_back(cycle + 1);
+    ts_start_cycle[port] = cycle;
+  endfunction
+
+  function automatic void check_timestamps();
+    for (int unsigned p = 0; p < NMAC; p++) begin
+      if (ts[p].valid) begin
+        if (ts_due[p].size() == 0) begin
+          fail($sformatf("port %0d timestamp for no frame with ts_req", p));
+        end else begin
+          if (ts[p] != ts_due[p][0] || ts_due_cycle[p][0] != cycle)
+            fail($sformatf(
+                 "port %0d timestamp cookie %h %0d s %0d ns at cycle %0d, expected %h %0d s %0d ns at %0d",
+                 p,
+                 ts[p].cookie,
+                 ts[p].sec,
+                 ts[p].ns,
+                 cycle,
+                 ts_due[p][0].cookie,
+                 ts_due[p][0].sec,
+                 ts_due[p][0].ns,
+                 ts_due_cycle[p][0]
+                 ));
+          void'(ts_due[p].pop_front());
+          void'(ts_due_cycle[p].pop_front());
+          ts_events++;
+        end
+      end else if (ts_due[p].size() != 0 && ts_due_cycle[p][0] < cycle) begin
+        fail($sformatf("port %0d timestamp due at cycle %0d missing", p, ts_due_cycle[p][0]));
+      end
+    end
+  endfunction
+
+  // The time jumps close to a second boundary now and then, with the low
+  // seconds word near its wrap, so that TX_LATENCY carries often.
+  function automatic void advance_time();
+    if (cycle % 4000 == 1) begin
+      ptp_ns = 1_000_000_000 - longint'($urandom_range(0, 80_000));
+      if ($urandom_range(3) == 0) ptp_sec = 48'hABCD_FFFF_FFFF;
+      else ptp_sec = {16'($urandom), 32'($urandom)};
+    end
+    ptp_ps += 1739;
+    ptp_ns += ptp_ps / 1000;
+    ptp_ps %= 1000;
+    if (ptp_ns >= 1_000_000_000) begin
+      ptp_ns -= 1_000_000_000;
+      ptp_sec = (ptp_sec + 1) % (64'd1 << SDR_SEC_W);
+    end
+    now.sec <= SDR_SEC_W'(ptp_sec);
+    now.ns  <= SDR_NS_W'(ptp_ns);
+  endfunction
+
   function automatic void check_outputs();
     sdr_cpu_tx_user_t no_user;
+
+    check_timestamps();
 
     no_user = '0;
     for (int unsigned p = 0; p < NMAC; p++) begin
@@ -473,6 +566,7 @@ module sdr_egress_tb;
       end
     end
     cpu_tx_tready <= !hold_all && $urandom_range(99) < cpu_ready_pct;
+    advance_time();
   endfunction
 
   task automatic step();
@@ -505,6 +599,10 @@ module sdr_egress_tb;
              ));
       end
     end
+    for (int unsigned p = 0; p < NMAC; p++) begin
+      if (ts_due[p].size() != 0) fail($sformatf("port %0d owes %0d timestamps", p, ts_due[p].size()));
+    end
+    if (ts_events == 0) fail("no egress timestamp taken");
     for (int unsigned p = 0; p < NPORT; p++) begin
       if (tx_bytes_due[p].size() != 0) begin
         fail($sformatf("port %0d has %0d frames without a TX event", p, tx_bytes_due[p].size()));
@@ -530,6 +628,13 @@ module sdr_egress_tb;
     rst_n = 1'b1;
     rd_valid = 1'b0;
     rd = '0;
+    now = '0;
+    ptp_sec = 0;
+    ptp_ns = 0;
+    ptp_ps = 0;
+    ts_events = 0;
+    ts_wraps = 0;
+    for (int unsigned p = 0; p < NMAC; p++) ts_start_cycle[p] = '1;
     tx_exp_tready = '0;
     tx_pre_tready = '0;
     cpu_tx_tready = 1'b0;
@@ -564,7 +669,8 @@ module sdr_egress_tb;
     end else begin
       $display("TEST PASSED %s egress seed=%0d", test_name, seed);
     end
-    $display("SUMMARY cycles %0d, frames %0d, TX events %0d", cycle, frames_made, tx_events);
+    $display("SUMMARY cycles %0d, frames %0d, TX events %0d, timestamps %0d (%0d carried)", cycle,
+             frames_made, tx_events, ts_events, ts_wraps);
     $display("SUMMARY preemptable stalls %0d, resumptions %0d, express beats in stalls %0d",
              stalls_mid_frame, resumed_mid_frame, express_during_stall);
     $finish;
