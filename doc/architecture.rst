@@ -138,9 +138,35 @@ the search ends.
 The express and preemptable dispatchers of a port share one wire-free time,
 so frames from the two sides are never both fitted into the same gap. The
 preemptable dispatcher yields while an express frame is eligible, and a
-class changes side only with none of its frames in flight. The egress context
-edits tags, unpacks to 64 bits and presents beats to the MAC. A preempted
-frame keeps its FIFO and read position and continues when tready returns.
+class changes side only with none of its frames in flight.
+
+The fit check is the frame-length rule of interface section 8.5, built in
+full. Each queue head gets T(L_e) from a pipelined multiply when it arrives,
+and a frame fits when the wire-free time plus T(L_e) is within the time to
+close. The wire-free time is the later of now plus 128 ns plus TX_LATENCY and
+the end of the frames already dispatched on the port. While preemption is
+active, the express check adds T(124) while the preemptable side has a frame
+in flight and hold is low. A preemptable class whose close is a set-and-hold
+entry (hold_close) fits when T(min(L_e, 124)) fits, and is taken as T(124)
+until its own time is known. A check that cannot finish in time counts as a
+miss, so a fit is never granted on a stale time to close or a stale head.
+
+Each class with a shaper keeps its credit in units of 1,024 microbits with a
+10-bit fraction, so IDLE_SLOPE (kbit/s) times elapsed ns adds exactly. The
+dispatch charge IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits is formed over four
+registered stages (two 12 x 19-bit partial products), and the credit is held
+from the dispatch until T(L_e) has passed, because the charge already contains
+the growth over the frame. A class is eligible only with no charge pending and
+a credit that is not negative. hold_req_o is gate_i.hold through one flop.
+
+The egress context edits tags, unpacks to 64 bits and presents beats to the
+MAC. The beat FIFO holds only data and the first and last flags. The edit
+actions, lengths, cookie, timestamp request and (on the CPU context) the CPU
+metadata are kept once per frame in a two-entry side FIFO, because a frame of
+at least 60 bytes takes two of the four beats. Words are unpacked from the
+tag editor window straight into the output register, and a beat leaves the
+FIFO with its last word. A preempted frame keeps its FIFO and read position
+and continues when tready returns.
 
 4 Unit boundaries
 =================
@@ -203,7 +229,9 @@ gate state               sdr_gate_t per MAC port from sdr_gcl to sdr_sched: open
                          old), hold_close per class and the hold request.
 egress timestamps        sdr_ts_evt_t per MAC port from sdr_egress, one cycle after the
                          first beat of a copy with ts_req is accepted, holding the PTP
-                         time of that cycle plus TX_LATENCY and the cookie.
+                         time of that cycle plus TX_LATENCY and the cookie. When both
+                         sides of a port start in the same cycle, the preemptable event
+                         follows one cycle later with the same time.
 =======================  ====================================================================
 
 Ingress and classification drops count against the ingress port and

@@ -535,9 +535,10 @@ frame of the class waits and its gate is open, the credit grows at
 IDLE_SLOPE. The dispatch of a frame charges IDLE_SLOPE x T(L_e) - 8 x (L_e +
 24), which is the send slope over the frame. With no frame waiting, a
 negative credit grows at IDLE_SLOPE up to 0 and a positive credit is set to
-0. The credit does not change while the class gate is closed. A shaped
-class therefore never sends more than IDLE_SLOPE plus one frame over any
-window.
+0. The credit does not change while the class gate is closed, and it does not
+grow during the T(L_e) that follows a dispatch, because the charge already
+contains the growth over the frame. A shaped class therefore never sends more
+than IDLE_SLOPE plus one frame over any window.
 
 8.4 Gate lists
 --------------
@@ -705,7 +706,9 @@ stream gates and meters use the schedule and monotonic times of the last beat
 A copy with ts_req that is sent on a MAC port is timestamped with the PTP time
 of the cycle its first beat is accepted, plus TX_LATENCY ns of the port. The
 timestamp (ns, low 32 bits of seconds) and the cookie are pushed into the
-port's FIFO of 16 entries and set IRQ_STATUS.TS_READY. A timestamp that finds
+port's FIFO of 16 entries and set IRQ_STATUS.TS_READY. When the express and
+the preemptable first beats of a port are accepted in the same cycle, the
+express timestamp is pushed first. A timestamp that finds
 the FIFO full is lost and sets TS_STATUS.OVERFLOW and IRQ_STATUS.TS_OVERFLOW.
 
 10 Configuration and commits

@@ -21,12 +21,11 @@ The features below are specified in doc/interface.rst but have no RTL yet.
    * - Stream identification, PSFP and FRER
      - Descriptors pass the stream branch through a FIFO as frames of no
        stream. Their registers and tables return SLVERR.
-   * - Gate engine (sdr_gcl), credit-based shapers, hold and release
+   * - Gate engine (sdr_gcl)
      - Every gate input of sdr_sched is tied open with an unbounded time to
-       close, and hold_req_o is never asserted.
-   * - Egress timestamp FIFOs
-     - A CPU frame's timestamp request and cookie are carried to egress and
-       ignored there.
+       close and no hold, so hold_req_o is never asserted at the top level.
+       Shapers, overrun prevention with the partial fit and hold are tested
+       in the sdr_sched unit testbench only.
 
 2 Checks not run
 ================
@@ -102,9 +101,7 @@ reasoning. None of them fails a test today.
      - A commit applies one staged entry every two cycles (read the set, then
        write it), so 64 entries hold descriptors for about 136 cycles.
    * - sdr_sched
-     - The fit check uses a fixed dispatch-to-wire margin of 128 ns plus
-       TX_LATENCY, a preemptable frame must fit whole (no partial fit with
-       hold), and a port waits 12 cycles between dispatches.
+     - A port waits 12 cycles between dispatches.
    * - sdr_regs
      - Counters trail their events by up to about 70 cycles. A write taken by
        the core just before a host fence takes effect without a response, and
