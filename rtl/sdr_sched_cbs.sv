@@ -81,11 +81,15 @@ module sdr_sched_cbs
   // Dispatch charge
   // ===========================================================================
 
-  // The charge is IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits, formed over four
-  // registered stages so that no multiply is wider than 12 x 19 bits.
+  // The charge is IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits, formed over five
+  // registered stages so that no multiply is wider than 12 x 19 bits and the
+  // credit add is no wider than the credit.
 
-  logic [3:0] charge_valid_q;
-  logic [3:0][SDR_CLASS_W-1:0] charge_class_q;
+  localparam int unsigned CHARGE_STAGES = 5;
+  localparam int unsigned CLIP_W = CREDIT_W + 1;
+
+  logic [CHARGE_STAGES-1:0] charge_valid_q;
+  logic [CHARGE_STAGES-1:0][SDR_CLASS_W-1:0] charge_class_q;
   logic [SDR_SLOPE_W-1:0] slope_q;
   logic [TX_W-1:0] tx_ns_q;
   logic [SDR_LEN_W-1:0] bytes_q;
@@ -96,14 +100,15 @@ module sdr_sched_cbs
   logic [SLOPE_T_W-1:0] slope_t_q;
   logic signed [CHARGE_W-1:0] diff_q;
   logic signed [CHARGE_W-1:0] charge;
+  logic [CLIP_W-1:0] charge_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_valid_q <= '0;
       charge_class_q <= '0;
     end else begin
-      charge_valid_q <= {charge_valid_q[2:0], sent_valid_i};
-      charge_class_q <= {charge_class_q[2:0], sent_class_i};
+      charge_valid_q <= {charge_valid_q[CHARGE_STAGES-2:0], sent_valid_i};
+      charge_class_q <= {charge_class_q[CHARGE_STAGES-2:0], sent_class_i};
     end
   end
 
@@ -126,8 +131,16 @@ module sdr_sched_cbs
     diff_q    <= $signed(CHARGE_W'(slope_t_q)) - $signed(CHARGE_W'(wire_d_q));
   end
 
-  // floor to units of 1,024 microbits
+  // floor to units of 1,024 microbits, clipped to one bit above the credit
   assign charge = diff_q >>> 1;
+
+  always_ff @(posedge clk) begin
+    if (charge[CHARGE_W-1:CLIP_W-1] == '0 || charge[CHARGE_W-1:CLIP_W-1] == '1) begin
+      charge_q <= charge[CLIP_W-1:0];
+    end else begin
+      charge_q <= {charge[CHARGE_W-1], {(CLIP_W - 1) {!charge[CHARGE_W-1]}}};
+    end
+  end
 
   // ===========================================================================
   // Credits
@@ -146,8 +159,8 @@ module sdr_sched_cbs
   logic apply;
   logic [SDR_CLASS_W-1:0] apply_class;
 
-  assign apply = charge_valid_q[3];
-  assign apply_class = charge_class_q[3];
+  assign apply = charge_valid_q[CHARGE_STAGES-1];
+  assign apply_class = charge_class_q[CHARGE_STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,15 +173,15 @@ module sdr_sched_cbs
       for (int c = 0; c < NCLS; c++) begin
         logic [FRAC_W:0] frac_sum;
         logic signed [CREDIT_W:0] grown;
-        logic signed [CHARGE_W:0] charged;
+        logic [CLIP_W:0] charged;
         logic grow;
 
         frac_sum = (FRAC_W + 1)'(frac_q[c]) + (FRAC_W + 1)'(inc_q[c][FRAC_W-1:0]);
         grown = $signed({credit_q[c][CREDIT_W-1], credit_q[c]}) +
             $signed({1'b0, CREDIT_W'(inc_q[c][INC_W-1:FRAC_W])}) +
             $signed({{CREDIT_W{1'b0}}, frac_sum[FRAC_W]});
-        charged = $signed({{(CHARGE_W + 1 - CREDIT_W) {credit_q[c][CREDIT_W-1]}}, credit_q[c]}) +
-            $signed({charge[CHARGE_W-1], charge});
+        charged = {credit_q[c][CREDIT_W-1], credit_q[c][CREDIT_W-1], credit_q[c]} +
+            {charge_q[CLIP_W-1], charge_q};
         grow = enable_i[c] && open_i[c] && !busy_q[c] && (quiet_q[c] == '0);
 
         // hold over the transmission
@@ -194,12 +207,10 @@ module sdr_sched_cbs
           credit_q[c] <= '0;
           frac_q[c]   <= '0;
         end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
-          if (charged > $signed({{(CHARGE_W + 1 - CREDIT_W) {1'b0}}, CREDIT_MAX})) begin
-            credit_q[c] <= CREDIT_MAX;
-          end else if (charged < $signed({{(CHARGE_W + 1 - CREDIT_W) {1'b1}}, CREDIT_MIN})) begin
-            credit_q[c] <= CREDIT_MIN;
+          if (charged[CLIP_W:CREDIT_W-1] == '0 || charged[CLIP_W:CREDIT_W-1] == '1) begin
+            credit_q[c] <= charged[CREDIT_W-1:0];
           end else begin
-            credit_q[c] <= CREDIT_W'(charged);
+            credit_q[c] <= charged[CLIP_W] ? CREDIT_MIN : CREDIT_MAX;
           end
         end else if (grow && !waiting_i[c] && !credit_q[c][CREDIT_W-1]) begin
           credit_q[c] <= '0;

@@ -107,6 +107,7 @@ module sdr_egress_tb;
   longint unsigned            ts_start_cycle       [ NMAC];
   int unsigned                ts_events;
   int unsigned                ts_wraps;
+  int unsigned                ts_together;
 
   // resume statistics
   int unsigned                stalls_mid_frame;
@@ -400,8 +401,12 @@ module sdr_egress_tb;
     evt.sec = 32'(sec);
     evt.ns = SDR_NS_W'(ns_sum);
     ts_due[port].push_back(evt);
-    if (ctx % 2 == 1 && ts_start_cycle[port] == cycle) ts_due_cycle[port].push_back(cycle + 2);
-    else ts_due_cycle[port].push_back(cycle + 1);
+    if (ctx % 2 == 1 && ts_start_cycle[port] == cycle) begin
+      ts_due_cycle[port].push_back(cycle + 2);
+      ts_together++;
+    end else begin
+      ts_due_cycle[port].push_back(cycle + 1);
+    end
     ts_start_cycle[port] = cycle;
   endfunction
 
@@ -634,6 +639,7 @@ module sdr_egress_tb;
     ptp_ps = 0;
     ts_events = 0;
     ts_wraps = 0;
+    ts_together = 0;
     for (int unsigned p = 0; p < NMAC; p++) ts_start_cycle[p] = '1;
     tx_exp_tready = '0;
     tx_pre_tready = '0;
@@ -669,8 +675,9 @@ module sdr_egress_tb;
     end else begin
       $display("TEST PASSED %s egress seed=%0d", test_name, seed);
     end
-    $display("SUMMARY cycles %0d, frames %0d, TX events %0d, timestamps %0d (%0d carried)", cycle,
-             frames_made, tx_events, ts_events, ts_wraps);
+    $display(
+        "SUMMARY cycles %0d, frames %0d, TX events %0d, timestamps %0d (%0d carried, %0d on both sides at once)",
+        cycle, frames_made, tx_events, ts_events, ts_wraps, ts_together);
     $display("SUMMARY preemptable stalls %0d, resumptions %0d, express beats in stalls %0d",
              stalls_mid_frame, resumed_mid_frame, express_during_stall);
     $finish;
