@@ -61,6 +61,14 @@ The checks below are not part of make lint test elab mutants yet.
        (256,000) hold most of the design in flops: per-context FIFOs and
        descriptor copies, per-context beat FIFOs, and per-counter pending
        increments.
+   * - sdr_egress area target missed
+     - With per-frame fields moved to a side FIFO and the unpack register
+       removed, a generic Yosys run on sdr_egress alone (synth -flatten, no
+       Liberty) gives 35,695 flops and 152,459 cells, against 40,429 flops
+       and 150,038 cells before, so the timestamp logic took back what the
+       flops saved. The beat FIFOs hold 21,672 of the flops. Sizing the 1 GbE
+       contexts at 2 beats needs the read engine of sdr_buf to start each
+       context with its own FIFO depth in credits. make synth was not run.
    * - Layout (make pnr) and the gate-level test from X
      - Not run.
    * - Mutant M30 is not run
