@@ -51,14 +51,28 @@ module sdr_sched_cbs
   // Growth per cycle
   // ===========================================================================
 
+  // The growth of a cycle counts only the ns after a hold ends, so a hold
+  // that ends inside a cycle costs no credit.
+  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
   logic [NCLS-1:0][INC_W-1:0] inc_q;
+  logic [NCLS-1:0][7:0] grow_ns;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      if (quiet_q[c][QUIET_W-1:8] != '0 || quiet_q[c][7:0] >= elapsed_ns_i) begin
+        grow_ns[c] = '0;
+      end else begin
+        grow_ns[c] = elapsed_ns_i - quiet_q[c][7:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inc_q <= '0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
-        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(elapsed_ns_i);
+        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(grow_ns[c]);
       end
     end
   end
@@ -67,11 +81,15 @@ module sdr_sched_cbs
   // Dispatch charge
   // ===========================================================================
 
-  // The charge is IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits, formed over four
-  // registered stages so that no multiply is wider than 12 x 19 bits.
+  // The charge is IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits, formed over five
+  // registered stages so that no multiply is wider than 12 x 19 bits and the
+  // credit add is no wider than the credit.
 
-  logic [3:0] charge_valid_q;
-  logic [3:0][SDR_CLASS_W-1:0] charge_class_q;
+  localparam int unsigned CHARGE_STAGES = 5;
+  localparam int unsigned CLIP_W = CREDIT_W + 1;
+
+  logic [CHARGE_STAGES-1:0] charge_valid_q;
+  logic [CHARGE_STAGES-1:0][SDR_CLASS_W-1:0] charge_class_q;
   logic [SDR_SLOPE_W-1:0] slope_q;
   logic [TX_W-1:0] tx_ns_q;
   logic [SDR_LEN_W-1:0] bytes_q;
@@ -82,14 +100,15 @@ module sdr_sched_cbs
   logic [SLOPE_T_W-1:0] slope_t_q;
   logic signed [CHARGE_W-1:0] diff_q;
   logic signed [CHARGE_W-1:0] charge;
+  logic [CLIP_W-1:0] charge_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_valid_q <= '0;
       charge_class_q <= '0;
     end else begin
-      charge_valid_q <= {charge_valid_q[2:0], sent_valid_i};
-      charge_class_q <= {charge_class_q[2:0], sent_class_i};
+      charge_valid_q <= {charge_valid_q[CHARGE_STAGES-2:0], sent_valid_i};
+      charge_class_q <= {charge_class_q[CHARGE_STAGES-2:0], sent_class_i};
     end
   end
 
@@ -112,8 +131,16 @@ module sdr_sched_cbs
     diff_q    <= $signed(CHARGE_W'(slope_t_q)) - $signed(CHARGE_W'(wire_d_q));
   end
 
-  // floor to units of 1,024 microbits
+  // floor to units of 1,024 microbits, clipped to one bit above the credit
   assign charge = diff_q >>> 1;
+
+  always_ff @(posedge clk) begin
+    if (charge[CHARGE_W-1:CLIP_W-1] == '0 || charge[CHARGE_W-1:CLIP_W-1] == '1) begin
+      charge_q <= charge[CLIP_W-1:0];
+    end else begin
+      charge_q <= {charge[CHARGE_W-1], {(CLIP_W - 1) {!charge[CHARGE_W-1]}}};
+    end
+  end
 
   // ===========================================================================
   // Credits
@@ -121,10 +148,10 @@ module sdr_sched_cbs
 
   // A dispatched class holds its credit from the dispatch until its charge is
   // applied (busy), then for the rest of its transmission time (quiet),
-  // because the charge already contains the growth over the frame.
+  // because the charge already contains the growth over the frame. Growth is
+  // applied a cycle late, so the hold counts from the dispatch cycle itself.
 
   logic [NCLS-1:0] busy_q;
-  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
   logic [NCLS-1:0][SINCE_W-1:0] since_q;
   logic [NCLS-1:0][CREDIT_W-1:0] credit_q;
   logic [NCLS-1:0][FRAC_W-1:0] frac_q;
@@ -132,8 +159,8 @@ module sdr_sched_cbs
   logic apply;
   logic [SDR_CLASS_W-1:0] apply_class;
 
-  assign apply = charge_valid_q[3];
-  assign apply_class = charge_class_q[3];
+  assign apply = charge_valid_q[CHARGE_STAGES-1];
+  assign apply_class = charge_class_q[CHARGE_STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,15 +173,15 @@ module sdr_sched_cbs
       for (int c = 0; c < NCLS; c++) begin
         logic [FRAC_W:0] frac_sum;
         logic signed [CREDIT_W:0] grown;
-        logic signed [CHARGE_W:0] charged;
+        logic [CLIP_W:0] charged;
         logic grow;
 
         frac_sum = (FRAC_W + 1)'(frac_q[c]) + (FRAC_W + 1)'(inc_q[c][FRAC_W-1:0]);
         grown = $signed({credit_q[c][CREDIT_W-1], credit_q[c]}) +
             $signed({1'b0, CREDIT_W'(inc_q[c][INC_W-1:FRAC_W])}) +
             $signed({{CREDIT_W{1'b0}}, frac_sum[FRAC_W]});
-        charged = $signed({{(CHARGE_W + 1 - CREDIT_W) {credit_q[c][CREDIT_W-1]}}, credit_q[c]}) +
-            $signed({charge[CHARGE_W-1], charge});
+        charged = {credit_q[c][CREDIT_W-1], credit_q[c][CREDIT_W-1], credit_q[c]} +
+            {charge_q[CLIP_W-1], charge_q};
         grow = enable_i[c] && open_i[c] && !busy_q[c] && (quiet_q[c] == '0);
 
         // hold over the transmission
@@ -165,11 +192,12 @@ module sdr_sched_cbs
           since_q[c] <= (since_q[c] > ~elapsed_ns_i) ? '1 : since_q[c] + elapsed_ns_i;
         end
         if (sent_valid_i && sent_class_i == SDR_CLASS_W'(c)) begin
-          quiet_q[c] <= (sent_ns_i > QUIET_W'(since_q[c])) ? sent_ns_i - QUIET_W'(since_q[c]) : '0;
+          quiet_q[c] <= (sent_ns_i > QUIET_W'(since_q[c]) + QUIET_W'(elapsed_ns_i)) ?
+              sent_ns_i - QUIET_W'(since_q[c]) - QUIET_W'(elapsed_ns_i) : '0;
         end
         if (dispatch_i && dispatch_class_i == SDR_CLASS_W'(c)) begin
           busy_q[c]  <= 1'b1;
-          since_q[c] <= '0;
+          since_q[c] <= elapsed_ns_i;
         end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
           busy_q[c] <= 1'b0;
         end
@@ -179,12 +207,10 @@ module sdr_sched_cbs
           credit_q[c] <= '0;
           frac_q[c]   <= '0;
         end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
-          if (charged > $signed({{(CHARGE_W + 1 - CREDIT_W) {1'b0}}, CREDIT_MAX})) begin
-            credit_q[c] <= CREDIT_MAX;
-          end else if (charged < $signed({{(CHARGE_W + 1 - CREDIT_W) {1'b1}}, CREDIT_MIN})) begin
-            credit_q[c] <= CREDIT_MIN;
+          if (charged[CLIP_W:CREDIT_W-1] == '0 || charged[CLIP_W:CREDIT_W-1] == '1) begin
+            credit_q[c] <= charged[CREDIT_W-1:0];
           end else begin
-            credit_q[c] <= CREDIT_W'(charged);
+            credit_q[c] <= charged[CLIP_W] ? CREDIT_MIN : CREDIT_MAX;
           end
         end else if (grow && !waiting_i[c] && !credit_q[c][CREDIT_W-1]) begin
           credit_q[c] <= '0;
