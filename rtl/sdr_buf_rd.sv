@@ -80,6 +80,10 @@ module sdr_buf_rd
   sdr_rd_done_t [NCTX-1:0] done_info_q;
 
   for (genvar c = 0; c < NCTX; c++) begin : g_eng
+    // 1 GbE contexts have the smaller egress FIFO and as many credits
+    localparam bit SLOW = (c != NCTX - 1) && !CFG.port_10g[c/2];
+    localparam int unsigned DEPTH = SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats;
+
     logic pos_valid_q;
     logic first_q;
     logic beat_q;
@@ -195,7 +199,7 @@ module sdr_buf_rd
     // credits
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        credit_q <= CREDIT_W'(CFG.eg_fifo_beats);
+        credit_q <= CREDIT_W'(DEPTH);
       end else begin
         credit_q <= credit_q - CREDIT_W'(gnt_i[c]) + CREDIT_W'(eg_credit_i[c]);
       end
@@ -211,7 +215,7 @@ module sdr_buf_rd
 
 `ifndef SYNTHESIS
     a_credit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CREDIT_W'(CFG.eg_fifo_beats))
+    assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CREDIT_W'(DEPTH))
     else $error("sdr_buf_rd: context %0d credit above the FIFO depth", c);
     a_gnt_requested :
     assert property (@(posedge clk) disable iff (!rst_n) gnt_i[c] |-> req_o[c])

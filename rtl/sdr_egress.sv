@@ -55,9 +55,10 @@ module sdr_egress
 
   for (genvar x = 0; x < NCTX; x++) begin : g_ctx
     localparam int unsigned PORT = x / 2;
+    localparam bit SLOW = (x != NCTX - 1) && !CFG.port_10g[PORT];
 
     sdr_egress_ctx #(
-        .FIFO_BEATS(CFG.eg_fifo_beats),
+        .FIFO_BEATS(SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats),
         .IS_CPU    (x == NCTX - 1)
     ) u_ctx (
         .clk         (clk),

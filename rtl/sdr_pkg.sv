@@ -89,6 +89,7 @@ package sdr_pkg;
     int unsigned rx_fifo_beats;
     int unsigned rx_fifo_beats_1g;
     int unsigned eg_fifo_beats;
+    int unsigned eg_fifo_beats_1g;
     int unsigned adm_fifo_depth;
     // forwarding
     int unsigned fdb_sets;
@@ -130,6 +131,7 @@ package sdr_pkg;
       rx_fifo_beats: 4,
       rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
+      eg_fifo_beats_1g: 2,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
       fdb_ways: 4,
@@ -165,6 +167,7 @@ package sdr_pkg;
       rx_fifo_beats: 4,
       rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
+      eg_fifo_beats_1g: 2,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
       fdb_ways: 4,

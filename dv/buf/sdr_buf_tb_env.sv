@@ -307,7 +307,7 @@ package sdr_buf_tb_env_pkg;
       for (int x = 0; x < NCTX; x++) begin
         if (vif.ctx_idle[x]) begin
           owed = model.beats_owed(x);
-          if (owed + fifo_count[x] > CREDITS) begin
+          if (owed + fifo_count[x] > ctx_credits(x)) begin
             report.fail($sformatf("ctx_idle_o[%0d] high with %0d beats still to read", x, owed));
             return;
           end
@@ -362,9 +362,9 @@ package sdr_buf_tb_env_pkg;
           report.fail($sformatf("read beat for context %0d, beyond the build", arrive));
           return;
         end
-        if (fifo_count[arrive] >= CREDITS) begin
+        if (fifo_count[arrive] >= ctx_credits(arrive)) begin
           report.fail($sformatf(
-                      "read beat for context %0d with its %0d credits used", arrive, CREDITS));
+                      "read beat for context %0d with its %0d credits used", arrive, ctx_credits(arrive)));
           return;
         end
         model.on_beat(vif.rd);

@@ -16,7 +16,11 @@ package sdr_buf_tb_pkg;
   localparam int unsigned NQ = TB_CFG.num_queues;
   localparam int unsigned NCELL = TB_CFG.num_cells;
   localparam int unsigned NQENTRY = TB_CFG.num_qentries;
-  localparam int unsigned CREDITS = TB_CFG.eg_fifo_beats;
+  // egress FIFO depth and credits of a context, smaller on 1 GbE ports
+  function automatic int unsigned ctx_credits(int unsigned x);
+    if (x != TB_CFG.num_ctx - 1 && !TB_CFG.port_10g[x/2]) return TB_CFG.eg_fifo_beats_1g;
+    return TB_CFG.eg_fifo_beats;
+  endfunction
   localparam int unsigned LIMIT_MAX = (1 << SDR_CELL_CNT_W) - 1;
 
   typedef enum int {

@@ -499,7 +499,7 @@ package sdr_buf_tb_tests_pkg;
         for (int c = 0; c < NCTX; c++) if (env.drain_pct[c] != 0) others_after += env.ctx_beats[c];
         foreach (stalled[i]) begin
           x = stalled[i];
-          if (model.beats_owed(x) > 0 && env.fifo_count[x] < CREDITS) begin
+          if (model.beats_owed(x) > 0 && env.fifo_count[x] < ctx_credits(x)) begin
             report.fail($sformatf(
                         "stalled context %0d holds %0d beats with %0d still owed",
                         x,

@@ -489,7 +489,7 @@ module sdr_egress_tb;
       if (eg_credit[ctx]) begin
         credits[ctx]++;
         credits_back[ctx]++;
-        if (credits[ctx] > int'(CREDITS) || credits_back[ctx] > beats_sent[ctx]) begin
+        if (credits[ctx] > int'(ctx_credits(ctx)) || credits_back[ctx] > beats_sent[ctx]) begin
           fail($sformatf(
                "ctx %0d credit returned for no beat (sent %0d, returned %0d)",
                ctx,
@@ -591,9 +591,9 @@ module sdr_egress_tb;
 
   function automatic void final_checks();
     for (int unsigned ctx = 0; ctx < NCTX; ctx++) begin
-      if (credits[ctx] != int'(CREDITS)) begin
+      if (credits[ctx] != int'(ctx_credits(ctx))) begin
         fail($sformatf(
-             "ctx %0d holds %0d credits after drain, expected %0d", ctx, credits[ctx], CREDITS));
+             "ctx %0d holds %0d credits after drain, expected %0d", ctx, credits[ctx], ctx_credits(ctx)));
       end
       if (done_pulses[ctx] != frames_done[ctx]) begin
         fail($sformatf(
@@ -651,7 +651,7 @@ module sdr_egress_tb;
     process::self().srandom(seed);
 
     for (int unsigned ctx = 0; ctx < NCTX; ctx++) begin
-      credits[ctx] = CREDITS;
+      credits[ctx] = ctx_credits(ctx);
       prev_stalled[ctx] = 1'b0;
     end
     setup(test_name);

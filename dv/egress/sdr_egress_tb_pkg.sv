@@ -15,7 +15,11 @@ package sdr_egress_tb_pkg;
   localparam int unsigned NPORT = TB_CFG.num_ports;
   localparam int unsigned NCTX = TB_CFG.num_ctx;
   localparam int unsigned CPU_CTX = 2 * TB_CFG.cpu_port;
-  localparam int unsigned CREDITS = TB_CFG.eg_fifo_beats;
+  // egress FIFO depth and credits of a context, smaller on 1 GbE ports
+  function automatic int unsigned ctx_credits(int unsigned x);
+    if (x != TB_CFG.num_ctx - 1 && !TB_CFG.port_10g[x/2]) return TB_CFG.eg_fifo_beats_1g;
+    return TB_CFG.eg_fifo_beats;
+  endfunction
 
   typedef byte unsigned byte_q_t[$];
   typedef sdr_rd_beat_t rd_beat_q_t[$];
