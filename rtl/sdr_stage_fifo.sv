@@ -46,6 +46,7 @@ module sdr_stage_fifo
   logic pop;
   logic ram_read;
   logic [CNT_W-1:0] kept;
+  logic [CNT_W-1:0] tail_after_pop;
   logic [CNT_W-1:0] drop_count;
   logic [CNT_W-1:0] ram_drop;
   logic out_dropped;
@@ -69,9 +70,13 @@ module sdr_stage_fifo
   // the RAM hold entries that the drop has to count.
   assign ram_read = (ram_count_q != '0) && (!out_valid_q || out_ready_i) && !drop_i;
 
-  // drop the youngest entries, RAM first, then the output register
+  // The tail counts entries behind the last marker that are still stored,
+  // so a consumer that pops past the marker cannot make it overflow.
   assign kept = count_q - CNT_W'(pop);
-  assign drop_count = (tail_q < kept) ? tail_q : kept;
+  assign tail_after_pop = tail_q - CNT_W'(pop && (tail_q == count_q));
+
+  // drop the youngest entries, RAM first, then the output register
+  assign drop_count = tail_after_pop;
   assign ram_drop = (drop_count < ram_count_q) ? drop_count : ram_count_q;
   assign out_dropped = drop_count > ram_count_q;
 
@@ -92,7 +97,9 @@ module sdr_stage_fifo
     end else begin
       if (push) begin
         wr_ptr_q <= ptr_next(wr_ptr_q);
-        tail_q   <= in_i.marker ? '0 : tail_q + CNT_W'(1);
+        tail_q   <= in_i.marker ? '0 : tail_after_pop + CNT_W'(1);
+      end else begin
+        tail_q <= tail_after_pop;
       end
       if (ram_read) begin
         rd_ptr_q <= ptr_next(rd_ptr_q);
@@ -166,6 +173,10 @@ module sdr_stage_fifo
   a_counts :
   assert property (@(posedge clk) disable iff (!rst_n) count_q == ram_count_q + CNT_W'(out_valid_q))
   else $error("sdr_stage_fifo: count and storage disagree");
+
+  a_tail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_q <= count_q)
+  else $error("sdr_stage_fifo: more tail entries than stored");
 
   a_owned_range :
   assert property (@(posedge clk) disable iff (!rst_n) owned_q <= count_q)
