@@ -41,6 +41,8 @@ class sdr_tb_frame;
   sdr_tb_outcome                          outcomes     [$];
   bit                 [SDR_MAX_PORTS-1:0] delivered;
   bit                 [SDR_MAX_PORTS-1:0] stored;
+  bit                                     handle_valid;
+  bit                 [ SDR_HANDLE_W-1:0] handle;
 
   function new();
     id = next_id++;

@@ -118,5 +118,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_commit_drain.svh"
   `include "sdr_tb_test_reset_cut.svh"
   `include "sdr_tb_test_reset_fence.svh"
+  `include "sdr_tb_test_sid.svh"
 
 endpackage

@@ -169,13 +169,17 @@ class sdr_tb_scoreboard;
 
     // egress side and CPU metadata
     if (port == TB_CPU) begin
-      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok || user.handle_valid) begin
+      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok ||
+          user.handle_valid != frame.handle_valid || user.handle != frame.handle) begin
         report.fail($sformatf(
-                    "%s reached the CPU with src_port %0d, reason %s, handle_valid %0b",
+                    "%s reached the CPU with src_port %0d, reason %s, handle %0b/%0d, expected %0b/%0d",
                     frame.describe(),
                     user.src_port,
                     user.reason.name(),
-                    user.handle_valid
+                    user.handle_valid,
+                    user.handle,
+                    frame.handle_valid,
+                    frame.handle
                     ));
         return;
       end

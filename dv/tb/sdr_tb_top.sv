@@ -170,6 +170,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "sid": begin
+        sdr_tb_test_sid t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
