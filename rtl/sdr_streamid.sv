@@ -96,16 +96,15 @@ module sdr_streamid
   // data bits 62:61 and above 72 are not part of an entry
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic sdr_sid_entry_t entry_of(input logic [SDR_TBL_DATA_W-1:0] data);
-    return
-    '{
-        valid: data[63],
-        handle: data[72:64],
-        source: data[60],
-        vid: data[59:48],
-        mac: data[47:0]
-    }
-    ;
+    sdr_sid_entry_t entry;
+    entry.valid  = data[63];
+    entry.handle = data[72:64];
+    entry.source = data[60];
+    entry.vid    = data[59:48];
+    entry.mac    = data[47:0];
+    return entry;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [SDR_TBL_DATA_W-1:0] data_of(input sdr_sid_entry_t entry);
     logic [SDR_TBL_DATA_W-1:0] data;
@@ -169,10 +168,10 @@ module sdr_streamid
   logic desc_fifo_ready;
   logic desc_head_valid;
   cdesc_t desc_head;
-  logic res_push;
-  result_t res_in;
-  logic res_valid;
-  result_t res_head;
+  logic result_push;
+  result_t result_in;
+  logic result_valid;
+  result_t result_head;
   logic out_pop;
   logic key_valid_q;
 
@@ -201,52 +200,52 @@ module sdr_streamid
   sdr_fifo #(
       .T    (result_t),
       .DEPTH(DESC_DEPTH)
-  ) u_res_fifo (
+  ) u_result_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (res_push),
+      .in_valid_i (result_push),
       .in_ready_o (),
-      .in_data_i  (res_in),
-      .out_valid_o(res_valid),
+      .in_data_i  (result_in),
+      .out_valid_o(result_valid),
       .out_ready_i(out_pop),
-      .out_data_o (res_head),
+      .out_data_o (result_head),
       .count_o    ()
   );
 
   always_comb begin
     out_o = desc_head;
-    out_o.stream.handle_valid = res_head.handle_valid;
-    out_o.stream.handle = res_head.handle;
+    out_o.stream.handle_valid = result_head.handle_valid;
+    out_o.stream.handle = result_head.handle;
   end
-  assign out_valid_o = res_valid;
+  assign out_valid_o = result_valid;
 
   // ===========================================================================
   // Key, hash and CAM compare
   // ===========================================================================
 
   front_t key_q;
-  logic hs_valid_q;
-  hashed_t hs_q;
-  logic hs_load;
-  logic hs_release;
+  logic hash_valid_q;
+  hashed_t hash_q;
+  logic hash_load;
+  logic hash_release;
 
-  assign hs_load = key_valid_q && (!hs_valid_q || hs_release);
+  assign hash_load = key_valid_q && (!hash_valid_q || hash_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_valid_q <= 1'b0;
-      hs_valid_q  <= 1'b0;
+      key_valid_q  <= 1'b0;
+      hash_valid_q <= 1'b0;
     end else begin
       if (desc_push) begin
         key_valid_q <= 1'b1;
-      end else if (hs_load) begin
+      end else if (hash_load) begin
         key_valid_q <= 1'b0;
       end
-      if (hs_load) begin
-        hs_valid_q <= 1'b1;
-      end else if (hs_release) begin
-        hs_valid_q <= 1'b0;
+      if (hash_load) begin
+        hash_valid_q <= 1'b1;
+      end else if (hash_release) begin
+        hash_valid_q <= 1'b0;
       end
     end
   end
@@ -261,8 +260,8 @@ module sdr_streamid
           sa: in_i.desc.sa
       };
     end
-    if (hs_load) begin
-      hs_q <= '{
+    if (hash_load) begin
+      hash_q <= '{
           token: key_q.token,
           bypass: key_q.bypass,
           vid: key_q.vid,
@@ -316,41 +315,41 @@ module sdr_streamid
   logic sa_issue;
   logic da_done_q;
   logic [GAP_W-1:0] gap_q;
-  logic lk_read;
-  logic [SET_W-1:0] lk_set;
+  logic lookup_read;
+  logic [SET_W-1:0] lookup_set;
   logic hrd_pend_q;
   logic [INDEX_W-1:0] hrd_index_q;
   logic hrd_issue;
   logic hrd_cam;
-  logic cm_write;
-  logic cm_cam;
+  logic commit_write;
+  logic commit_cam;
   logic pipe_empty;
-  logic r1_valid_q;
-  logic r2_valid_q;
+  logic compare_valid_q;
+  logic select_valid_q;
 
   // A descriptor reads the DA set and then the SA set in the next cycle.
   // Issues are spaced by the descriptor interval, so host reads always find
   // free slots.
-  assign da_issue = (mode_q == MODE_RUN) && hs_valid_q && !hs_q.token && !da_done_q &&
+  assign da_issue = (mode_q == MODE_RUN) && hash_valid_q && !hash_q.token && !da_done_q &&
       (gap_q == '0);
   assign sa_issue = da_done_q;
-  assign hs_release = sa_issue || commit_end;
-  assign lk_read = (da_issue || sa_issue) && !hs_q.bypass;
-  assign lk_set = sa_issue ? hs_q.sa_set : hs_q.da_set;
+  assign hash_release = sa_issue || commit_end;
+  assign lookup_read = (da_issue || sa_issue) && !hash_q.bypass;
+  assign lookup_set = sa_issue ? hash_q.sa_set : hash_q.da_set;
 
   // the token waits for the lookups ahead of it before the tables change
-  assign pipe_empty = !da_done_q && !r1_valid_q && !r2_valid_q;
-  assign commit_start = (mode_q == MODE_RUN) && hs_valid_q && hs_q.token && pipe_empty;
+  assign pipe_empty = !da_done_q && !compare_valid_q && !select_valid_q;
+  assign commit_start = (mode_q == MODE_RUN) && hash_valid_q && hash_q.token && pipe_empty;
 
   assign hrd_ready_o = init_done_q && !hrd_pend_q;
   assign hrd_cam = 32'(hrd_index_q) >= SET_ENTRIES;
   assign hrd_issue = hrd_pend_q && (mode_q != MODE_INIT) && !da_issue && !sa_issue;
 
   // host reads go ahead of commit writes, which only costs the commit a cycle
-  assign cm_cam = 32'(stage_head.index) >= SET_ENTRIES;
-  assign cm_write = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker && !hrd_issue;
+  assign commit_cam = 32'(stage_head.index) >= SET_ENTRIES;
+  assign commit_write = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker && !hrd_issue;
   assign commit_end = (mode_q == MODE_COMMIT) && stage_head_valid && stage_head.marker;
-  assign stage_pop = cm_write || commit_end;
+  assign stage_pop = commit_write || commit_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,14 +390,14 @@ module sdr_streamid
   ) u_cam (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cmp_load_i(hs_load),
+      .cmp_load_i(hash_load),
       .vid_i     (key_q.vid),
       .da_i      (key_q.da),
       .sa_i      (key_q.sa),
       .enc_sa_i  (sa_issue),
       .found_o   (cam_found),
       .handle_o  (cam_handle),
-      .wr_valid_i(cm_write && cm_cam),
+      .wr_valid_i(commit_write && commit_cam),
       .wr_index_i(stage_head.index[CAM_W-1:0]),
       .wr_entry_i(stage_head.entry),
       .rd_index_i(hrd_index_q[CAM_W-1:0]),
@@ -419,18 +418,18 @@ module sdr_streamid
     for (int w = 0; w < WAYS; w++) begin
       ram_req[w]   = 1'b0;
       ram_we[w]    = 1'b0;
-      ram_addr[w]  = lk_set;
+      ram_addr[w]  = lookup_set;
       ram_wdata[w] = '0;
       if (mode_q == MODE_INIT) begin
         ram_req[w]  = 1'b1;
         ram_we[w]   = 1'b1;
         ram_addr[w] = init_set_q;
-      end else if (lk_read) begin
+      end else if (lookup_read) begin
         ram_req[w] = 1'b1;
       end else if (hrd_issue && !hrd_cam && (hrd_index_q[WAY_W-1:0] == WAY_W'(w))) begin
         ram_req[w]  = 1'b1;
         ram_addr[w] = hrd_index_q[WAY_W+:SET_W];
-      end else if (cm_write && !cm_cam && (stage_head.index[WAY_W-1:0] == WAY_W'(w))) begin
+      end else if (commit_write && !commit_cam && (stage_head.index[WAY_W-1:0] == WAY_W'(w))) begin
         ram_req[w]   = 1'b1;
         ram_we[w]    = 1'b1;
         ram_addr[w]  = stage_head.index[WAY_W+:SET_W];
@@ -463,74 +462,74 @@ module sdr_streamid
   // ===========================================================================
 
   // stage 1: RAM data, way compare
-  logic r1_sa_q;
-  logic r1_bypass_q;
-  logic [SDR_VID_W-1:0] r1_vid_q;
-  logic [SDR_MAC_W-1:0] r1_mac_q;
-  logic r1_cam_found_q;
-  logic [SDR_HANDLE_W-1:0] r1_cam_handle_q;
-  logic [WAYS-1:0] r1_way_hit;
+  logic compare_sa_q;
+  logic compare_bypass_q;
+  logic [SDR_VID_W-1:0] compare_vid_q;
+  logic [SDR_MAC_W-1:0] compare_mac_q;
+  logic compare_cam_found_q;
+  logic [SDR_HANDLE_W-1:0] compare_cam_handle_q;
+  logic [WAYS-1:0] compare_way_hit;
 
   // stage 2: way choice and DA over SA
-  logic r2_sa_q;
-  logic [WAYS-1:0] r2_way_hit_q;
-  logic [WAYS-1:0][SDR_HANDLE_W-1:0] r2_way_handle_q;
-  logic r2_cam_found_q;
-  logic [SDR_HANDLE_W-1:0] r2_cam_handle_q;
-  logic r2_found;
-  logic [SDR_HANDLE_W-1:0] r2_handle;
+  logic select_sa_q;
+  logic [WAYS-1:0] select_way_hit_q;
+  logic [WAYS-1:0][SDR_HANDLE_W-1:0] select_way_handle_q;
+  logic select_cam_found_q;
+  logic [SDR_HANDLE_W-1:0] select_cam_handle_q;
+  logic select_found;
+  logic [SDR_HANDLE_W-1:0] select_handle;
   logic da_found_q;
   logic [SDR_HANDLE_W-1:0] da_handle_q;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      r1_way_hit[w] = !r1_bypass_q && ram_rdata[w].valid && (ram_rdata[w].source == r1_sa_q) &&
-          (ram_rdata[w].vid == r1_vid_q) && (ram_rdata[w].mac == r1_mac_q);
+      compare_way_hit[w] = !compare_bypass_q && ram_rdata[w].valid && (ram_rdata[w].source == compare_sa_q) &&
+          (ram_rdata[w].vid == compare_vid_q) && (ram_rdata[w].mac == compare_mac_q);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid_q <= 1'b0;
-      r2_valid_q <= 1'b0;
+      compare_valid_q <= 1'b0;
+      select_valid_q  <= 1'b0;
     end else begin
-      r1_valid_q <= da_issue || sa_issue;
-      r2_valid_q <= r1_valid_q;
+      compare_valid_q <= da_issue || sa_issue;
+      select_valid_q  <= compare_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (da_issue || sa_issue) begin
-      r1_sa_q         <= sa_issue;
-      r1_bypass_q     <= hs_q.bypass;
-      r1_vid_q        <= hs_q.vid;
-      r1_mac_q        <= sa_issue ? hs_q.sa : hs_q.da;
-      r1_cam_found_q  <= cam_found && !hs_q.bypass;
-      r1_cam_handle_q <= cam_handle;
+      compare_sa_q         <= sa_issue;
+      compare_bypass_q     <= hash_q.bypass;
+      compare_vid_q        <= hash_q.vid;
+      compare_mac_q        <= sa_issue ? hash_q.sa : hash_q.da;
+      compare_cam_found_q  <= cam_found && !hash_q.bypass;
+      compare_cam_handle_q <= cam_handle;
     end
-    if (r1_valid_q) begin
-      r2_sa_q         <= r1_sa_q;
-      r2_way_hit_q    <= r1_way_hit;
-      r2_cam_found_q  <= r1_cam_found_q;
-      r2_cam_handle_q <= r1_cam_handle_q;
+    if (compare_valid_q) begin
+      select_sa_q         <= compare_sa_q;
+      select_way_hit_q    <= compare_way_hit;
+      select_cam_found_q  <= compare_cam_found_q;
+      select_cam_handle_q <= compare_cam_handle_q;
       for (int w = 0; w < WAYS; w++) begin
-        r2_way_handle_q[w] <= ram_rdata[w].handle;
+        select_way_handle_q[w] <= ram_rdata[w].handle;
       end
     end
-    if (r2_valid_q && !r2_sa_q) begin
-      da_found_q  <= r2_found;
-      da_handle_q <= r2_handle;
+    if (select_valid_q && !select_sa_q) begin
+      da_found_q  <= select_found;
+      da_handle_q <= select_handle;
     end
   end
 
   // a set hit wins over the CAM, and the lowest way wins within the set
   always_comb begin
-    r2_found  = r2_cam_found_q;
-    r2_handle = r2_cam_handle_q;
+    select_found  = select_cam_found_q;
+    select_handle = select_cam_handle_q;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      if (r2_way_hit_q[w]) begin
-        r2_found  = 1'b1;
-        r2_handle = r2_way_handle_q[w];
+      if (select_way_hit_q[w]) begin
+        select_found  = 1'b1;
+        select_handle = select_way_handle_q[w];
       end
     end
   end
@@ -540,19 +539,19 @@ module sdr_streamid
   // ===========================================================================
 
   always_comb begin
-    res_push = 1'b0;
-    res_in   = '0;
+    result_push = 1'b0;
+    result_in   = '0;
     if (commit_end) begin
-      res_push     = 1'b1;
-      res_in.token = 1'b1;
-    end else if (r2_valid_q && r2_sa_q) begin
-      res_push = 1'b1;
+      result_push     = 1'b1;
+      result_in.token = 1'b1;
+    end else if (select_valid_q && select_sa_q) begin
+      result_push = 1'b1;
       if (da_found_q) begin
-        res_in.handle_valid = 1'b1;
-        res_in.handle       = da_handle_q;
-      end else if (r2_found) begin
-        res_in.handle_valid = 1'b1;
-        res_in.handle       = r2_handle;
+        result_in.handle_valid = 1'b1;
+        result_in.handle       = da_handle_q;
+      end else if (select_found) begin
+        result_in.handle_valid = 1'b1;
+        result_in.handle       = select_handle;
       end
     end
   end
@@ -561,31 +560,31 @@ module sdr_streamid
   // Host read response
   // ===========================================================================
 
-  logic h1_valid_q;
-  logic h1_cam_q;
-  logic [WAY_W-1:0] h1_way_q;
-  sdr_sid_entry_t h1_cam_entry_q;
+  logic hrd_stage_valid_q;
+  logic hrd_stage_cam_q;
+  logic [WAY_W-1:0] hrd_stage_way_q;
+  sdr_sid_entry_t hrd_stage_entry_q;
   logic hrd_rsp_valid_q;
   sdr_sid_entry_t hrd_rsp_entry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h1_valid_q      <= 1'b0;
-      hrd_rsp_valid_q <= 1'b0;
+      hrd_stage_valid_q <= 1'b0;
+      hrd_rsp_valid_q   <= 1'b0;
     end else begin
-      h1_valid_q      <= hrd_issue;
-      hrd_rsp_valid_q <= h1_valid_q;
+      hrd_stage_valid_q <= hrd_issue;
+      hrd_rsp_valid_q   <= hrd_stage_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (hrd_issue) begin
-      h1_cam_q       <= hrd_cam;
-      h1_way_q       <= hrd_index_q[WAY_W-1:0];
-      h1_cam_entry_q <= cam_rd_entry;
+      hrd_stage_cam_q   <= hrd_cam;
+      hrd_stage_way_q   <= hrd_index_q[WAY_W-1:0];
+      hrd_stage_entry_q <= cam_rd_entry;
     end
-    if (h1_valid_q) begin
-      hrd_rsp_entry_q <= h1_cam_q ? h1_cam_entry_q : ram_rdata[h1_way_q];
+    if (hrd_stage_valid_q) begin
+      hrd_rsp_entry_q <= hrd_stage_cam_q ? hrd_stage_entry_q : ram_rdata[hrd_stage_way_q];
     end
   end
 
@@ -602,13 +601,13 @@ module sdr_streamid
 `ifndef SYNTHESIS
   a_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lk_read, hrd_issue && !hrd_cam, cm_write && !cm_cam}
-  ) && !((mode_q == MODE_INIT) && (lk_read || hrd_issue || cm_write)))
+      {lookup_read, hrd_issue && !hrd_cam, commit_write && !commit_cam}
+  ) && !((mode_q == MODE_INIT) && (lookup_read || hrd_issue || commit_write)))
   else $error("sdr_streamid: two accesses to the way RAMs in one cycle");
 
   a_result_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid |-> desc_head_valid && (res_head.token == desc_head.desc.token))
+      result_valid |-> desc_head_valid && (result_head.token == desc_head.desc.token))
   else $error("sdr_streamid: result out of step with its descriptor");
 
   a_commit_quiet :
