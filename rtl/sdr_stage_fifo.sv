@@ -122,6 +122,13 @@ module sdr_stage_fifo
   // two-port wrapper. Its read register is the output stage.
   logic [W-1:0] wdata;
   logic [W-1:0] rdata;
+  logic [PTR_W-1:0] waddr;
+  logic [PTR_W-1:0] raddr;
+
+  // Pointers past the depth are folded to 0. They occur only in random
+  // state before the first reset, which would otherwise address past the RAM.
+  assign waddr = (32'(wr_ptr_q) < DEPTH) ? wr_ptr_q : '0;
+  assign raddr = (32'(rd_ptr_q) < DEPTH) ? rd_ptr_q : '0;
 
   assign wdata = W'(in_i);
   assign out_o = T'(rdata);
@@ -136,10 +143,10 @@ module sdr_stage_fifo
     ) u_ram (
         .clk    (clk),
         .we_i   (push),
-        .waddr_i(wr_ptr_q),
+        .waddr_i(waddr),
         .wdata_i(wdata[LO+:SW]),
         .re_i   (ram_read),
-        .raddr_i(rd_ptr_q),
+        .raddr_i(raddr),
         .rdata_o(rdata[LO+:SW])
     );
   end
