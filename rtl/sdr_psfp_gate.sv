@@ -140,6 +140,7 @@ module sdr_psfp_gate
   logic [GATES-1:0] bad_clr;
   logic [GATES-1:0] takeover;
   logic [GATES-1:0] refill;
+  logic [GATES-1:0] rebuild;
   logic [GATES-1:0] refilled;
   logic [GATES-1:0] realigned;
   logic [GATES-1:0] change_taken;
@@ -161,8 +162,7 @@ module sdr_psfp_gate
       pending_q <= (pending_q | (commit_i.latch ? written_q : '0)) & ~cancel_set & ~refilled;
       bad_q <= (bad_q | bad_set) & ~bad_clr;
       oper_bank_q <= oper_bank_q ^ takeover;
-      // a cancel after the change time entered the record rebuilds it
-      stale_q <= now_i.step ? '1 : (stale_q & ~realigned) | (cancel_set & ~change_q);
+      stale_q <= now_i.step ? '1 : (stale_q & ~realigned) | rebuild;
       change_q <= (change_q | (commit_i.done ? pending_q & ~change_q : '0)) & ~cancel_set &
           ~change_taken;
     end
@@ -438,6 +438,7 @@ module sdr_psfp_gate
       .oper_bank_i   (oper_bank_q),
       .cancel_i      (cancel_set),
       .refill_o      (refill),
+      .rebuild_o     (rebuild),
       .takeover_o    (takeover),
       .refilled_o    (refilled),
       .realigned_o   (realigned),

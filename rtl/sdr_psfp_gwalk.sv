@@ -25,6 +25,7 @@ module sdr_psfp_gwalk
     input  logic            [     GATES-1:0] oper_bank_i,
     input  logic            [     GATES-1:0] cancel_i,
     output logic            [     GATES-1:0] refill_o,
+    output logic            [     GATES-1:0] rebuild_o,
     output logic            [     GATES-1:0] takeover_o,
     output logic            [     GATES-1:0] refilled_o,
     output logic            [     GATES-1:0] realigned_o,
@@ -299,6 +300,10 @@ module sdr_psfp_gwalk
   end
 
   assign refill_o = refill_q;
+
+  // a cancel after the change time is known rebuilds the record, which may
+  // already hold states of the cancelled list
+  assign rebuild_o = cancel_i & tc_valid_q;
   assign takeover_o = refill_set;
   assign refilled_o = refill_clr;
   assign cc_want = change_i | recalc_q;

@@ -245,29 +245,51 @@ module sdr_psfp_tb;
   logic [63:0] gate_tc;
   logic [63:0] gate_cycle;
   gentry_m gate_list[$];
+  // a second list takes over at gate_tc2, after the first one is stretched
+  // or cut there by the cycle-time extension rule of 8.7
+  bit gate2_on = 1'b0;
+  logic [63:0] gate_ext;
+  logic [63:0] gate_tc2;
+  logic [63:0] gate_cycle2;
+  gentry_m gate_list2[$];
   // frames with rx_sched in this window may meet a realigning gate
   logic [63:0] free_from = '1;
   logic [63:0] free_to = '0;
 
+  function automatic void list_state(input gentry_m list[$], input logic [63:0] cycle,
+                                     input logic [63:0] pos, output bit open, output bit ipv_valid,
+                                     output int unsigned ipv);
+    logic [63:0] start;
+    start = 0;
+    foreach (list[i]) begin
+      if (pos >= start && (pos < start + list[i].interval || i == list.size() - 1)) begin
+        open = list[i].open;
+        ipv_valid = list[i].ipv_valid;
+        ipv = list[i].ipv;
+        return;
+      end
+      start += list[i].interval;
+    end
+  endfunction
+
   function automatic void gate_state(input int unsigned gate, input logic [63:0] t, output bit open,
                                      output bit ipv_valid, output int unsigned ipv);
-    logic [63:0] pos;
-    logic [63:0] start;
+    logic [63:0] last_start;
     open = 1'b1;
     ipv_valid = 1'b0;
     ipv = 0;
     if (gate != model_gate || !gate_on || t < gate_tc) return;
-    pos   = (t - gate_tc) % gate_cycle;
-    start = 0;
-    foreach (gate_list[i]) begin
-      if (pos >= start && (pos < start + gate_list[i].interval || i == gate_list.size() - 1)) begin
-        open = gate_list[i].open;
-        ipv_valid = gate_list[i].ipv_valid;
-        ipv = gate_list[i].ipv;
-        return;
-      end
-      start += gate_list[i].interval;
+    if (gate2_on && t >= gate_tc2) begin
+      list_state(gate_list2, gate_cycle2, (t - gate_tc2) % gate_cycle2, open, ipv_valid, ipv);
+      return;
     end
+    last_start = gate_tc + ((gate2_on ? gate_tc2 : t) - gate_tc) / gate_cycle * gate_cycle;
+    if (gate2_on && t >= last_start && gate_tc2 - last_start < gate_ext && last_start > gate_tc) begin
+      // stretched: the entry in force before the last boundary holds
+      list_state(gate_list, gate_cycle, gate_cycle - 1, open, ipv_valid, ipv);
+      return;
+    end
+    list_state(gate_list, gate_cycle, (t - gate_tc) % gate_cycle, open, ipv_valid, ipv);
   endfunction
 
   // 6.2 in order
@@ -783,6 +805,7 @@ module sdr_psfp_tb;
     // the cycle cuts the last entry short
     gate_cycle -= gate_list[$].interval / 2;
     ureg_expect(1'b1, gate_reg(model_gate, 'h04), list_len, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    gate_ext = 0;
     ureg_expect(1'b1, gate_reg(model_gate, 'h08), 5_000, SDR_UREG_OK, 1'b0, 1'b0, '0);
     ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
     repeat (2) @(posedge clk);
@@ -791,6 +814,14 @@ module sdr_psfp_tb;
       errors++;
     end
     ureg_expect(1'b1, gate_reg(model_gate, 'h08), gate_cycle, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    unique case ($urandom_range(
+        0, 2
+    ))
+      0: gate_ext = 0;
+      1: gate_ext = gate_cycle / 2;
+      default: gate_ext = gate_cycle;
+    endcase
+    ureg_expect(1'b1, gate_reg(model_gate, 'h0C), gate_ext, SDR_UREG_OK, 1'b0, 1'b0, '0);
     repeat (2) @(posedge clk);
     if (bank_stat.bad_bank !== 1'b0) begin
       $error("bad_bank high for a good bank");
@@ -810,6 +841,7 @@ module sdr_psfp_tb;
     repeat (3) @(posedge clk);
     gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0001);
     ureg_expect(1'b1, gate_reg(model_gate, 'h0C), 7, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, list_reg(0, model_gate, 0, 0), 1, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
     gate_frames(20, 40);
     done_time = now.sched;
     commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
@@ -850,6 +882,56 @@ module sdr_psfp_tb;
     free_to   = '0;
     while (now.sched < gate_tc + 5 * gate_cycle) gate_frames(1, 200);
     wait_idle();
+
+    // a cancelled change leaves the running list alone
+    ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h2, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h4C), 1, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0000);
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: now.sched};
+    @(posedge clk);
+    commit <= '0;
+    while (now.sched < gate_tc + 7 * gate_cycle) gate_frames(1, 200);
+    wait_idle();
+
+    // a second list replaces the first under its extension
+    list_len = $urandom_range(1, 4);
+    gate_list2.delete();
+    gate_cycle2 = 0;
+    for (int i = 0; i < list_len; i++) begin
+      e.open = $urandom_range(0, 1);
+      e.ipv_valid = $urandom_range(0, 1);
+      e.ipv = $urandom_range(0, 7);
+      e.interval = $urandom_range(10_000, 30_000);
+      gate_list2.push_back(e);
+      gate_cycle2 += e.interval;
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 1), e.interval, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 0), {e.ipv[2:0], e.ipv_valid, 3'b000, e.open},
+                  SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+    ureg_expect(1'b1, gate_reg(model_gate, 'h04), list_len, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h08), gate_cycle2, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    ref_time = done_time + 64'(CFG.config_change_lead_ns);
+    gate_tc2 = ((ref_time + gate_cycle2 - 1) / gate_cycle2) * gate_cycle2;
+    gate2_on = 1'b1;
+    @(posedge clk);
+    commit <= '0;
+    $display("gate %0d: second list of %0d entries, cycle %0d ns, change at %0d, extension %0d",
+             model_gate, list_len, gate_cycle2, gate_tc2, gate_ext);
+    while (now.sched < gate_tc2 + 3 * gate_cycle2) gate_frames(1, 150);
+    wait_idle();
+    gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0000);
+    ureg_expect(1'b0, gate_reg(model_gate, 'h28), '0, SDR_UREG_OK, 1'b0, 1'b1, gate_cycle2);
     $display("gate test: %0d steps, %0d frames met a realigning gate after the step", steps_seen,
              realign_seen);
   endtask
