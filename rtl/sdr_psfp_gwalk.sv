@@ -68,15 +68,20 @@ module sdr_psfp_gwalk
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
   localparam logic [31:0] LEAD_NS = 32'(CFG.config_change_lead_ns);
 
-  // List position at t_after of the record. fresh marks a position in the
-  // admin bank (the list that takes over), and tc_at counts the record edges
-  // between it and the change time (2 at t_after, 1 at t_next).
+  // List position at t_after of the record, and the n_ copy at t_next, from
+  // which a change time that comes late recomputes the next interval. fresh
+  // marks a position in the admin bank (the list that takes over), and tc_at
+  // places the change time in the record (2 at t_after, 1 at t_next).
   typedef struct packed {
     logic still;
     logic fresh;
     logic [1:0] tc_at;
     logic [SG_ENTRY_W-1:0] entry;
     logic [SDR_TIME_W-1:0] cycle_end;
+    logic n_still;
+    logic n_fresh;
+    logic [SG_ENTRY_W-1:0] n_entry;
+    logic [SDR_TIME_W-1:0] n_cycle_end;
   } front_t;
 
   localparam front_t FRONT_STILL = '{
@@ -84,7 +89,11 @@ module sdr_psfp_gwalk
       fresh: 1'b0,
       tc_at: '0,
       entry: '0,
-      cycle_end: '1
+      cycle_end: '1,
+      n_still: 1'b1,
+      n_fresh: 1'b0,
+      n_entry: '0,
+      n_cycle_end: '1
   };
 
   typedef enum logic [5:0] {
@@ -116,8 +125,10 @@ module sdr_psfp_gwalk
     W_T_AP,
     W_T_APRD,
     W_T_CAP,
-    W_T_AFT,
     W_T_NXT,
+    W_T_OPRD,
+    W_T_OPCAP,
+    W_T_EXT,
     W_T_STILL,
     W_T_FR,
     W_T_WRITE,
@@ -408,6 +419,7 @@ module sdr_psfp_gwalk
   logic [SG_ENTRY_W:0] walk_next;
   logic walk_last;
   logic take_now;
+  logic t_stretch;
   logic fsm_lr;
   logic cc_store;
   // a realignment reads the cycle time and list length of its parameters
@@ -467,8 +479,8 @@ module sdr_psfp_gwalk
         ap_req_o = front_q.fresh;
         op_req_o = !front_q.fresh;
       end
-      W_A_ENTRD: fsm_lr = !front_q.still;
-      W_A_TCRD, W_T_READ: tc_req_o = 1'b1;
+      W_A_ENTRD:                     fsm_lr = !front_q.still;
+      W_A_TCRD, W_T_READ:            tc_req_o = 1'b1;
       W_A_NEWP, W_T_APRD, W_TAKE_RD: ap_req_o = 1'b1;
       W_CC_PARAM: begin
         ap_req_o = !cc_align_q;
@@ -482,12 +494,19 @@ module sdr_psfp_gwalk
         if (state_q == W_A_WRITE) begin
           rec_wdata_o = rec_adv;
           fr_wdata    = front_out;
+        end else begin
+          // these records end short, so both positions are the same
+          fr_wdata.n_still     = front_new_q.still;
+          fr_wdata.n_fresh     = front_new_q.fresh;
+          fr_wdata.n_entry     = front_new_q.entry;
+          fr_wdata.n_cycle_end = front_new_q.cycle_end;
         end
       end
       W_TAKE_WR: begin
         op_req_o = 1'b1;
         op_we_o  = 1'b1;
       end
+      W_T_OPRD:                      op_req_o = 1'b1;
       W_CC_STORE: begin
         tc_req_o = cc_store;
         tc_we_o  = 1'b1;
@@ -532,15 +551,29 @@ module sdr_psfp_gwalk
       rec_adv.t_after = bound_q;
     end
     front_out = front_new_q;
+    if (short_q) begin
+      front_out.n_still     = front_q.n_still;
+      front_out.n_fresh     = front_q.n_fresh;
+      front_out.n_entry     = front_q.n_entry;
+      front_out.n_cycle_end = front_q.n_cycle_end;
+    end else begin
+      front_out.n_still     = front_q.still;
+      front_out.n_fresh     = front_q.fresh;
+      front_out.n_entry     = front_q.entry;
+      front_out.n_cycle_end = front_q.cycle_end;
+    end
     if (take_q) begin
       front_out.tc_at = 2'd2;
-    end else if (!short_q && front_q.tc_at != '0) begin
+    end else if (short_q) begin
+      front_out.tc_at = (front_q.tc_at == 2'd2) ? 2'd1 : front_q.tc_at;
+    end else if (front_q.tc_at != '0) begin
       front_out.tc_at = front_q.tc_at - 2'd1;
     end else begin
       front_out.tc_at = front_q.tc_at;
     end
     if (take_now) begin
-      front_out.fresh = 1'b0;
+      front_out.fresh   = 1'b0;
+      front_out.n_fresh = 1'b0;
     end
   end
 
@@ -652,24 +685,30 @@ module sdr_psfp_gwalk
       end
       W_T_CAP: begin
         alu_go  = 1'b1;
-        alu_a   = front_q.still ? tc_q : rec_q.t_after;
+        alu_a   = front_q.still ? tc_q : rec_q.t_next;
         alu_b   = front_q.still ? rec_q.t_cur : tc_q;
         alu_sub = 1'b1;
-        alu_ret = front_q.still ? W_T_STILL : W_T_AFT;
+        alu_ret = front_q.still ? W_T_STILL : W_T_NXT;
       end
-      W_T_AFT: begin
+      W_T_NXT: begin
         alu_go  = alu_ge;
+        alu_a   = tc_q;
+        alu_b   = rec_q.t_cur;
+        alu_sub = 1'b1;
+        alu_ret = W_T_STILL;
+      end
+      W_T_OPCAP: begin
+        alu_go  = 1'b1;
         alu_a   = tc_q;
         alu_b   = rec_q.t_next;
         alu_sub = 1'b1;
-        alu_ret = W_T_NXT;
+        alu_ret = W_T_EXT;
       end
-      W_T_NXT: begin
-        alu_go  = 1'b1;
+      W_T_EXT: begin
+        alu_go  = t_stretch;
         alu_a   = tc_q;
-        alu_b   = alu_ge ? SDR_TIME_W'(new_param_q.cycle) : rec_q.t_cur;
-        alu_sub = !alu_ge;
-        alu_ret = alu_ge ? W_T_FR : W_T_STILL;
+        alu_b   = SDR_TIME_W'(new_param_q.cycle);
+        alu_ret = W_T_FR;
       end
       W_T_STILL: begin
         alu_go  = 1'b1;
@@ -741,9 +780,6 @@ module sdr_psfp_gwalk
       tc_valid_clr[gate_q] = 1'b1;
     end
     if (state_q == W_T_WRITE && rec_gnt_i) begin
-      tc_new_clr[gate_q] = 1'b1;
-    end
-    if (state_q == W_T_AFT && !alu_ge) begin
       tc_new_clr[gate_q] = 1'b1;
     end
     if (state_q == W_CC_STORE && cc_store && tc_gnt_i) begin
@@ -917,7 +953,8 @@ module sdr_psfp_gwalk
                 fresh: front_q.fresh,
                 tc_at: '0,
                 entry: front_q.entry + SG_ENTRY_W'(1),
-                cycle_end: front_q.cycle_end
+                cycle_end: front_q.cycle_end,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -927,7 +964,8 @@ module sdr_psfp_gwalk
                 fresh: front_q.fresh,
                 tc_at: '0,
                 entry: '0,
-                cycle_end: alu_sum_q
+                cycle_end: alu_sum_q,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -943,7 +981,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b1,
                 tc_at: '0,
                 entry: '0,
-                cycle_end: new_param_q.enable ? alu_sum_q : '1
+                cycle_end: new_param_q.enable ? alu_sum_q : '1,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -986,13 +1025,53 @@ module sdr_psfp_gwalk
               state_q <= W_T_CAP;
             end
           end
-          W_T_CAP: new_param_q <= ap_rdata_i;
-          W_T_AFT: state_q <= W_IDLE;
+          W_T_CAP:   new_param_q <= ap_rdata_i;
           W_T_NXT: begin
-            // Tc within the next interval cuts it, earlier Tc empties it
-            if (alu_ge) begin
+            if (!alu_ge && front_q.n_entry == '0 && !front_q.n_still && !front_q.n_fresh) begin
+              state_q <= W_T_OPRD;
+            end else if (!alu_ge) begin
+              rec_q.t_after <= rec_q.t_next;
+              front_new_q <= '{
+                  still: front_q.n_still,
+                  fresh: front_q.n_fresh,
+                  tc_at: '0,
+                  entry: front_q.n_entry,
+                  cycle_end: front_q.n_cycle_end,
+                  n_still: front_q.n_still,
+                  n_fresh: front_q.n_fresh,
+                  n_entry: front_q.n_entry,
+                  n_cycle_end: front_q.n_cycle_end
+              };
+              state_q <= W_T_WRITE;
+            end
+          end
+          // a cycle of the old list starts at t_next, which the extension
+          // may skip by stretching the current interval to Tc
+          W_T_OPRD: begin
+            if (op_gnt_i) begin
+              state_q <= W_T_OPCAP;
+            end
+          end
+          W_T_OPCAP: param_q <= op_rdata_i;
+          W_T_EXT: begin
+            if (t_stretch) begin
+              rec_q.t_next  <= tc_q;
               rec_q.t_after <= tc_q;
-              t_at_q        <= 2'd2;
+              t_at_q        <= 2'd1;
+            end else begin
+              rec_q.t_after <= rec_q.t_next;
+              front_new_q <= '{
+                  still: front_q.n_still,
+                  fresh: front_q.n_fresh,
+                  tc_at: '0,
+                  entry: front_q.n_entry,
+                  cycle_end: front_q.n_cycle_end,
+                  n_still: front_q.n_still,
+                  n_fresh: front_q.n_fresh,
+                  n_entry: front_q.n_entry,
+                  n_cycle_end: front_q.n_cycle_end
+              };
+              state_q <= W_T_WRITE;
             end
           end
           W_T_STILL: begin
@@ -1006,7 +1085,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b1,
                 tc_at: t_at_q,
                 entry: '0,
-                cycle_end: new_param_q.enable ? alu_sum_q : '1
+                cycle_end: new_param_q.enable ? alu_sum_q : '1,
+                default: '0
             };
             state_q <= W_T_WRITE;
           end
@@ -1076,7 +1156,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b0,
                 tc_at: '0,
                 entry: walk_entry_q + SG_ENTRY_W'(1),
-                cycle_end: cycle_end_q
+                cycle_end: cycle_end_q,
+                default: '0
             };
             if (alu_ge) begin
               start_q      <= bound_q;

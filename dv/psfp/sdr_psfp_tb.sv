@@ -250,6 +250,7 @@ module sdr_psfp_tb;
   bit gate2_on = 1'b0;
   logic [63:0] gate_ext;
   logic [63:0] gate_tc2;
+  logic [63:0] gate_done2;
   logic [63:0] gate_cycle2;
   gentry_m gate_list2[$];
   // frames with rx_sched in this window may meet a realigning gate
@@ -284,7 +285,8 @@ module sdr_psfp_tb;
       return;
     end
     last_start = gate_tc + ((gate2_on ? gate_tc2 : t) - gate_tc) / gate_cycle * gate_cycle;
-    if (gate2_on && t >= last_start && gate_tc2 - last_start < gate_ext && last_start > gate_tc) begin
+    if (gate2_on && t >= last_start && gate_tc2 - last_start < gate_ext && last_start > gate_tc &&
+        last_start > gate_done2) begin
       // stretched: the entry in force before the last boundary holds
       list_state(gate_list, gate_cycle, gate_cycle - 1, open, ipv_valid, ipv);
       return;
@@ -919,11 +921,26 @@ module sdr_psfp_tb;
     @(posedge clk);
     commit <= '0;
     repeat (3) @(posedge clk);
-    done_time = now.sched;
-    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
-    ref_time = done_time + 64'(CFG.config_change_lead_ns);
-    gate_tc2 = ((ref_time + gate_cycle2 - 1) / gate_cycle2) * gate_cycle2;
-    gate2_on = 1'b1;
+    // The walker knows Tc at most 2,048 cycles after the commit, so a cycle
+    // of the old list that starts before then may be stretched or not. The
+    // commit is placed so that no such boundary occurs.
+    forever begin
+      logic [63:0] last_start;
+      done_time  = now.sched + 64'(ns_per_cycle);
+      ref_time   = done_time + 64'(CFG.config_change_lead_ns);
+      gate_tc2   = ((ref_time + gate_cycle2 - 1) / gate_cycle2) * gate_cycle2;
+      last_start = gate_tc + (gate_tc2 - gate_tc) / gate_cycle * gate_cycle;
+      if (!(last_start > done_time - 64'(2 * ns_per_cycle) &&
+            last_start <= done_time + 64'(2048 * ns_per_cycle)))
+        break;
+      @(posedge clk);
+    end
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: now.sched};
+    done_time  = now.sched;
+    ref_time   = done_time + 64'(CFG.config_change_lead_ns);
+    gate_tc2   = ((ref_time + gate_cycle2 - 1) / gate_cycle2) * gate_cycle2;
+    gate_done2 = done_time;
+    gate2_on   = 1'b1;
     @(posedge clk);
     commit <= '0;
     $display("gate %0d: second list of %0d entries, cycle %0d ns, change at %0d, extension %0d",
