@@ -860,15 +860,16 @@ module sdr_psfp_gwalk
             vis_low_ge_q <= now_i.sched[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
             if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
               state_q <= W_IDLE;
-            end else if (tc_new_q[gate_q]) begin
-              state_q <= W_T_READ;
             end else begin
               state_q <= W_V_CMP;
             end
           end
+          // a new change time waits until the record is current
           W_V_CMP: begin
             if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q) begin
               state_q <= W_A_PARAM;
+            end else if (tc_new_q[gate_q]) begin
+              state_q <= W_T_READ;
             end else begin
               state_q <= W_IDLE;
             end
