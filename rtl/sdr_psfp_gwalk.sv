@@ -431,13 +431,17 @@ module sdr_psfp_gwalk
   front_t front_out;
 
   // a result is kept only if no step came and the gate still wants it
-  assign cc_store   = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
+  assign cc_store = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
 
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
-  assign walk_next  = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
-  assign walk_last  = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
-  assign take_now   = !short_q && (front_q.tc_at == 2'd1);
+  assign walk_next = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
+  assign walk_last = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
+  assign take_now = !short_q && (front_q.tc_at == 2'd1);
+
+  // Tc - t_next < OPER_CYCLE_EXT, with t_next a cycle start of the old list
+  assign t_stretch  = (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0) &&
+      (alu_sum_q[HALF_W-1:0] < param_q.ext);
 
   // ===========================================================================
   // RAM requests
