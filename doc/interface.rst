@@ -396,6 +396,13 @@ be at least 10,000 ns, a descriptor reaches the gate at most 4,096 cycles
 (7.1 us) after its last beat, and the gate walker refreshes every record
 within 2,048 cycles (3.6 us) of a change.
 
+A gate that realigns after a time step runs its oper list as if from its base
+time, so the cycle that holds the new schedule time is B + k x C of the oper
+list, also when that lies before the change time at which the list took over.
+The realigned record starts at the start of the interval that holds the
+schedule time of the realignment, and a frame with an earlier rx_sched is
+dropped as GATE_REALIGN.
+
 6.4 Meters
 ----------
 
@@ -617,6 +624,14 @@ oper list within 1,024 cycles. GATE_STATUS.PENDING stays high from the commit
 request until then, and writes to the bank return SLVERR (BANK_LATCHED) while
 it is high. GATE_CMD.CANCEL clears PENDING and the latch at once, and the old
 list runs on. A cancel with no change pending has no effect.
+
+A stream gate knows its change time at most 2,048 cycles after COMMIT_TIME.
+The extension rule applies to every boundary B_j later than that. A boundary
+B_j between COMMIT_TIME and that point may be stretched or cut (free), and one
+at or before COMMIT_TIME has already started its cycle, which is cut at Tc. A
+cancel of a stream gate change after COMMIT_TIME rebuilds the gate record,
+and frames that meet the gate in the next 2,048 cycles may be dropped as
+GATE_REALIGN (free).
 
 8.8 Time steps
 --------------
@@ -1030,7 +1045,9 @@ Id   Name              Counts
 
 Stream filter f has the counters at 0x18000 + f x 0x40 + id x 8 listed below.
 Ids 6 and 7 are unmapped. These are statistics. The drop counter of every drop
-is the port counter of section 12.
+is the port counter of section 12. A frame reaches filter h when it carries
+handle h, is not CPU-directed and was not dropped before. A filter with VALID
+= 0 counts such a frame as MATCHING and PASSING.
 
 ===  ================  ==========================================================
 Id   Name              Counts
