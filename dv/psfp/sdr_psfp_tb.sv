@@ -128,7 +128,11 @@ module sdr_psfp_tb;
   } meter_m;
 
   filter_m flt[FILTERS];
-  meter_m  mtr[ METERS];
+  meter_m mtr[METERS];
+  // A meter made valid takes the monotonic time at which the unit applies the
+  // commit, which the ports do not show. Until a frame has updated it, no
+  // later commit rewrites it, so its buckets are full and that time is moot.
+  bit fresh_unused[METERS];
 
   typedef struct {
     sdr_cdesc_t desc;
@@ -202,6 +206,7 @@ module sdr_psfp_tb;
     logic [127:0] cap_e;
     logic [127:0] n;
     int colour;
+    fresh_unused[index] = 1'b0;
     dt = (t > mtr[index].last) ? 128'(t - mtr[index].last) : '0;
     if (t > mtr[index].last) mtr[index].last = t;
     cap_c = 128'(mtr[index].cbs) * 8 * 1_000_000;
@@ -358,9 +363,10 @@ module sdr_psfp_tb;
     cap_e = 128'(m.ebs) * 8 * 1_000_000;
     // several writes to one index in a commit act as the last one alone
     if (m.valid && !mtr_before[index].valid) begin
-      m.tc   = cap_c;
-      m.te   = cap_e;
+      m.tc = cap_c;
+      m.te = cap_e;
       m.last = mono;
+      fresh_unused[index] = 1'b1;
     end else begin
       m.tc   = (mtr_before[index].tc > cap_c) ? cap_c : mtr_before[index].tc;
       m.te   = (mtr_before[index].te > cap_e) ? cap_e : mtr_before[index].te;
@@ -715,6 +721,7 @@ module sdr_psfp_tb;
         nm  = random_meter();
         idx = $urandom_range(0, METERS - 1);
         if (!fresh_meters_allowed && nm.valid && !mtr[idx].valid) nm.valid = 1'b0;
+        if (fresh_unused[idx]) continue;
         stage_put(1'b0, SDR_TBL_METER, idx, meter_data(nm));
         m.push_back(nm);
         mi.push_back(idx);
