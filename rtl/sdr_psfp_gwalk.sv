@@ -67,6 +67,10 @@ module sdr_psfp_gwalk
 
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
   localparam logic [31:0] LEAD_NS = 32'(CFG.config_change_lead_ns);
+  // A record may advance before its current interval ends, once t_after is
+  // this close and the current interval began longer ago than any descriptor
+  // can be old, so a short interval cut at a change time is never missed.
+  localparam logic [31:0] AHEAD_NS = 32'd8_000;
 
   // List position at t_after of the record, and the n_ copy at t_next, from
   // which a change time that comes late recomputes the next interval. fresh
@@ -274,6 +278,24 @@ module sdr_psfp_gwalk
   end
 
   // ===========================================================================
+  // Schedule time ahead and behind, added in two halves
+  // ===========================================================================
+
+  logic [HALF_W:0] ahead_low_q;
+  logic [HALF_W:0] behind_low_q;
+  logic [HALF_W-1:0] now_high_q;
+  logic [SDR_TIME_W-1:0] ahead_q;
+  logic [SDR_TIME_W-1:0] behind_q;
+
+  always_ff @(posedge clk) begin
+    ahead_low_q  <= {1'b0, now_i.sched[HALF_W-1:0]} + {1'b0, AHEAD_NS};
+    behind_low_q <= {1'b0, now_i.sched[HALF_W-1:0]} - {1'b0, AHEAD_NS};
+    now_high_q   <= now_i.sched[SDR_TIME_W-1:HALF_W];
+    ahead_q      <= {now_high_q + HALF_W'(ahead_low_q[HALF_W]), ahead_low_q[HALF_W-1:0]};
+    behind_q     <= {now_high_q - HALF_W'(behind_low_q[HALF_W]), behind_low_q[HALF_W-1:0]};
+  end
+
+  // ===========================================================================
   // Per-gate flags
   // ===========================================================================
 
@@ -409,6 +431,9 @@ module sdr_psfp_gwalk
   logic vis_high_gt_q;
   logic vis_high_eq_q;
   logic vis_low_ge_q;
+  logic [1:0] ahead_high_gt_q;
+  logic [1:0] ahead_high_eq_q;
+  logic [1:0] ahead_low_ge_q;
   logic cc_pend_q;
   logic cc_res_q;
   logic cc_align_q;
@@ -862,6 +887,19 @@ module sdr_psfp_gwalk
             vis_high_gt_q <= now_i.sched[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_high_eq_q <= now_i.sched[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_low_ge_q <= now_i.sched[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
+            // ahead >= t_after and behind >= t_cur
+            ahead_high_gt_q <= {
+              behind_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
+              ahead_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
+            };
+            ahead_high_eq_q <= {
+              behind_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
+              ahead_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
+            };
+            ahead_low_ge_q <= {
+              behind_q[HALF_W-1:0] >= rec_rdata_i.t_cur[HALF_W-1:0],
+              ahead_q[HALF_W-1:0] >= rec_rdata_i.t_after[HALF_W-1:0]
+            };
             if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
               state_q <= W_IDLE;
             end else begin
@@ -870,7 +908,9 @@ module sdr_psfp_gwalk
           end
           // a new change time waits until the record is current
           W_V_CMP: begin
-            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q) begin
+            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q ||
+                (&(ahead_high_gt_q | (ahead_high_eq_q & ahead_low_ge_q)) &&
+                 rec_q.t_after != '1)) begin
               state_q <= W_A_PARAM;
             end else if (tc_new_q[gate_q]) begin
               state_q <= W_T_READ;
