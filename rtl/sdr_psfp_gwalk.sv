@@ -25,6 +25,7 @@ module sdr_psfp_gwalk
     input  logic            [     GATES-1:0] oper_bank_i,
     input  logic            [     GATES-1:0] cancel_i,
     output logic            [     GATES-1:0] refill_o,
+    output logic            [     GATES-1:0] rebuild_o,
     output logic            [     GATES-1:0] takeover_o,
     output logic            [     GATES-1:0] refilled_o,
     output logic            [     GATES-1:0] realigned_o,
@@ -66,16 +67,25 @@ module sdr_psfp_gwalk
 
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
   localparam logic [31:0] LEAD_NS = 32'(CFG.config_change_lead_ns);
+  // A record may advance before its current interval ends, once t_after is
+  // this close and the current interval began longer ago than any descriptor
+  // can be old, so a short interval cut at a change time is never missed.
+  localparam logic [31:0] AHEAD_NS = 32'd8_000;
 
-  // List position at t_after of the record. fresh marks a position in the
-  // admin bank (the list that takes over), and tc_at counts the record edges
-  // between it and the change time (2 at t_after, 1 at t_next).
+  // List position at t_after of the record, and the n_ copy at t_next, from
+  // which a change time that comes late recomputes the next interval. fresh
+  // marks a position in the admin bank (the list that takes over), and tc_at
+  // places the change time in the record (2 at t_after, 1 at t_next).
   typedef struct packed {
     logic still;
     logic fresh;
     logic [1:0] tc_at;
     logic [SG_ENTRY_W-1:0] entry;
     logic [SDR_TIME_W-1:0] cycle_end;
+    logic n_still;
+    logic n_fresh;
+    logic [SG_ENTRY_W-1:0] n_entry;
+    logic [SDR_TIME_W-1:0] n_cycle_end;
   } front_t;
 
   localparam front_t FRONT_STILL = '{
@@ -83,7 +93,11 @@ module sdr_psfp_gwalk
       fresh: 1'b0,
       tc_at: '0,
       entry: '0,
-      cycle_end: '1
+      cycle_end: '1,
+      n_still: 1'b1,
+      n_fresh: 1'b0,
+      n_entry: '0,
+      n_cycle_end: '1
   };
 
   typedef enum logic [5:0] {
@@ -115,8 +129,10 @@ module sdr_psfp_gwalk
     W_T_AP,
     W_T_APRD,
     W_T_CAP,
-    W_T_AFT,
     W_T_NXT,
+    W_T_OPRD,
+    W_T_OPCAP,
+    W_T_EXT,
     W_T_STILL,
     W_T_FR,
     W_T_WRITE,
@@ -262,6 +278,24 @@ module sdr_psfp_gwalk
   end
 
   // ===========================================================================
+  // Schedule time ahead and behind, added in two halves
+  // ===========================================================================
+
+  logic [HALF_W:0] ahead_low_q;
+  logic [HALF_W:0] behind_low_q;
+  logic [HALF_W-1:0] now_high_q;
+  logic [SDR_TIME_W-1:0] ahead_q;
+  logic [SDR_TIME_W-1:0] behind_q;
+
+  always_ff @(posedge clk) begin
+    ahead_low_q  <= {1'b0, now_i.sched[HALF_W-1:0]} + {1'b0, AHEAD_NS};
+    behind_low_q <= {1'b0, now_i.sched[HALF_W-1:0]} - {1'b0, AHEAD_NS};
+    now_high_q   <= now_i.sched[SDR_TIME_W-1:HALF_W];
+    ahead_q      <= {now_high_q + HALF_W'(ahead_low_q[HALF_W]), ahead_low_q[HALF_W-1:0]};
+    behind_q     <= {now_high_q - HALF_W'(behind_low_q[HALF_W]), behind_low_q[HALF_W-1:0]};
+  end
+
+  // ===========================================================================
   // Per-gate flags
   // ===========================================================================
 
@@ -299,6 +333,10 @@ module sdr_psfp_gwalk
   end
 
   assign refill_o = refill_q;
+
+  // a cancel after the change time is known rebuilds the record, which may
+  // already hold states of the cancelled list
+  assign rebuild_o = cancel_i & tc_valid_q;
   assign takeover_o = refill_set;
   assign refilled_o = refill_clr;
   assign cc_want = change_i | recalc_q;
@@ -393,6 +431,9 @@ module sdr_psfp_gwalk
   logic vis_high_gt_q;
   logic vis_high_eq_q;
   logic vis_low_ge_q;
+  logic [1:0] ahead_high_gt_q;
+  logic [1:0] ahead_high_eq_q;
+  logic [1:0] ahead_low_ge_q;
   logic cc_pend_q;
   logic cc_res_q;
   logic cc_align_q;
@@ -403,6 +444,7 @@ module sdr_psfp_gwalk
   logic [SG_ENTRY_W:0] walk_next;
   logic walk_last;
   logic take_now;
+  logic t_stretch;
   logic fsm_lr;
   logic cc_store;
   // a realignment reads the cycle time and list length of its parameters
@@ -414,13 +456,17 @@ module sdr_psfp_gwalk
   front_t front_out;
 
   // a result is kept only if no step came and the gate still wants it
-  assign cc_store   = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
+  assign cc_store = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
 
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
-  assign walk_next  = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
-  assign walk_last  = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
-  assign take_now   = !short_q && (front_q.tc_at == 2'd1);
+  assign walk_next = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
+  assign walk_last = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
+  assign take_now = !short_q && (front_q.tc_at == 2'd1);
+
+  // Tc - t_next < OPER_CYCLE_EXT, with t_next a cycle start of the old list
+  assign t_stretch  = (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0) &&
+      (alu_sum_q[HALF_W-1:0] < param_q.ext);
 
   // ===========================================================================
   // RAM requests
@@ -462,8 +508,8 @@ module sdr_psfp_gwalk
         ap_req_o = front_q.fresh;
         op_req_o = !front_q.fresh;
       end
-      W_A_ENTRD: fsm_lr = !front_q.still;
-      W_A_TCRD, W_T_READ: tc_req_o = 1'b1;
+      W_A_ENTRD:                     fsm_lr = !front_q.still;
+      W_A_TCRD, W_T_READ:            tc_req_o = 1'b1;
       W_A_NEWP, W_T_APRD, W_TAKE_RD: ap_req_o = 1'b1;
       W_CC_PARAM: begin
         ap_req_o = !cc_align_q;
@@ -477,12 +523,19 @@ module sdr_psfp_gwalk
         if (state_q == W_A_WRITE) begin
           rec_wdata_o = rec_adv;
           fr_wdata    = front_out;
+        end else begin
+          // these records end short, so both positions are the same
+          fr_wdata.n_still     = front_new_q.still;
+          fr_wdata.n_fresh     = front_new_q.fresh;
+          fr_wdata.n_entry     = front_new_q.entry;
+          fr_wdata.n_cycle_end = front_new_q.cycle_end;
         end
       end
       W_TAKE_WR: begin
         op_req_o = 1'b1;
         op_we_o  = 1'b1;
       end
+      W_T_OPRD:                      op_req_o = 1'b1;
       W_CC_STORE: begin
         tc_req_o = cc_store;
         tc_we_o  = 1'b1;
@@ -527,15 +580,29 @@ module sdr_psfp_gwalk
       rec_adv.t_after = bound_q;
     end
     front_out = front_new_q;
+    if (short_q) begin
+      front_out.n_still     = front_q.n_still;
+      front_out.n_fresh     = front_q.n_fresh;
+      front_out.n_entry     = front_q.n_entry;
+      front_out.n_cycle_end = front_q.n_cycle_end;
+    end else begin
+      front_out.n_still     = front_q.still;
+      front_out.n_fresh     = front_q.fresh;
+      front_out.n_entry     = front_q.entry;
+      front_out.n_cycle_end = front_q.cycle_end;
+    end
     if (take_q) begin
       front_out.tc_at = 2'd2;
-    end else if (!short_q && front_q.tc_at != '0) begin
+    end else if (short_q) begin
+      front_out.tc_at = (front_q.tc_at == 2'd2) ? 2'd1 : front_q.tc_at;
+    end else if (front_q.tc_at != '0) begin
       front_out.tc_at = front_q.tc_at - 2'd1;
     end else begin
       front_out.tc_at = front_q.tc_at;
     end
     if (take_now) begin
-      front_out.fresh = 1'b0;
+      front_out.fresh   = 1'b0;
+      front_out.n_fresh = 1'b0;
     end
   end
 
@@ -647,24 +714,30 @@ module sdr_psfp_gwalk
       end
       W_T_CAP: begin
         alu_go  = 1'b1;
-        alu_a   = front_q.still ? tc_q : rec_q.t_after;
+        alu_a   = front_q.still ? tc_q : rec_q.t_next;
         alu_b   = front_q.still ? rec_q.t_cur : tc_q;
         alu_sub = 1'b1;
-        alu_ret = front_q.still ? W_T_STILL : W_T_AFT;
+        alu_ret = front_q.still ? W_T_STILL : W_T_NXT;
       end
-      W_T_AFT: begin
+      W_T_NXT: begin
         alu_go  = alu_ge;
+        alu_a   = tc_q;
+        alu_b   = rec_q.t_cur;
+        alu_sub = 1'b1;
+        alu_ret = W_T_STILL;
+      end
+      W_T_OPCAP: begin
+        alu_go  = 1'b1;
         alu_a   = tc_q;
         alu_b   = rec_q.t_next;
         alu_sub = 1'b1;
-        alu_ret = W_T_NXT;
+        alu_ret = W_T_EXT;
       end
-      W_T_NXT: begin
-        alu_go  = 1'b1;
+      W_T_EXT: begin
+        alu_go  = t_stretch;
         alu_a   = tc_q;
-        alu_b   = alu_ge ? SDR_TIME_W'(new_param_q.cycle) : rec_q.t_cur;
-        alu_sub = !alu_ge;
-        alu_ret = alu_ge ? W_T_FR : W_T_STILL;
+        alu_b   = SDR_TIME_W'(new_param_q.cycle);
+        alu_ret = W_T_FR;
       end
       W_T_STILL: begin
         alu_go  = 1'b1;
@@ -736,9 +809,6 @@ module sdr_psfp_gwalk
       tc_valid_clr[gate_q] = 1'b1;
     end
     if (state_q == W_T_WRITE && rec_gnt_i) begin
-      tc_new_clr[gate_q] = 1'b1;
-    end
-    if (state_q == W_T_AFT && !alu_ge) begin
       tc_new_clr[gate_q] = 1'b1;
     end
     if (state_q == W_CC_STORE && cc_store && tc_gnt_i) begin
@@ -817,17 +887,33 @@ module sdr_psfp_gwalk
             vis_high_gt_q <= now_i.sched[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_high_eq_q <= now_i.sched[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_low_ge_q <= now_i.sched[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
+            // ahead >= t_after and behind >= t_cur
+            ahead_high_gt_q <= {
+              behind_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
+              ahead_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
+            };
+            ahead_high_eq_q <= {
+              behind_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
+              ahead_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
+            };
+            ahead_low_ge_q <= {
+              behind_q[HALF_W-1:0] >= rec_rdata_i.t_cur[HALF_W-1:0],
+              ahead_q[HALF_W-1:0] >= rec_rdata_i.t_after[HALF_W-1:0]
+            };
             if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
               state_q <= W_IDLE;
-            end else if (tc_new_q[gate_q]) begin
-              state_q <= W_T_READ;
             end else begin
               state_q <= W_V_CMP;
             end
           end
+          // a new change time waits until the record is current
           W_V_CMP: begin
-            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q) begin
+            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q ||
+                (&(ahead_high_gt_q | (ahead_high_eq_q & ahead_low_ge_q)) &&
+                 rec_q.t_after != '1)) begin
               state_q <= W_A_PARAM;
+            end else if (tc_new_q[gate_q]) begin
+              state_q <= W_T_READ;
             end else begin
               state_q <= W_IDLE;
             end
@@ -912,7 +998,8 @@ module sdr_psfp_gwalk
                 fresh: front_q.fresh,
                 tc_at: '0,
                 entry: front_q.entry + SG_ENTRY_W'(1),
-                cycle_end: front_q.cycle_end
+                cycle_end: front_q.cycle_end,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -922,7 +1009,8 @@ module sdr_psfp_gwalk
                 fresh: front_q.fresh,
                 tc_at: '0,
                 entry: '0,
-                cycle_end: alu_sum_q
+                cycle_end: alu_sum_q,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -938,7 +1026,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b1,
                 tc_at: '0,
                 entry: '0,
-                cycle_end: new_param_q.enable ? alu_sum_q : '1
+                cycle_end: new_param_q.enable ? alu_sum_q : '1,
+                default: '0
             };
             state_q <= W_A_WRITE;
           end
@@ -981,13 +1070,53 @@ module sdr_psfp_gwalk
               state_q <= W_T_CAP;
             end
           end
-          W_T_CAP: new_param_q <= ap_rdata_i;
-          W_T_AFT: state_q <= W_IDLE;
+          W_T_CAP:   new_param_q <= ap_rdata_i;
           W_T_NXT: begin
-            // Tc within the next interval cuts it, earlier Tc empties it
-            if (alu_ge) begin
+            if (!alu_ge && front_q.n_entry == '0 && !front_q.n_still && !front_q.n_fresh) begin
+              state_q <= W_T_OPRD;
+            end else if (!alu_ge) begin
+              rec_q.t_after <= rec_q.t_next;
+              front_new_q <= '{
+                  still: front_q.n_still,
+                  fresh: front_q.n_fresh,
+                  tc_at: '0,
+                  entry: front_q.n_entry,
+                  cycle_end: front_q.n_cycle_end,
+                  n_still: front_q.n_still,
+                  n_fresh: front_q.n_fresh,
+                  n_entry: front_q.n_entry,
+                  n_cycle_end: front_q.n_cycle_end
+              };
+              state_q <= W_T_WRITE;
+            end
+          end
+          // a cycle of the old list starts at t_next, which the extension
+          // may skip by stretching the current interval to Tc
+          W_T_OPRD: begin
+            if (op_gnt_i) begin
+              state_q <= W_T_OPCAP;
+            end
+          end
+          W_T_OPCAP: param_q <= op_rdata_i;
+          W_T_EXT: begin
+            if (t_stretch) begin
+              rec_q.t_next  <= tc_q;
               rec_q.t_after <= tc_q;
-              t_at_q        <= 2'd2;
+              t_at_q        <= 2'd1;
+            end else begin
+              rec_q.t_after <= rec_q.t_next;
+              front_new_q <= '{
+                  still: front_q.n_still,
+                  fresh: front_q.n_fresh,
+                  tc_at: '0,
+                  entry: front_q.n_entry,
+                  cycle_end: front_q.n_cycle_end,
+                  n_still: front_q.n_still,
+                  n_fresh: front_q.n_fresh,
+                  n_entry: front_q.n_entry,
+                  n_cycle_end: front_q.n_cycle_end
+              };
+              state_q <= W_T_WRITE;
             end
           end
           W_T_STILL: begin
@@ -1001,7 +1130,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b1,
                 tc_at: t_at_q,
                 entry: '0,
-                cycle_end: new_param_q.enable ? alu_sum_q : '1
+                cycle_end: new_param_q.enable ? alu_sum_q : '1,
+                default: '0
             };
             state_q <= W_T_WRITE;
           end
@@ -1071,7 +1201,8 @@ module sdr_psfp_gwalk
                 fresh: 1'b0,
                 tc_at: '0,
                 entry: walk_entry_q + SG_ENTRY_W'(1),
-                cycle_end: cycle_end_q
+                cycle_end: cycle_end_q,
+                default: '0
             };
             if (alu_ge) begin
               start_q      <= bound_q;
