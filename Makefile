@@ -22,7 +22,7 @@ VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
-.PHONY: all lint test elab mutants synth clean
+.PHONY: all lint test elab mutants model synth clean
 
 all: lint test elab
 
@@ -90,6 +90,24 @@ elab-%:
 
 mutants:
 	scripts/run_mutants $(BUILD) $(JOBS) dv/mutants/table.tsv
+
+# ============================================================================
+# Murphi models (not part of CI)
+# ============================================================================
+
+RUMUR       ?= rumur
+MODELS      := frer_recovery frer_pipeline
+RUMUR_FLAGS_frer_recovery := --deadlock-detection stuck
+
+model: $(addprefix model-,$(MODELS))
+
+model-%: dv/model/%.m
+	@command -v $(RUMUR) >/dev/null || { echo "model: $(RUMUR) not found (Debian package rumur)"; exit 1; }
+	mkdir -p $(BUILD)/model
+	$(RUMUR) --threads 1 $(RUMUR_FLAGS_$*) --output $(BUILD)/model/$*.c $<
+	$(CC) -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	$(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { tail -n 40 $(BUILD)/model/$*.log; exit 1; }
+	@grep -A1 "State Space Explored" $(BUILD)/model/$*.log | tail -n 1
 
 # ============================================================================
 # Synthesis and pre-placement timing (not part of CI)

@@ -1,0 +1,240 @@
+// =============================================================================
+// sdr_frer_scan.sv : reset timeout scan and latent error test
+// =============================================================================
+
+module sdr_frer_scan
+  import sdr_pkg::*;
+  import sdr_frer_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // read issued last cycle, its words arrive now
+    input  logic                         data_valid_i,
+    input  logic       [FRER_FUNC_W-1:0] func_i,
+    input  logic                         busy_i,
+    input  frer_func_t                   word_i,
+    input  frer_scan_t                   scan_word_i,
+    input  logic       [ SDR_TIME_W-1:0] mono_i,
+    input  logic       [  FRER_MS_W-1:0] ms_i,
+    // take-any flags of the function at the decision
+    output logic       [FRER_FUNC_W-1:0] decide_func_o,
+    input  logic                         decide_take_i,
+    // expiry, visible to frames from the next cycle
+    output logic                         expire_o,
+    // latent test result and the new baselines
+    output logic                         latent_valid_o,
+    output logic                         latent_error_o,
+    output logic       [FRER_FUNC_W-1:0] latent_func_o,
+    output frer_scan_t                   latent_word_o,
+    output logic                         busy_o
+);
+
+  // ===========================================================================
+  // Stage 0: words
+  // ===========================================================================
+
+  logic s0_valid_q;
+  logic [FRER_FUNC_W-1:0] s0_func_q;
+  logic s0_busy_q;
+  // the scan reads the timeout, the latent fields and the counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  frer_func_t s0_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  frer_scan_t s0_scan_q;
+  logic [SDR_TIME_W-1:0] s0_mono_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= data_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid_i) begin
+      s0_func_q <= func_i;
+      s0_busy_q <= busy_i;
+      s0_word_q <= word_i;
+      s0_scan_q <= scan_word_i;
+      s0_mono_q <= mono_i;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: differences
+  // ===========================================================================
+
+  logic s1_valid_q;
+  logic [FRER_FUNC_W-1:0] s1_func_q;
+  logic s1_busy_q;
+  logic s1_timeout_on_q;
+  logic s1_take_q;
+  logic [32:0] s1_diff_lo_q;
+  logic [31:0] s1_mono_hi_q;
+  logic [31:0] s1_last_hi_q;
+  logic [FRER_TIMEOUT_NS_W-1:0] s1_timeout_ns_q;
+  logic [FRER_COUNT_W-1:0] s1_passed_q;
+  logic [FRER_COUNT_W-1:0] s1_discarded_q;
+  logic [FRER_COUNT_W-1:0] s1_passed_delta_q;
+  logic [FRER_COUNT_W-1:0] s1_discarded_delta_q;
+  logic [FRER_PATHS_W-1:0] s1_paths_q;
+  logic [15:0] s1_latent_diff_q;
+  logic s1_test_q;
+  logic [FRER_MS_W-1:0] s1_next_due_q;
+
+  logic [FRER_MS_W-1:0] ms_since_due;
+  assign ms_since_due = ms_i - s0_scan_q.due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid_q) begin
+      s1_func_q <= s0_func_q;
+      s1_busy_q <= s0_busy_q;
+      s1_timeout_on_q <= s0_word_q.valid && (s0_word_q.reset_timeout != '0);
+      s1_take_q <= s0_word_q.take_any;
+      s1_diff_lo_q <= {1'b0, s0_mono_q[31:0]} - {1'b0, s0_word_q.last_pass[31:0]};
+      s1_mono_hi_q <= s0_mono_q[63:32];
+      s1_last_hi_q <= s0_word_q.last_pass[63:32];
+      s1_timeout_ns_q <= frer_timeout_ns(s0_word_q.reset_timeout);
+      s1_passed_q <= s0_word_q.passed;
+      s1_discarded_q <= s0_word_q.discarded;
+      s1_passed_delta_q <= s0_word_q.passed - s0_scan_q.passed_base;
+      s1_discarded_delta_q <= s0_word_q.discarded - s0_scan_q.discarded_base;
+      s1_paths_q <= s0_word_q.paths - FRER_PATHS_W'(1);
+      s1_latent_diff_q <= s0_word_q.latent_diff;
+      s1_test_q            <= s0_word_q.valid && s0_word_q.latent_en &&
+          (s0_word_q.latent_period != '0) && !ms_since_due[FRER_MS_W-1];
+      s1_next_due_q <= s0_scan_q.due + FRER_MS_W'(s0_word_q.latent_period);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: high difference and (PATHS - 1) x P
+  // ===========================================================================
+
+  logic s2_valid_q;
+  logic [FRER_FUNC_W-1:0] s2_func_q;
+  logic s2_busy_q;
+  logic s2_timeout_on_q;
+  logic s2_take_q;
+  logic [31:0] s2_diff_hi_q;
+  logic s2_lo_ge_q;
+  logic [1:0] s2_timeout_hi_q;
+  logic [FRER_COUNT_W+FRER_PATHS_W-1:0] s2_product_q;
+  frer_scan_t s2_latent_q;
+  logic [FRER_COUNT_W-1:0] s2_discarded_delta_q;
+  logic [15:0] s2_latent_diff_q;
+  logic s2_test_q;
+
+  logic [FRER_COUNT_W+FRER_PATHS_W-1:0] product;
+
+  always_comb begin
+    product = '0;
+    for (int b = 0; b < FRER_PATHS_W; b++) begin
+      if (s1_paths_q[b]) begin
+        product = product + ((FRER_COUNT_W + FRER_PATHS_W)'(s1_passed_delta_q) << b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_func_q <= s1_func_q;
+      s2_busy_q <= s1_busy_q;
+      s2_timeout_on_q <= s1_timeout_on_q;
+      s2_take_q <= s1_take_q;
+      s2_diff_hi_q <= s1_mono_hi_q - s1_last_hi_q - 32'(s1_diff_lo_q[32]);
+      s2_lo_ge_q <= s1_diff_lo_q[31:0] >= s1_timeout_ns_q[31:0];
+      s2_timeout_hi_q <= s1_timeout_ns_q[33:32];
+      s2_product_q <= product;
+      s2_latent_q <= '{
+          passed_base: s1_passed_q,
+          discarded_base: s1_discarded_q,
+          due: s1_next_due_q
+      };
+      s2_discarded_delta_q <= s1_discarded_delta_q;
+      s2_latent_diff_q <= s1_latent_diff_q;
+      s2_test_q <= s1_test_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: expiry decision and D
+  // ===========================================================================
+
+  // A function that a frame has read and not yet written is left alone. That
+  // frame checks the timeout itself, and the next visit catches the rest.
+  logic elapsed;
+
+  assign elapsed = !s2_diff_hi_q[31] && ((s2_diff_hi_q > 32'(s2_timeout_hi_q)) ||
+                   ((s2_diff_hi_q == 32'(s2_timeout_hi_q)) && s2_lo_ge_q));
+  assign decide_func_o = s2_func_q;
+  assign expire_o = s2_valid_q && !s2_busy_q && s2_timeout_on_q && !s2_take_q && !decide_take_i &&
+      elapsed;
+
+  localparam int unsigned D_W = FRER_COUNT_W + FRER_PATHS_W + 1;
+
+  logic s3_valid_q;
+  logic [FRER_FUNC_W-1:0] s3_func_q;
+  logic signed [D_W-1:0] s3_d_q;
+  logic [15:0] s3_latent_diff_q;
+  frer_scan_t s3_latent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && s2_test_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_func_q        <= s2_func_q;
+      s3_d_q           <= $signed(D_W'(s2_product_q)) - $signed(D_W'(s2_discarded_delta_q));
+      s3_latent_diff_q <= s2_latent_diff_q;
+      s3_latent_q      <= s2_latent_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: latent error
+  // ===========================================================================
+
+  logic [D_W-1:0] magnitude;
+
+  assign magnitude = s3_d_q[D_W-1] ? D_W'(-s3_d_q) : D_W'(s3_d_q);
+
+  assign latent_valid_o = s3_valid_q;
+  assign latent_error_o = magnitude > D_W'(s3_latent_diff_q);
+  assign latent_func_o = s3_func_q;
+  assign latent_word_o = s3_latent_q;
+  assign busy_o = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !s0_valid_q)
+  else $error("sdr_frer_scan: scan reads in consecutive cycles");
+`endif
+
+endmodule
