@@ -557,8 +557,11 @@ module sdr_frer
   frer_func_t cm_word_q;
   logic [FUNC_W-1:0] scan_ptr_q;
   logic scan_go;
-  op_t [AGES-1:0] ind_op_q;
-  op_t [AGES-1:0] rcvy_op_q;
+  // ages 0, 1 and the last are placeholders that keep indices equal to ages
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t [AGES-1:0] ind_op;
+  op_t [AGES-1:0] rcvy_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   frer_func_t ind_result;
   frer_func_t rcvy_result;
 
@@ -591,15 +594,15 @@ module sdr_frer
     end else begin
       unique case (phase_q)
         PH_ISSUE: begin
-          bank_req   = {2{ind_op_q[6].valid}};
+          bank_req   = {2{ind_op[6].valid}};
           bank_we    = 1'b1;
-          bank_addr  = {2{ind_op_q[6].func}};
+          bank_addr  = {2{ind_op[6].func}};
           bank_wdata = ind_result;
         end
         PH_GEN_HOST: begin
-          bank_req   = {2{rcvy_op_q[7].valid && !rcvy_op_q[7].cancel}};
+          bank_req   = {2{rcvy_op[7].valid && !rcvy_op[7].cancel}};
           bank_we    = 1'b1;
-          bank_addr  = {2{rcvy_op_q[7].func}};
+          bank_addr  = {2{rcvy_op[7].func}};
           bank_wdata = rcvy_result;
         end
         PH_READ: begin
@@ -804,16 +807,16 @@ module sdr_frer
   always_comb begin
     ind_word  = ind_ram_q;
     rcvy_word = rcvy_ram_q;
-    if (ind_op_q[6].valid && ind_op_q[6].func == a_map_q.ind) begin
+    if (ind_op[6].valid && ind_op[6].func == a_map_q.ind) begin
       ind_word = ind_result;
     end
-    if (rcvy_op_q[6].valid && !rcvy_op_q[6].cancel && rcvy_op_q[6].func == a_map_q.ind) begin
+    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.ind) begin
       ind_word = rcvy_result;
     end
-    if (ind_op_q[6].valid && ind_op_q[6].func == a_map_q.rcvy) begin
+    if (ind_op[6].valid && ind_op[6].func == a_map_q.rcvy) begin
       rcvy_word = ind_result;
     end
-    if (rcvy_op_q[6].valid && !rcvy_op_q[6].cancel && rcvy_op_q[6].func == a_map_q.rcvy) begin
+    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.rcvy) begin
       rcvy_word = rcvy_result;
     end
   end
@@ -861,22 +864,29 @@ module sdr_frer
   // operations by age, counted from the state read
   logic rcvy_cancel;
 
-  assign rcvy_cancel = ind_op_q[5].valid && !ind_pass;
+  assign rcvy_cancel = ind_op[5].valid && !ind_pass;
+
+  // age 2 is the use cycle itself, older ages are registers
+  op_t [AGES-1:3] ind_age_q;
+  op_t [AGES-1:3] rcvy_age_q;
+
+  localparam op_t NO_OP = '0;
+
+  assign ind_op = {
+    ind_age_q, op_t'{valid: ind_use, func: a_map_q.ind, cancel: 1'b0}, NO_OP, NO_OP
+  };
+  assign rcvy_op = {
+    rcvy_age_q, op_t'{valid: rcvy_use, func: a_map_q.rcvy, cancel: 1'b0}, NO_OP, NO_OP
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ind_op_q  <= '0;
-      rcvy_op_q <= '0;
+      ind_age_q  <= '0;
+      rcvy_age_q <= '0;
     end else begin
-      for (int a = AGES - 1; a > 2; a--) begin
-        ind_op_q[a]  <= ind_op_q[a-1];
-        rcvy_op_q[a] <= rcvy_op_q[a-1];
-      end
-      rcvy_op_q[6].cancel <= rcvy_op_q[5].cancel || rcvy_cancel;
-      ind_op_q[2] <= '{valid: ind_use, func: a_map_q.ind, cancel: 1'b0};
-      rcvy_op_q[2] <= '{valid: rcvy_use, func: a_map_q.rcvy, cancel: 1'b0};
-      ind_op_q[1:0] <= '0;
-      rcvy_op_q[1:0] <= '0;
+      ind_age_q <= ind_op[AGES-2:2];
+      rcvy_age_q <= rcvy_op[AGES-2:2];
+      rcvy_age_q[6].cancel <= rcvy_op[5].cancel || rcvy_cancel;
     end
   end
 
@@ -895,8 +905,8 @@ module sdr_frer
   // frame operations that read before the scan and write after it
   assign scan_busy = (a_active_q && a_map_q.ind_en && a_map_q.ind == scan_ptr_q) ||
       (a_active_q && a_map_q.rcvy_en && a_map_q.rcvy == scan_ptr_q) ||
-      (ind_op_q[5].valid && ind_op_q[5].func == scan_ptr_q) ||
-      (rcvy_op_q[5].valid && rcvy_op_q[5].func == scan_ptr_q);
+      (ind_op[5].valid && ind_op[5].func == scan_ptr_q) ||
+      (rcvy_op[5].valid && rcvy_op[5].func == scan_ptr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -951,13 +961,13 @@ module sdr_frer
       if (cm_fresh_q) begin
         fresh_q <= fresh_q | ~mapped_q;
       end
-      if (ind_op_q[5].valid && ind_consumed) begin
-        fresh_q[ind_op_q[5].func]   <= 1'b0;
-        expired_q[ind_op_q[5].func] <= 1'b0;
+      if (ind_op[5].valid && ind_consumed) begin
+        fresh_q[ind_op[5].func]   <= 1'b0;
+        expired_q[ind_op[5].func] <= 1'b0;
       end
-      if (rcvy_op_q[5].valid && !rcvy_cancel && rcvy_consumed) begin
-        fresh_q[rcvy_op_q[5].func]   <= 1'b0;
-        expired_q[rcvy_op_q[5].func] <= 1'b0;
+      if (rcvy_op[5].valid && !rcvy_cancel && rcvy_consumed) begin
+        fresh_q[rcvy_op[5].func]   <= 1'b0;
+        expired_q[rcvy_op[5].func] <= 1'b0;
       end
       if (expire) begin
         expired_q[decide_func] <= 1'b1;
@@ -978,10 +988,10 @@ module sdr_frer
     if (phase_q == PH_SCAN) begin
       b_discard_q <= 1'b0;
       b_reason_q  <= SDR_DROP_NONE;
-      if (ind_op_q[5].valid && !ind_pass) begin
+      if (ind_op[5].valid && !ind_pass) begin
         b_discard_q <= 1'b1;
         b_reason_q  <= ind_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-      end else if (rcvy_op_q[5].valid && !rcvy_pass) begin
+      end else if (rcvy_op[5].valid && !rcvy_pass) begin
         b_discard_q <= 1'b1;
         b_reason_q  <= rcvy_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
       end
@@ -1054,7 +1064,7 @@ module sdr_frer
     end
   end
 
-  assign pipe_busy = a_valid_q || b_valid_q || (ind_op_q != '0) || (rcvy_op_q != '0) ||
+  assign pipe_busy = a_valid_q || b_valid_q || (ind_age_q != '0) || (rcvy_age_q != '0) ||
       scan_data_q || scan_busy_out;
 
   // ===========================================================================
@@ -1078,14 +1088,14 @@ module sdr_frer
     end else begin
       if (phase_q == PH_SCAN) begin
         ev_ind_q <= '{
-            valid: ind_op_q[5].valid && (ind_incr != '0),
-            index: SDR_HANDLE_W'(ind_op_q[5].func),
+            valid: ind_op[5].valid && (ind_incr != '0),
+            index: SDR_HANDLE_W'(ind_op[5].func),
             incr: ind_incr,
             lost: ind_lost
         };
         ev_rcvy_q <= '{
-            valid: rcvy_op_q[5].valid && !rcvy_cancel && (rcvy_incr != '0),
-            index: SDR_HANDLE_W'(rcvy_op_q[5].func),
+            valid: rcvy_op[5].valid && !rcvy_cancel && (rcvy_incr != '0),
+            index: SDR_HANDLE_W'(rcvy_op[5].func),
             incr: rcvy_incr,
             lost: rcvy_lost
         };
