@@ -169,9 +169,15 @@ module sdr_frer
     end
   end
 
+  // the token leaves unchanged when the commit is done
+  cdesc_t token_q;
+
   always_ff @(posedge clk) begin
     if (in_valid_i && in_ready_o) begin
       in_q <= in_i;
+    end
+    if (token_take) begin
+      token_q <= in_q;
     end
   end
 
@@ -1001,8 +1007,7 @@ module sdr_frer
   always_comb begin
     out_data = b_desc_q;
     if (commit_end) begin
-      out_data = '0;
-      out_data.desc.token = 1'b1;
+      out_data = token_q;
     end else if (b_active_q) begin
       if (b_discard_q) begin
         out_data.stream.drop = 1'b1;

@@ -1,0 +1,10 @@
+rtl/sdr_pkg.sv
+rtl/sdr_frer_pkg.sv
+rtl/sdr_fifo.sv
+rtl/sdr_ram_sp.sv
+rtl/sdr_ram_1r1w.sv
+rtl/macros/sdr_fakeram.sv
+rtl/sdr_stage_fifo.sv
+rtl/sdr_frer_lane.sv
+rtl/sdr_frer_scan.sv
+rtl/sdr_frer.sv
