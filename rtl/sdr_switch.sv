@@ -77,6 +77,7 @@ module sdr_switch
   logic buf_init_done;
   logic regs_init_done;
   logic psfp_init_done;
+  logic frer_init_done;
   logic init_done;
 
   // cells and buffer writes
@@ -107,6 +108,9 @@ module sdr_switch
   logic sid_valid;
   logic sid_ready;
   sdr_cdesc_t sid_out;
+  logic psfp_valid;
+  logic psfp_ready;
+  sdr_cdesc_t psfp_out;
   logic sb_valid;
   logic sb_ready;
   sdr_cdesc_t sb_out;
@@ -191,8 +195,8 @@ module sdr_switch
   sdr_gate_t [NMAC-1:0] gate;
   logic [SDR_CELL_CNT_W-1:0] free_cells;
 
-  assign init_done = fdb_init_done && sid_init_done && psfp_init_done && buf_init_done &&
-      regs_init_done;
+  assign init_done = fdb_init_done && sid_init_done && psfp_init_done && frer_init_done &&
+      buf_init_done && regs_init_done;
 
   // ===========================================================================
   // Receive
@@ -280,9 +284,9 @@ module sdr_switch
       .in_valid_i      (sid_valid),
       .in_ready_o      (sid_ready),
       .in_i            (sid_out),
-      .out_valid_o     (sb_valid),
-      .out_ready_i     (sb_ready),
-      .out_o           (sb_out),
+      .out_valid_o     (psfp_valid),
+      .out_ready_i     (psfp_ready),
+      .out_o           (psfp_out),
       .stage_valid_i   (psfp_stage_valid),
       .stage_ready_o   (psfp_stage_ready),
       .stage_i         (psfp_stage),
@@ -303,6 +307,33 @@ module sdr_switch
       .blocked_o       (stream_blocked),
       .sf_stat_o       (sf_stat),
       .cnt_o           (cnt_evt[4])
+  );
+
+  sdr_frer #(
+      .CFG(CFG)
+  ) u_frer (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .init_done_o    (frer_init_done),
+      .rcfg_i         (rcfg),
+      .now_i          (now),
+      .in_valid_i     (psfp_valid),
+      .in_ready_o     (psfp_ready),
+      .in_i           (psfp_out),
+      .out_valid_o    (sb_valid),
+      .out_ready_i    (sb_ready),
+      .out_o          (sb_out),
+      .stage_valid_i  (frer_stage_valid),
+      .stage_ready_o  (frer_stage_ready),
+      .stage_i        (frer_stage),
+      .stage_drop_i   (host_fence),
+      .hrd_valid_i    (frer_hrd_valid),
+      .hrd_ready_o    (frer_hrd_ready),
+      .hrd_i          (frer_hrd),
+      .hrd_rsp_valid_o(frer_hrd_rsp_valid),
+      .hrd_rsp_o      (frer_hrd_rsp),
+      .rf_stat_o      (rf_stat),
+      .cnt_o          (cnt_evt[5])
   );
 
   sdr_fdb #(
@@ -451,37 +482,24 @@ module sdr_switch
       .now_o (now)
   );
 
-  // Stand-ins until sdr_frer, sdr_gcl and sdr_egress
-  // drive these: staged entries are taken and dropped, table reads and unit
-  // register accesses are answered in the next cycle (tables with zero, unit
-  // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
-  logic hrd_stub_q;
+  // Stand-ins until sdr_gcl and sdr_egress drive these: unit register
+  // accesses are answered in the next cycle with UNMAPPED, and no gate or
+  // timestamp event occurs.
   logic ureg_stub_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      hrd_stub_q  <= '0;
       ureg_stub_q <= '0;
     end else begin
-      hrd_stub_q  <= frer_hrd_valid;
       ureg_stub_q <= gcl_ureg_valid;
     end
   end
-
-  assign frer_stage_ready = 1'b1;
-  assign frer_hrd_ready = 1'b1;
-  assign frer_hrd_rsp_valid = hrd_stub_q;
-  assign frer_hrd_rsp = '0;
 
   // sdr_gcl replaces this
   assign gcl_ureg_ready = 1'b1;
   assign gcl_ureg_rsp_valid = ureg_stub_q;
   assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, default: '0};
   assign gcl_stat = '0;
-
-  // sdr_frer replaces this
-  assign rf_stat = '0;
-  assign cnt_evt[5] = '0;
 
   // sdr_egress replaces this
   assign ts_evt = '0;

@@ -1,5 +1,6 @@
 rtl/sdr_pkg.sv
 rtl/sdr_psfp_gate_pkg.sv
+rtl/sdr_frer_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
@@ -23,6 +24,9 @@ rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
+rtl/sdr_frer_lane.sv
+rtl/sdr_frer_scan.sv
+rtl/sdr_frer.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
 rtl/sdr_buf_queue.sv
