@@ -440,11 +440,16 @@ map entry of the handle. The steps are made in this order:
 3. sequence generation with generator GEN, when GEN_EN;
 4. the tag action and the split.
 
-A frame discarded in step 1 does not reach step 2. Recovery uses the sequence
-number of the frame's R-TAG. A frame without an R-TAG passes recovery
-unchanged and counts TAGLESS at the function. A function with VALID = 0 passes
-every frame. Frames discarded by recovery are dropped as FRER_DUP (duplicate)
-or FRER_ROGUE (outside the history).
+A frame discarded in step 1 does not reach step 2, and a frame discarded in
+either step takes no sequence number and gets no tag action or split.
+Recovery uses the sequence number of the frame's R-TAG. A frame without an
+R-TAG passes recovery, counts TAGLESS at the function and changes nothing
+else there (no PASSED, no last-pass time, no latent count). A function with
+VALID = 0 passes every frame and counts nothing. Frames discarded by recovery
+are dropped as FRER_DUP (duplicate) or FRER_ROGUE (outside the history) and
+counted at the ingress port. When IND and RCVY name the same function, a
+frame that passes step 1 finds its own number in step 2 and is discarded
+there as a duplicate.
 
 A generator gives the frame NEXT_SEQ and increments NEXT_SEQ modulo 2^16. Two
 handles may share one generator. A generated frame is transmitted with an
@@ -475,16 +480,50 @@ The match algorithm (MATCH = 1) passes the frame and sets RECOV_SEQ := s when
 TAKE_ANY is set (clearing it) or d != 0, and discards it as duplicate when d
 = 0. It counts OUT_OF_ORDER when it passes with d != 1 and TAKE_ANY was clear.
 
-Reset timeout: a frame whose rx_mono is RESET_TIMEOUT us or more after the
-last-pass time finds the function reset, as if TAKE_ANY were set, and RESETS
-counts one. A background scan also resets idle functions and counts RESETS,
-within 3.6 us after the timeout. Each expiry is counted once.
+Reset timeout: while TAKE_ANY is 0, a frame whose rx_mono is RESET_TIMEOUT us
+or more after the last-pass time finds the function reset, as if TAKE_ANY
+were set, and RESETS counts one. A frame with an rx_mono before the last-pass
+time never does. A background scan also resets idle functions and counts
+RESETS, within 3.6 us after the timeout, measured against the monotonic time
+of its visit. A commit pauses the scan, so the bound grows by the time the
+commit holds the pipeline. A function that already takes any number is not
+reset again, so each expiry is counted once.
 
-Latent error detection runs on functions with LATENT_EN and LATENT_PERIOD >
-0. Every LATENT_PERIOD ms (within 3.6 us), the function forms D = (PATHS - 1) x
-P - X from the frames passed (P) and discarded as duplicate (X) since the
-previous test, and clears both. When the magnitude of D exceeds LATENT_DIFF it counts
-LATENT_ERRORS, sets its LATENT_STATUS bit and IRQ_STATUS.LATENT_ERROR.
+Latent error detection runs on functions with VALID, LATENT_EN and
+LATENT_PERIOD > 0. Tests fall on millisecond boundaries of the monotonic
+time: the first at the LATENT_PERIOD-th boundary after the commit that wrote
+the function, then at every LATENT_PERIOD-th boundary, each within 3.6 us
+after it. A test forms D = (PATHS - 1) x P - X from the frames passed (P) and
+discarded as duplicate (X) since the previous test, and clears both. P and X
+are counted modulo 2^32. When the magnitude of D exceeds LATENT_DIFF the
+function counts LATENT_ERRORS, and sdr_regs sets its LATENT_STATUS bit and
+IRQ_STATUS.LATENT_ERROR. Which test period a frame that meets a test falls
+into is free.
+
+The recovery rules and the sdr_frer read-modify-write pipeline are model
+checked with Murphi (make model). Both models and what they cover are listed
+below.
+
+==============  ==================================  ======================================
+Model           Size                                Checks
+==============  ==================================  ======================================
+frer_recovery   sequence space of 8, history 1 to   vector recovery never passes a frame
+                3, 10 frames, 3 paths with one      twice between two resets, match
+                frame in flight each, one replay,   recovery never passes its last number
+                one commit or timeout per run       again, and every run ends
+frer_pipeline   2 functions, 2 numbers, every       no state is lost between a read and
+                stage and RAM slot of the unit,     its write, each bank takes one access
+                individual recovery on function 0   a cycle, the scan never resets a
+                only                                function in use, latent counts are
+                                                    conserved, and a commit drains
+==============  ==================================  ======================================
+
+The recovery model found that a commit switching a function from vector to
+match recovery passes again a number that vector recovery had passed out of
+order (numbers 1 then 0 pass, the switch, then 0 passes once more). Match
+recovery keeps no history, so no duplicate guarantee spans a change of MATCH:
+a switch to vector recovery marks every history position seen, and the
+guarantee of vector recovery starts at that commit.
 
 7 Admission and queueing
 ========================
@@ -781,8 +820,11 @@ writes its entry:
   duplicate is released. The latent error counts P and X are cleared when the
   function is written.
 * A recovery function that had no mapped handle before the commit starts with
-  TAKE_ANY = 1. A handle is mapped to a function when its FRER map entry has
-  IND_EN or RCVY_EN naming it.
+  TAKE_ANY = 1, whether or not the commit writes it. A handle is mapped to a
+  function when its FRER map entry has IND_EN or RCVY_EN naming it. An
+  unmapped function therefore reads TAKE_ANY = 1 after any commit.
+* A commit that switches a function from match to vector recovery marks every
+  history position seen (section 6.6).
 * Statistic counters are never cleared by a commit.
 
 Software that wants a function to restart with take-any unmaps it in one
@@ -1456,6 +1498,13 @@ accept both.
    * - Frames of one meter or recovery function back to back
      - They are processed in pipeline order, each seeing the state left by
        the previous frame.
+   * - Recovery scan and a frame of the same function
+     - A frame in recovery when the scan visits its function makes its own
+       timeout check, and the scan leaves the function to its next visit.
+       A frame whose last beat came before the timeout but that reaches
+       recovery after the scan's reset finds the function reset (free).
+   * - Host read of a recovery function and a frame
+     - RECOV_SEQ and TAKE_ANY are returned before or after the frame (free).
    * - Two copies of a frame finishing together
      - Both complete, and the frame's cells are freed once, after the last
        copy. Which finishes first is free.
