@@ -7,4 +7,5 @@ rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
 rtl/sdr_frer_lane.sv
 rtl/sdr_frer_scan.sv
+rtl/sdr_frer_commit.sv
 rtl/sdr_frer.sv

@@ -75,16 +75,6 @@ module sdr_frer
     MODE_COMMIT
   } mode_e;
 
-  typedef enum logic [2:0] {
-    CM_HEAD,
-    CM_MAP_READ,
-    CM_MAP_WRITE,
-    CM_REFS,
-    CM_FUNC_READ,
-    CM_FUNC_MERGE,
-    CM_FUNC_WRITE
-  } commit_e;
-
   typedef struct packed {
     logic valid;
     logic [FUNC_W-1:0] func;
@@ -201,7 +191,10 @@ module sdr_frer
   logic [MAP_W-1:0] map_rdata;
   logic a_merged;
 
-  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy);
+  // A tagged frame whose two steps name one function runs as one operation.
+  // A tagless frame changes no state, so both lanes run and count it.
+  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy) &&
+      a_desc_q.desc.rtag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,165 +285,46 @@ module sdr_frer
   // Commit sequencer
   // ===========================================================================
 
-  commit_e cm_q;
-  logic cm_fresh_q;
-  // only the function fields of the old map entry are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  frer_map_t cm_old_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  frer_map_t cm_new;
-  logic [1:0] refs_step_q;
-  logic refs_wait_q;
-  logic refs_en;
-  logic refs_up;
-  logic [FUNC_W-1:0] refs_func;
-  logic [FUNC_W-1:0] refs_func_q;
-  logic refs_up_q;
-  logic [FRER_REFS_W-1:0] refs_rdata;
-  logic [FRER_REFS_W-1:0] refs_next;
-  logic [FUNCS-1:0] mapped_q;
-  logic cm_index_ok;
+  logic cm_fresh;
+  logic [FUNCS-1:0] mapped;
+  logic [FRER_MS_W-1:0] ms_q;
+  logic cm_map_read;
+  logic cm_map_write;
+  frer_map_t cm_map;
+  logic cm_gen_write;
+  logic cm_func_read;
+  logic cm_func_write;
+  frer_func_t cm_word;
+  frer_scan_t cm_scan;
 
-  assign cm_new = frer_map_t'({
-    stage_head.data[0],
-    stage_head.data[15:8],
-    stage_head.data[16],
-    stage_head.data[32],
-    stage_head.data[47:40],
-    stage_head.data[48],
-    stage_head.data[63:56],
-    stage_head.data[95],
-    stage_head.data[64+:SDR_MAX_PORTS]
-  });
-
-  always_comb begin
-    unique case (stage_head.tbl)
-      SDR_TBL_FRER_MAP: cm_index_ok = 32'(stage_head.index) < HANDLES;
-      SDR_TBL_SEQGEN:   cm_index_ok = 32'(stage_head.index) < GENS;
-      SDR_TBL_RECOVERY: cm_index_ok = 32'(stage_head.index) < FUNCS;
-      default:          cm_index_ok = 1'b0;
-    endcase
-  end
-
-  // mapping count changes of one map write: old IND, old RCVY, new IND, new RCVY
-  always_comb begin
-    unique case (refs_step_q)
-      2'd0: begin
-        refs_en   = cm_old_q.ind_en;
-        refs_func = cm_old_q.ind;
-        refs_up   = 1'b0;
-      end
-      2'd1: begin
-        refs_en   = cm_old_q.rcvy_en;
-        refs_func = cm_old_q.rcvy;
-        refs_up   = 1'b0;
-      end
-      2'd2: begin
-        refs_en   = cm_new.ind_en;
-        refs_func = cm_new.ind;
-        refs_up   = 1'b1;
-      end
-      default: begin
-        refs_en   = cm_new.rcvy_en;
-        refs_func = cm_new.rcvy;
-        refs_up   = 1'b1;
-      end
-    endcase
-  end
-
-  assign refs_next = refs_up_q ? refs_rdata + FRER_REFS_W'(1) : refs_rdata - FRER_REFS_W'(1);
-  assign commit_end = (mode_q == MODE_COMMIT) && !cm_fresh_q && (cm_q == CM_HEAD) &&
-      stage_head_valid && stage_head.marker;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cm_q        <= CM_HEAD;
-      cm_fresh_q  <= 1'b0;
-      refs_step_q <= '0;
-      refs_wait_q <= 1'b0;
-    end else begin
-      if (mode_q == MODE_DRAIN && !pipe_busy) begin
-        cm_fresh_q <= 1'b1;
-      end else begin
-        cm_fresh_q <= 1'b0;
-      end
-      if (mode_q == MODE_COMMIT && !cm_fresh_q) begin
-        unique case (cm_q)
-          CM_HEAD: begin
-            if (stage_head_valid && !stage_head.marker && cm_index_ok) begin
-              if (stage_head.tbl == SDR_TBL_FRER_MAP) begin
-                cm_q <= CM_MAP_READ;
-              end else if (stage_head.tbl == SDR_TBL_RECOVERY) begin
-                cm_q <= CM_FUNC_READ;
-              end
-            end
-          end
-          CM_MAP_READ:   cm_q <= CM_MAP_WRITE;
-          CM_MAP_WRITE: begin
-            cm_q        <= CM_REFS;
-            refs_step_q <= '0;
-            refs_wait_q <= 1'b0;
-          end
-          CM_REFS: begin
-            if (refs_wait_q || !refs_en) begin
-              refs_wait_q <= 1'b0;
-              refs_step_q <= refs_step_q + 2'd1;
-              if (refs_step_q == 2'd3) begin
-                cm_q <= CM_HEAD;
-              end
-            end else begin
-              refs_wait_q <= 1'b1;
-            end
-          end
-          CM_FUNC_READ:  cm_q <= CM_FUNC_MERGE;
-          CM_FUNC_MERGE: cm_q <= CM_FUNC_WRITE;
-          CM_FUNC_WRITE: cm_q <= CM_HEAD;
-          default:       cm_q <= CM_HEAD;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cm_q == CM_MAP_WRITE) begin
-      cm_old_q <= frer_map_t'(map_rdata);
-    end
-    if (cm_q == CM_REFS && !refs_wait_q) begin
-      refs_func_q <= refs_func;
-      refs_up_q   <= refs_up;
-    end
-  end
-
-  // one entry leaves the FIFO when its last write is made
-  assign stage_pop = (mode_q == MODE_COMMIT) && !cm_fresh_q && stage_head_valid && (
-      commit_end ||
-      ((cm_q == CM_HEAD) && !(cm_index_ok &&
-        (stage_head.tbl == SDR_TBL_FRER_MAP || stage_head.tbl == SDR_TBL_RECOVERY))) ||
-      ((cm_q == CM_REFS) && (refs_step_q == 2'd3) && (refs_wait_q || !refs_en)) ||
-      (cm_q == CM_FUNC_WRITE));
-
-  // Handles mapped to each function. A function with none when a commit
-  // starts takes any number next.
-  sdr_ram_1r1w #(
-      .WIDTH(FRER_REFS_W),
-      .DEPTH(FUNCS)
-  ) u_refs (
-      .clk    (clk),
-      .we_i   ((mode_q == MODE_INIT) || ((cm_q == CM_REFS) && refs_wait_q)),
-      .waddr_i((mode_q == MODE_INIT) ? init_index_q[FUNC_W-1:0] : refs_func_q),
-      .wdata_i((mode_q == MODE_INIT) ? '0 : refs_next),
-      .re_i   ((cm_q == CM_REFS) && !refs_wait_q && refs_en),
-      .raddr_i(refs_func),
-      .rdata_o(refs_rdata)
+  sdr_frer_commit #(
+      .CFG    (CFG),
+      .stage_t(stage_t)
+  ) u_commit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_i       (mode_q == MODE_INIT),
+      .init_index_i (init_index_q[FUNC_W-1:0]),
+      .start_i      ((mode_q == MODE_DRAIN) && !pipe_busy),
+      .active_i     (mode_q == MODE_COMMIT),
+      .stage_valid_i(stage_head_valid),
+      .stage_i      (stage_head),
+      .stage_pop_o  (stage_pop),
+      .end_o        (commit_end),
+      .fresh_o      (cm_fresh),
+      .mapped_o     (mapped),
+      .map_read_o   (cm_map_read),
+      .map_write_o  (cm_map_write),
+      .map_o        (cm_map),
+      .map_rdata_i  (frer_map_t'(map_rdata)),
+      .gen_write_o  (cm_gen_write),
+      .func_read_o  (cm_func_read),
+      .func_write_o (cm_func_write),
+      .func_rdata_i (frer_func_t'(bank_rdata[0])),
+      .func_o       (cm_word),
+      .ms_i         (ms_q),
+      .scan_o       (cm_scan)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mapped_q <= '0;
-    end else if ((mode_q == MODE_COMMIT) && (cm_q == CM_REFS) && refs_wait_q) begin
-      mapped_q[refs_func_q] <= (refs_next != '0);
-    end
-  end
 
   // ===========================================================================
   // FRER map
@@ -475,11 +349,11 @@ module sdr_frer
     end else if (hrd_map) begin
       map_req  = 1'b1;
       map_addr = hrd_q.index[HANDLE_W-1:0];
-    end else if (mode_q == MODE_COMMIT && (cm_q == CM_MAP_READ || cm_q == CM_MAP_WRITE)) begin
+    end else if (cm_map_read || cm_map_write) begin
       map_req   = 1'b1;
-      map_we    = (cm_q == CM_MAP_WRITE);
+      map_we    = cm_map_write;
       map_addr  = stage_head.index[HANDLE_W-1:0];
-      map_wdata = cm_new;
+      map_wdata = cm_map;
     end
   end
 
@@ -522,9 +396,7 @@ module sdr_frer
       gen_we    = 1'b1;
       gen_waddr = init_index_q[GEN_W-1:0];
       gen_wdata = '0;
-    end else if (mode_q == MODE_COMMIT && cm_q == CM_HEAD && stage_head_valid &&
-                 !stage_head.marker && cm_index_ok && stage_head.tbl == SDR_TBL_SEQGEN &&
-                 !cm_fresh_q) begin
+    end else if (cm_gen_write) begin
       gen_we    = 1'b1;
       gen_waddr = stage_head.index[GEN_W-1:0];
       gen_wdata = stage_head.data[SDR_SEQ_W-1:0];
@@ -559,8 +431,6 @@ module sdr_frer
   logic [WORD_W-1:0] bank_wdata;
   logic [1:0][WORD_W-1:0] bank_rdata;
   frer_func_t init_word;
-  frer_func_t cm_word;
-  frer_func_t cm_word_q;
   logic [FUNC_W-1:0] scan_ptr_q;
   logic scan_go;
   // ages 0, 1 and the last are placeholders that keep indices equal to ages
@@ -589,14 +459,14 @@ module sdr_frer
       bank_we    = 1'b1;
       bank_addr  = {2{init_index_q[FUNC_W-1:0]}};
       bank_wdata = init_word;
-    end else if (mode_q == MODE_COMMIT && cm_q == CM_FUNC_READ) begin
+    end else if (cm_func_read) begin
       bank_req[0]  = 1'b1;
       bank_addr[0] = stage_head.index[FUNC_W-1:0];
-    end else if (mode_q == MODE_COMMIT && cm_q == CM_FUNC_WRITE) begin
+    end else if (cm_func_write) begin
       bank_req   = 2'b11;
       bank_we    = 1'b1;
       bank_addr  = {2{stage_head.index[FUNC_W-1:0]}};
-      bank_wdata = cm_word_q;
+      bank_wdata = cm_word;
     end else begin
       unique case (phase_q)
         PH_ISSUE: begin
@@ -642,37 +512,6 @@ module sdr_frer
     );
   end
 
-  // A rewrite keeps the dynamic state. Positions past a shorter history are
-  // dropped by marking them seen, a switch to vector recovery marks every
-  // position seen, and the latent counts restart.
-  frer_func_t cm_old_word;
-
-  assign cm_old_word = frer_func_t'(bank_rdata[0]);
-
-  always_comb begin
-    cm_word = cm_old_word;
-    cm_word.valid = stage_head.data[0];
-    cm_word.match = stage_head.data[1];
-    cm_word.latent_en = stage_head.data[2];
-    cm_word.history = stage_head.data[13:8];
-    cm_word.paths = stage_head.data[19:16];
-    cm_word.reset_timeout = stage_head.data[32+:FRER_TIMEOUT_W];
-    cm_word.latent_diff = stage_head.data[79:64];
-    cm_word.latent_period = stage_head.data[95:80];
-    cm_word.seen = cm_old_word.seen | frer_above(stage_head.data[13:8]);
-    if (cm_old_word.match && !stage_head.data[1]) begin
-      cm_word.seen = '1;
-    end
-    cm_word.passed = '0;
-    cm_word.discarded = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (cm_q == CM_FUNC_MERGE) begin
-      cm_word_q <= cm_word;
-    end
-  end
-
   // ===========================================================================
   // Scan RAM
   // ===========================================================================
@@ -686,14 +525,6 @@ module sdr_frer
   logic latent_error;
   logic [FUNC_W-1:0] latent_func;
   frer_scan_t latent_word;
-  logic [FRER_MS_W-1:0] ms_q;
-  frer_scan_t cm_scan;
-
-  assign cm_scan = '{
-          passed_base: '0,
-          discarded_base: '0,
-          due: ms_q + FRER_MS_W'(stage_head.data[95:80])
-      };
 
   always_comb begin
     scan_req   = 1'b0;
@@ -704,7 +535,7 @@ module sdr_frer
       scan_req  = !init_index_q[HANDLE_W-1];
       scan_we   = 1'b1;
       scan_addr = init_index_q[FUNC_W-1:0];
-    end else if (mode_q == MODE_COMMIT && cm_q == CM_FUNC_WRITE) begin
+    end else if (cm_func_write) begin
       scan_req   = 1'b1;
       scan_we    = 1'b1;
       scan_addr  = stage_head.index[FUNC_W-1:0];
@@ -964,8 +795,8 @@ module sdr_frer
       fresh_q   <= '1;
       expired_q <= '0;
     end else begin
-      if (cm_fresh_q) begin
-        fresh_q <= fresh_q | ~mapped_q;
+      if (cm_fresh) begin
+        fresh_q <= fresh_q | ~mapped;
       end
       if (ind_op[5].valid && ind_consumed) begin
         fresh_q[ind_op[5].func]   <= 1'b0;
@@ -1230,11 +1061,6 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n)
       gen_we && (mode_q == MODE_RUN || mode_q == MODE_DRAIN) |-> phase_q == PH_ISSUE)
   else $error("sdr_frer: generator written outside its slot");
-
-  a_refs_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cm_q == CM_REFS) && refs_wait_q && !refs_up_q |-> refs_rdata != '0)
-  else $error("sdr_frer: mapping count below zero");
 
   a_stat_one :
   assert property (@(posedge clk) disable iff (!rst_n) expire |-> phase_q == PH_SCAN)
