@@ -8,4 +8,5 @@ rtl/sdr_stage_fifo.sv
 rtl/sdr_frer_lane.sv
 rtl/sdr_frer_scan.sv
 rtl/sdr_frer_commit.sv
+rtl/sdr_frer_host.sv
 rtl/sdr_frer.sv

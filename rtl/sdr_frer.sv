@@ -56,7 +56,6 @@ module sdr_frer
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
   localparam int unsigned AGES = 8;
-  localparam logic [SDR_TIME_W-1:0] MS_NS = SDR_TIME_W'(1_000_000);
 
   if (FUNC_W != FRER_FUNC_W || GEN_W != FRER_FUNC_W) begin : g_bad_size
     $error("sdr_frer: 256 generators and recovery functions expected");
@@ -189,6 +188,8 @@ module sdr_frer
   frer_map_t b_map_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [MAP_W-1:0] map_rdata;
+  logic [SDR_SEQ_W-1:0] gen_rdata;
+  logic [1:0][WORD_W-1:0] bank_rdata;
   logic a_merged;
 
   // A tagged frame whose two steps name one function runs as one operation.
@@ -248,38 +249,42 @@ module sdr_frer
   );
 
   // ===========================================================================
-  // Host read request
+  // Host reads
   // ===========================================================================
 
-  logic hrd_valid_q;
-  rd_req_t hrd_q;
+  logic [FUNCS-1:0] fresh_q;
+  logic [FUNCS-1:0] expired_q;
   logic hrd_map;
   logic hrd_gen;
   logic hrd_func;
-  logic host_slot;
+  logic [HANDLE_W-1:0] hrd_index;
+  logic [FUNC_W-1:0] hrd_func_index;
 
-  assign hrd_ready_o = init_done_o && !hrd_valid_q;
-  assign host_slot = hrd_valid_q && ((mode_q == MODE_RUN) || (mode_q == MODE_DRAIN));
-  assign hrd_map = host_slot && (hrd_q.tbl == SDR_TBL_FRER_MAP) && (phase_q == PH_READ);
-  assign hrd_gen = host_slot && (hrd_q.tbl == SDR_TBL_SEQGEN) && (phase_q == PH_GEN_HOST);
-  assign hrd_func = host_slot && (hrd_q.tbl == SDR_TBL_RECOVERY) && (phase_q == PH_SCAN);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hrd_valid_q <= 1'b0;
-    end else if (hrd_valid_i && hrd_ready_o) begin
-      hrd_valid_q <= 1'b1;
-    end else if (hrd_map || hrd_gen || hrd_func ||
-                 (host_slot && (hrd_q.tbl == 2'd3) && (phase_q == PH_READ))) begin
-      hrd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hrd_valid_i && hrd_ready_o) begin
-      hrd_q <= hrd_i;
-    end
-  end
+  sdr_frer_host #(
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t)
+  ) u_host (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done_i    (init_done_o),
+      .open_i         ((mode_q == MODE_RUN) || (mode_q == MODE_DRAIN)),
+      .phase_i        (phase_q),
+      .hrd_valid_i    (hrd_valid_i),
+      .hrd_ready_o    (hrd_ready_o),
+      .hrd_i          (hrd_i),
+      .map_o          (hrd_map),
+      .gen_o          (hrd_gen),
+      .func_o         (hrd_func),
+      .index_o        (hrd_index),
+      .map_rdata_i    (frer_map_t'(map_rdata)),
+      .gen_rdata_i    (gen_rdata),
+      .func_rdata_i   (frer_func_t'(bank_rdata[1])),
+      .func_index_o   (hrd_func_index),
+      .func_take_i    (fresh_q[hrd_func_index] || expired_q[hrd_func_index]),
+      .hrd_rsp_valid_o(hrd_rsp_valid_o),
+      .hrd_rsp_o      (hrd_rsp_o)
+  );
 
   // ===========================================================================
   // Commit sequencer
@@ -348,7 +353,7 @@ module sdr_frer
       map_req = 1'b1;
     end else if (hrd_map) begin
       map_req  = 1'b1;
-      map_addr = hrd_q.index[HANDLE_W-1:0];
+      map_addr = hrd_index;
     end else if (cm_map_read || cm_map_write) begin
       map_req   = 1'b1;
       map_we    = cm_map_write;
@@ -376,7 +381,6 @@ module sdr_frer
 
   logic gen_re;
   logic [GEN_W-1:0] gen_raddr;
-  logic [SDR_SEQ_W-1:0] gen_rdata;
   logic gen_we;
   logic [GEN_W-1:0] gen_waddr;
   logic [SDR_SEQ_W-1:0] gen_wdata;
@@ -386,7 +390,7 @@ module sdr_frer
 
   assign b_gen = b_active_q && b_map_q.gen_en;
   assign gen_re = (b_gen && (phase_q == PH_SCAN)) || hrd_gen;
-  assign gen_raddr = hrd_gen ? hrd_q.index[GEN_W-1:0] : b_map_q.gen;
+  assign gen_raddr = hrd_gen ? hrd_index[GEN_W-1:0] : b_map_q.gen;
 
   always_comb begin
     gen_we    = 1'b0;
@@ -429,7 +433,6 @@ module sdr_frer
   logic bank_we;
   logic [1:0][FUNC_W-1:0] bank_addr;
   logic [WORD_W-1:0] bank_wdata;
-  logic [1:0][WORD_W-1:0] bank_rdata;
   frer_func_t init_word;
   logic [FUNC_W-1:0] scan_ptr_q;
   logic scan_go;
@@ -491,7 +494,7 @@ module sdr_frer
           bank_req[0]  = scan_go;
           bank_addr[0] = scan_ptr_q;
           bank_req[1]  = hrd_func;
-          bank_addr[1] = hrd_q.index[FUNC_W-1:0];
+          bank_addr[1] = hrd_index[FUNC_W-1:0];
         end
       endcase
     end
@@ -564,49 +567,6 @@ module sdr_frer
   );
 
   // ===========================================================================
-  // Millisecond count
-  // ===========================================================================
-
-  // The 64-bit compare is split into halves registered a cycle ahead, and a
-  // tick adds 10^6 to the next boundary over two cycles.
-  logic [SDR_TIME_W-1:0] next_ms_q;
-  logic hi_gt_q;
-  logic hi_eq_q;
-  logic lo_ge_q;
-  logic tick_q;
-  logic carry_q;
-  logic [32:0] lo_sum;
-
-  assign lo_sum = {1'b0, next_ms_q[31:0]} + {1'b0, MS_NS[31:0]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_ms_q <= MS_NS;
-      hi_gt_q   <= 1'b0;
-      hi_eq_q   <= 1'b0;
-      lo_ge_q   <= 1'b0;
-      tick_q    <= 1'b0;
-      carry_q   <= 1'b0;
-      ms_q      <= '0;
-    end else begin
-      hi_gt_q <= now_i.mono[63:32] > next_ms_q[63:32];
-      hi_eq_q <= now_i.mono[63:32] == next_ms_q[63:32];
-      lo_ge_q <= now_i.mono[31:0] >= next_ms_q[31:0];
-      tick_q  <= 1'b0;
-      carry_q <= 1'b0;
-      if (tick_q) begin
-        next_ms_q[31:0] <= lo_sum[31:0];
-        carry_q         <= lo_sum[32];
-      end else if (carry_q) begin
-        next_ms_q[63:32] <= next_ms_q[63:32] + 32'd1;
-      end else if (hi_gt_q || (hi_eq_q && lo_ge_q)) begin
-        tick_q <= 1'b1;
-        ms_q   <= ms_q + FRER_MS_W'(1);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Recovery lanes
   // ===========================================================================
 
@@ -614,8 +574,6 @@ module sdr_frer
   frer_func_t rcvy_ram_q;
   frer_func_t ind_word;
   frer_func_t rcvy_word;
-  logic [FUNCS-1:0] fresh_q;
-  logic [FUNCS-1:0] expired_q;
   logic ind_use;
   logic rcvy_use;
   logic ind_pass;
@@ -773,7 +731,7 @@ module sdr_frer
       .word_i        (frer_func_t'(bank_rdata[0])),
       .scan_word_i   (frer_scan_t'(scan_rdata)),
       .mono_i        (now_i.mono),
-      .ms_i          (ms_q),
+      .ms_o          (ms_q),
       .decide_func_o (decide_func),
       .decide_take_i (fresh_q[decide_func] || expired_q[decide_func]),
       .expire_o      (expire),
@@ -960,72 +918,6 @@ module sdr_frer
   end
 
   // ===========================================================================
-  // Host read response
-  // ===========================================================================
-
-  logic map_rsp_q;
-  logic gen_rsp_q;
-  logic func_rsp_q;
-  logic none_rsp_q;
-  logic [FUNC_W-1:0] func_rsp_index_q;
-  frer_map_t map_host;
-  // the host sees the parameters, RECOV_SEQ and TAKE_ANY
-  /* verilator lint_off UNUSEDSIGNAL */
-  frer_func_t func_host;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign map_host  = frer_map_t'(map_rdata);
-  assign func_host = frer_func_t'(bank_rdata[1]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_rsp_q       <= 1'b0;
-      gen_rsp_q       <= 1'b0;
-      func_rsp_q      <= 1'b0;
-      none_rsp_q      <= 1'b0;
-      hrd_rsp_valid_o <= 1'b0;
-    end else begin
-      map_rsp_q       <= hrd_map;
-      gen_rsp_q       <= hrd_gen;
-      func_rsp_q      <= hrd_func;
-      none_rsp_q      <= host_slot && (hrd_q.tbl == 2'd3) && (phase_q == PH_READ);
-      hrd_rsp_valid_o <= map_rsp_q || gen_rsp_q || func_rsp_q || none_rsp_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hrd_func) begin
-      func_rsp_index_q <= hrd_q.index[FUNC_W-1:0];
-    end
-    hrd_rsp_o <= '0;
-    if (map_rsp_q) begin
-      hrd_rsp_o.data[0]                 <= map_host.gen_en;
-      hrd_rsp_o.data[15:8]              <= map_host.gen;
-      hrd_rsp_o.data[16]                <= map_host.pop;
-      hrd_rsp_o.data[32]                <= map_host.ind_en;
-      hrd_rsp_o.data[47:40]             <= map_host.ind;
-      hrd_rsp_o.data[48]                <= map_host.rcvy_en;
-      hrd_rsp_o.data[63:56]             <= map_host.rcvy;
-      hrd_rsp_o.data[64+:SDR_MAX_PORTS] <= map_host.split_mask;
-      hrd_rsp_o.data[95]                <= map_host.split_en;
-    end else if (gen_rsp_q) begin
-      hrd_rsp_o.data[SDR_SEQ_W-1:0] <= gen_rdata;
-    end else if (func_rsp_q) begin
-      hrd_rsp_o.data[0] <= func_host.valid;
-      hrd_rsp_o.data[1] <= func_host.match;
-      hrd_rsp_o.data[2] <= func_host.latent_en;
-      hrd_rsp_o.data[13:8] <= func_host.history;
-      hrd_rsp_o.data[19:16] <= func_host.paths;
-      hrd_rsp_o.data[32+:FRER_TIMEOUT_W] <= func_host.reset_timeout;
-      hrd_rsp_o.data[79:64] <= func_host.latent_diff;
-      hrd_rsp_o.data[95:80] <= func_host.latent_period;
-      hrd_rsp_o.data[111:96] <= func_host.recov_seq;
-      hrd_rsp_o.data[112]                <= func_host.take_any || fresh_q[func_rsp_index_q] ||
-          expired_q[func_rsp_index_q];
-    end
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -1048,10 +940,6 @@ module sdr_frer
   a_commit_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_COMMIT) |-> !pipe_busy)
   else $error("sdr_frer: frame or scan in flight during a commit");
-
-  a_one_host_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({hrd_map, hrd_gen, hrd_func}))
-  else $error("sdr_frer: two host reads in one cycle");
 
   a_no_stage_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))

@@ -15,7 +15,7 @@ module sdr_frer_scan
     input  frer_func_t                   word_i,
     input  frer_scan_t                   scan_word_i,
     input  logic       [ SDR_TIME_W-1:0] mono_i,
-    input  logic       [  FRER_MS_W-1:0] ms_i,
+    output logic       [  FRER_MS_W-1:0] ms_o,
     // take-any flags of the function at the decision
     output logic       [FRER_FUNC_W-1:0] decide_func_o,
     input  logic                         decide_take_i,
@@ -28,6 +28,54 @@ module sdr_frer_scan
     output frer_scan_t                   latent_word_o,
     output logic                         busy_o
 );
+
+  // ===========================================================================
+  // Millisecond count
+  // ===========================================================================
+
+  // The 64-bit compare is split into halves registered a cycle ahead, and a
+  // tick adds 10^6 to the next boundary over two cycles.
+  localparam logic [SDR_TIME_W-1:0] MS_NS = SDR_TIME_W'(1_000_000);
+
+  logic [FRER_MS_W-1:0] ms_q;
+  logic [SDR_TIME_W-1:0] next_ms_q;
+  logic hi_gt_q;
+  logic hi_eq_q;
+  logic lo_ge_q;
+  logic tick_q;
+  logic carry_q;
+  logic [32:0] lo_sum;
+
+  assign lo_sum = {1'b0, next_ms_q[31:0]} + {1'b0, MS_NS[31:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_ms_q <= MS_NS;
+      hi_gt_q   <= 1'b0;
+      hi_eq_q   <= 1'b0;
+      lo_ge_q   <= 1'b0;
+      tick_q    <= 1'b0;
+      carry_q   <= 1'b0;
+      ms_q      <= '0;
+    end else begin
+      hi_gt_q <= mono_i[63:32] > next_ms_q[63:32];
+      hi_eq_q <= mono_i[63:32] == next_ms_q[63:32];
+      lo_ge_q <= mono_i[31:0] >= next_ms_q[31:0];
+      tick_q  <= 1'b0;
+      carry_q <= 1'b0;
+      if (tick_q) begin
+        next_ms_q[31:0] <= lo_sum[31:0];
+        carry_q         <= lo_sum[32];
+      end else if (carry_q) begin
+        next_ms_q[63:32] <= next_ms_q[63:32] + 32'd1;
+      end else if (hi_gt_q || (hi_eq_q && lo_ge_q)) begin
+        tick_q <= 1'b1;
+        ms_q   <= ms_q + FRER_MS_W'(1);
+      end
+    end
+  end
+
+  assign ms_o = ms_q;
 
   // ===========================================================================
   // Stage 0: words
@@ -84,7 +132,7 @@ module sdr_frer_scan
   logic [FRER_MS_W-1:0] s1_next_due_q;
 
   logic [FRER_MS_W-1:0] ms_since_due;
-  assign ms_since_due = ms_i - s0_scan_q.due;
+  assign ms_since_due = ms_q - s0_scan_q.due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

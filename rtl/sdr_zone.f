@@ -27,6 +27,7 @@ rtl/sdr_psfp.sv
 rtl/sdr_frer_lane.sv
 rtl/sdr_frer_scan.sv
 rtl/sdr_frer_commit.sv
+rtl/sdr_frer_host.sv
 rtl/sdr_frer.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
