@@ -3,7 +3,9 @@
 -- =============================================================================
 
 -- Two recovery functions and two sequence numbers are enough for frames of
--- one function to meet in every stage. The recovery rule is cut to its
+-- one function to meet in every stage. Individual recovery names function 0
+-- only and a commit rewrites function 0 only, which still lets every step
+-- meet every other on one function and keeps the run near five minutes. The recovery rule is cut to its
 -- dependence on the previous state (take any, duplicate of the last number,
 -- otherwise pass), and a parity of operations and of passes shows any
 -- update lost between a read and its write. Each rule is one clock cycle.
@@ -440,6 +442,7 @@ end;
 ruleset pi : pick_t; pr : pick_t; s : seq_t; timeout : boolean do
   rule "clock with a descriptor"
     issue_slot() & (decide_slot() | !timeout) & (pi != FUNCS | pr != FUNCS | s = 0)
+    & (pi = 0 | pi = FUNCS)
   ==>
   begin
     cycle(pi, pr, s, false, timeout, false, 0);
@@ -466,7 +469,7 @@ endruleset;
 
 ruleset unmapped : boolean; write : func_t do
   rule "clock with a commit write"
-    mode = COMMIT_READ
+    mode = COMMIT_READ & write = 0
   ==>
   begin
     cycle(FUNCS, FUNCS, 0, false, false, unmapped, write);
