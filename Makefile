@@ -147,7 +147,7 @@ model-%: dv/model/%.m
 	$(RUMUR) --threads 1 $(RUMUR_FLAGS_$*) --output $(BUILD)/model/$*.c $<
 	$(CC) -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { tail -n 40 $(BUILD)/model/$*.log; exit 1; }
-	@grep -A1 "State Space Explored" $(BUILD)/model/$*.log | tail -n 1
+	@grep "states, " $(BUILD)/model/$*.log
 
 # ============================================================================
 # Synthesis and pre-placement timing (not part of CI)
