@@ -17,7 +17,7 @@ const
   K     : 9;
   PATHS : 3;
   DEPTH : 1;
-  SKEW  : 3;
+  SKEW  : 2;
   REPLAYS : 1;
   EVENTS  : 1;
 
