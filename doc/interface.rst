@@ -508,9 +508,10 @@ below.
 Model           Size                                Checks
 ==============  ==================================  ======================================
 frer_recovery   sequence space of 8, history 1 to   vector recovery never passes a frame
-                3, 10 frames, 3 paths with one      twice between two resets, match
-                frame in flight each, one replay,   recovery never passes its last number
-                one commit or timeout per run       again, and every run ends
+                3, 9 frames, 3 paths with one       twice between two resets, match
+                frame in flight each trailing by    recovery never passes its last number
+                up to 2 numbers, one replay, one    again, and every run ends
+                commit or timeout per run
 frer_pipeline   2 functions, 2 numbers, every       no state is lost between a read and
                 stage and RAM slot of the unit,     its write, each bank takes one access
                 individual recovery on function 0   a cycle, the scan never resets a
