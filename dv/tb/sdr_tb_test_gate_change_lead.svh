@@ -34,7 +34,7 @@ class sdr_tb_test_gate_change_lead extends sdr_tb_test_sched;
                  sdr_tb_gate_list::OP_HOLD);
         list.add(8'hFF, guard_ns(p), sdr_tb_gate_list::OP_RELEASE);
         list.cycle_time = list.interval[0] + list.interval[1];
-        list.set_base(longint'($urandom_range(1_000_000, 0)));
+        list.set_base(longint'($urandom_range(int'(now_sched() / 2), 0)));
         write_bank(p, list);
         env.tx[p].pmac = 1'b1;
       end

@@ -42,8 +42,6 @@ class sdr_tb_test_sched extends sdr_tb_test;
   localparam int STATUS_REALIGNING = 1;
   localparam int STATUS_WRITTEN = 2;
 
-  longint gate_check_from;
-
   function new(sdr_tb_env env);
     super.new(env);
   endfunction
@@ -271,20 +269,24 @@ class sdr_tb_test_sched extends sdr_tb_test;
 
   function void start_gate_checks();
     env.gm.active     = 1'b1;
+    env.gm.probe_seen = sdr_tb_gate_probe_log::bound;
     env.gm.check_from = env.cycle;
-    gate_check_from   = env.cycle;
+    env.gm.epoch_from = env.cycle;
   endfunction
 
   // A gate test whose probe or wire checks saw nothing fails, because a check
   // that did not run must not pass.
   function void finish_gate_checks();
-    env.gm.probe_seen = sdr_tb_gate_probe_log::bound;
-    env.gm.check_gates(gate_check_from, env.cycle - 4);
-    env.gm.check_hold(gate_check_from, env.cycle - 4);
-    env.gm.check_ttc(gate_check_from, env.cycle - 4);
+    if (!env.gm.probe_seen) begin
+      env.report.error("the gate probe on sdr_gcl gate_o is not bound, so gate timing cannot be checked");
+    end
+    env.gm.check_range(env.gm.epoch_from, env.cycle - 4);
     if (env.gm.frames_checked == 0) env.report.error("no frame was checked against the gate lists");
     env.report.figure("gate_frames_checked", real'(env.gm.frames_checked));
     env.report.figure("gate_change_errors", real'(env.gm.gate_error_cycles));
+    env.report.figure("gate_close_overruns", real'(env.gm.overruns));
+    env.report.figure("gate_early_first_beats", real'(env.gm.early_starts));
+    env.report.figure("gate_ttc_errors", real'(env.gm.ttc_errors));
     env.report.figure("gate_close_margin_ns", env.gm.worst_margin_ns);
   endfunction
 
