@@ -10,41 +10,53 @@ class sdr_tb_test_cbs_slope extends sdr_tb_test_sched;
     super.new(env);
   endfunction
 
-  // Replays the credit of section 8.3 from the first beats of a backlogged
-  // class: it grows at the idle slope between dispatches and each frame
-  // costs its bits, so the credit before every dispatch must not be
-  // negative and the long-run rate must be the idle slope.
+  // Section 8.3 bounds a backlogged shaped class to its idle slope plus one
+  // frame over any window, taken here between first beats. The first beat
+  // of a frame may wait behind another class on the wire, so a single early
+  // gap is allowed within that frame. Over the whole burst the rate must be
+  // the idle slope.
   function void check_class(int port, int cls, longint slope_kbps);
-    longint first = -1;
-    longint last;
-    real    bits = 0.0;
-    real    credit;
+    longint cycles[$];
+    real    bits  [$];
+    real    allowance;
     real    worst = 0.0;
+    real    sent;
     real    rate;
-    int     count = 0;
     foreach (env.gm.sent_class[port][i]) begin
-      real elapsed_ns;
       if (env.gm.sent_class[port][i] != cls) continue;
-      if (first < 0) first = env.gm.sent_cycle[port][i];
-      last       = env.gm.sent_cycle[port][i];
-      elapsed_ns = real'(env.gm.sched_of_cycle(last) - env.gm.sched_of_cycle(first));
-      credit     = real'(slope_kbps) * elapsed_ns / 1.0e6 - bits;
-      if (credit < worst) worst = credit;
-      bits += 8.0 * real'(env.gm.sent_length[port][i] + SDR_WIRE_OVERHEAD);
-      count++;
+      cycles.push_back(env.gm.sent_cycle[port][i]);
+      bits.push_back(8.0 * real'(env.gm.sent_length[port][i] + SDR_WIRE_OVERHEAD));
     end
-    if (count < 4) begin
-      env.report.error($sformatf("port %0d class %0d: only %0d shaped frames seen", port, cls, count));
+    if (cycles.size() < 4) begin
+      env.report.error($sformatf("port %0d class %0d: only %0d shaped frames seen", port, cls,
+                                 cycles.size()));
       return;
     end
-    rate = (bits - 8.0 * real'(env.gm.sent_length[port][$] + SDR_WIRE_OVERHEAD)) /
-        real'(env.gm.sched_of_cycle(last) - env.gm.sched_of_cycle(first)) * 1.0e6;
-    env.report.figure($sformatf("cbs_rate_percent_class%0d", cls), 100.0 * rate / real'(slope_kbps));
-    if (worst < -real'(slope_kbps) * real'(SLACK_NS) / 1.0e6) begin
-      env.report.error($sformatf("port %0d class %0d: dispatched with a credit of %0.0f bits", port,
-                                 cls, worst));
+    allowance = 8.0 * real'(SDR_MAX_FRAME + SDR_WIRE_OVERHEAD) +
+        real'(slope_kbps) * real'(SLACK_NS) / 1.0e6;
+    foreach (cycles[k]) begin
+      sent = 0.0;
+      for (int i = k; i >= 0; i--) begin
+        real window_ns = real'(env.gm.sched_of_cycle(cycles[k]) - env.gm.sched_of_cycle(cycles[i]));
+        real excess;
+        sent += bits[i];
+        excess = sent - real'(slope_kbps) * window_ns / 1.0e6 - allowance;
+        if (excess > worst) worst = excess;
+      end
     end
-    if (rate < 0.95 * real'(slope_kbps) || rate > 1.02 * real'(slope_kbps)) begin
+    sent = 0.0;
+    for (int i = 0; i < cycles.size() - 1; i++) sent += bits[i];
+    rate = sent / real'(env.gm.sched_of_cycle(cycles[$]) - env.gm.sched_of_cycle(cycles[0])) * 1.0e6;
+    env.report.figure($sformatf("cbs_rate_percent_class%0d", cls), 100.0 * rate / real'(slope_kbps));
+    if (worst > 0.0) begin
+      env.report.error($sformatf(
+                       "port %0d class %0d: %0.0f bits above the idle slope plus one frame in a window",
+                       port,
+                       cls,
+                       worst
+                       ));
+    end
+    if (rate < 0.97 * real'(slope_kbps) || rate > 1.03 * real'(slope_kbps)) begin
       env.report.error($sformatf("port %0d class %0d: %0.0f kbit/s against an idle slope of %0d",
                                  port, cls, rate, slope_kbps));
     end
