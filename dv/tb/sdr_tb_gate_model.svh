@@ -550,6 +550,13 @@ class sdr_tb_gate_model;
     return level;
   endfunction
 
+  // A close beyond the longest frame and the dispatch latency cannot stop a
+  // dispatch, so a time to close past it is not judged.
+  function longint relevant_ns(int port);
+    return (longint'(SDR_MAX_FRAME + SDR_WIRE_OVERHEAD) * (TB_CFG.port_10g[port] ? 800 : 8000)) /
+        1000 + 1_000;
+  endfunction
+
   // the time to close given to the dispatcher is a lower bound
   function void check_ttc(longint first, longint last);
     if (!probe_seen) return;
@@ -565,7 +572,8 @@ class sdr_tb_gate_model;
           longint close;
           if (!gate.open[cls]) continue;
           close = next_close(p, cls, now, ttc > TTC_HORIZON ? TTC_HORIZON : ttc + 64);
-          if (close != NEVER && ttc > close - now + TTC_SLACK_NS) begin
+          if (close != NEVER && close - now <= relevant_ns(p) && ttc > close - now + TTC_SLACK_NS)
+          begin
             ttc_errors++;
             report.error($sformatf(
                          "port %0d: time to close of class %0d reads %0d ns at schedule time %0d ns, but it closes at %0d ns",
