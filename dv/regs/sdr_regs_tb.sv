@@ -264,6 +264,11 @@ module sdr_regs_tb;
 
     commit_ack  <= 1'b0;
     commit_done <= 1'b0;
+    if (!core_rst_n) begin
+      token_pend = 1'b0;
+      hrd_pend   = '{default: 1'b0};
+      ureg_pend  = '{default: 1'b0};
+    end
     if (token_pend) begin
       if (token_wait == 0) begin
         commit_done <= 1'b1;
@@ -630,6 +635,78 @@ module sdr_regs_tb;
     expect_eq("irq", irq, 1);
   endtask
 
+  // fence, reset, release and drop the fence, as the reset controller does
+  task automatic reset_domain(input bit core);
+    @(negedge clk);
+    if (core) core_fence = 1'b1;
+    else host_fence = 1'b1;
+    @(negedge clk);
+    if (core) core_rst_n = 1'b0;
+    else host_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    if (core) core_rst_n = 1'b1;
+    else host_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    if (core) core_fence = 1'b0;
+    else host_fence = 1'b0;
+  endtask
+
+  task automatic test_host_reset();
+    logic [31:0] data;
+
+    // entries ahead of a marker survive, the ones behind it are dropped
+    for (int i = 0; i < 10; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h10, 32'h1, E_NONE);
+    for (int i = 0; i < 30; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h00024, 32'h1FF, E_NONE);
+    check_write(20'h01800, 32'h1, E_NONE);
+    reset_domain(1'b0);
+    expect_eq("irq low after a host reset", irq, 0);
+
+    // the lane count restarts, host registers are at reset, core ones kept
+    repeat (60) @(negedge clk);
+    for (int i = 0; i < 64; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h40000, 32'h0, E_STAGE_FULL);
+    check_read(20'h00024, E_NONE, data);
+    expect_eq("IRQ_MASK after a host reset", data, 0);
+    check_read(20'h01800, E_NONE, data);
+    expect_eq("CBS_CTRL kept", data, 1);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 1);
+  endtask
+
+  task automatic test_core_reset();
+    logic [31:0] data;
+    logic [1:0] resp;
+
+    // a commit cut by a core reset is reported aborted
+    check_write(20'h01800, 32'h1, E_NONE);
+    check_write(20'h10, 32'h1, E_NONE);
+    reset_domain(1'b1);
+
+    // until READY only ID, BUILD and STATUS answer
+    axi_read(20'h01800, data, resp);
+    expect_eq("core register while not ready", resp, SDR_RESP_SLVERR);
+    axi_read(20'h00000, data, resp);
+    expect_eq("ID", data, 32'h5344_5254);
+    expect_eq("ID response", resp, SDR_RESP_OKAY);
+    axi_read(20'h00008, data, resp);
+    expect_eq("STATUS not ready", data[0], 0);
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    axi_read(20'h00028, data, resp);
+    expect_eq("NOT_READY", data, 32'h8);
+    axi_write(20'h00028, data, 4'hF, resp);
+    check_read(20'h00014, E_NONE, data);
+    expect_eq("COMMIT_STATUS aborted", data[1], 1);
+    check_read(20'h00020, E_NONE, data);
+    expect_eq("IRQ COMMIT_ABORTED", data[1], 1);
+    check_read(20'h01800, E_NONE, data);
+    expect_eq("CBS_CTRL at reset", data, 0);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION at reset", data, 0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -679,6 +756,8 @@ module sdr_regs_tb;
       "ureg": test_ureg();
       "ts": test_ts();
       "misc": test_misc();
+      "host_reset": test_host_reset();
+      "core_reset": test_core_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     pass();
