@@ -27,6 +27,7 @@ class sdr_tb_scoreboard;
   longint       last_tx_cycle;
   bit           time_known;
   longint       time_zero_cycle;
+  sdr_tb_stream_clock clock;
 
   function new(sdr_tb_report report, sdr_tb_model model);
     this.report = report;
@@ -99,6 +100,12 @@ class sdr_tb_scoreboard;
     return int'({bytes[offset+1], bytes[offset+2], bytes[offset+3]});
   endfunction
 
+  function sdr_tb_frame lookup(const ref byte unsigned bytes[$]);
+    int id = extract_id(bytes);
+    if (id < 0 || !frames.exists(id)) return null;
+    return frames[id];
+  endfunction
+
   function void tx_done(int port, bit preemptable, const ref byte unsigned bytes[$],
                         sdr_cpu_tx_user_t user, longint first_cycle, longint cycle);
     int           id;
@@ -141,7 +148,11 @@ class sdr_tb_scoreboard;
     foreach (frame.outcomes[i]) begin
       if (frame.outcomes[i].deliver[port]) begin
         allowed = 1'b1;
-        if (user.reason == frame.outcomes[i].reason) reason_ok = 1'b1;
+        if (user.reason == frame.outcomes[i].reason &&
+            user.handle_valid == frame.outcomes[i].handle_valid &&
+            (!user.handle_valid || user.handle == frame.outcomes[i].handle)) begin
+          reason_ok = 1'b1;
+        end
       end
     end
     if (!allowed) begin
@@ -154,9 +165,14 @@ class sdr_tb_scoreboard;
       return;
     end
 
-    // contents after the tag edits
-    model.edit(frame, port, wanted);
-    if (wanted != bytes) begin
+    // contents after the tag edits of any outcome allowed here
+    allowed = 1'b0;
+    foreach (frame.outcomes[i]) begin
+      if (!frame.outcomes[i].deliver[port]) continue;
+      model.edit(frame, port, wanted, frame.outcomes[i]);
+      if (wanted == bytes) allowed = 1'b1;
+    end
+    if (!allowed) begin
       report.fail($sformatf(
                   "%s left port %0d with %0d bytes that differ from the %0d expected",
                   frame.describe(),
@@ -169,19 +185,19 @@ class sdr_tb_scoreboard;
 
     // egress side and CPU metadata
     if (port == TB_CPU) begin
-      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok || user.handle_valid) begin
+      if (user.src_port != SDR_PORT_W'(frame.src_port) || !reason_ok) begin
         report.fail($sformatf(
-                    "%s reached the CPU with src_port %0d, reason %s, handle_valid %0b",
+                    "%s reached the CPU with src_port %0d, reason %s, handle %0b/%0d",
                     frame.describe(),
                     user.src_port,
                     user.reason.name(),
-                    user.handle_valid
+                    user.handle_valid,
+                    user.handle
                     ));
         return;
       end
       check_timestamp(frame, user.rx_ts);
-    end else if (!model.preempt_changing[port] &&
-                 preemptable != model.preempt_oper[port][frame.cls]) begin
+    end else if (!model.side_ok(port, frame.cls, preemptable)) begin
       report.fail($sformatf(
                   "%s of class %0d left port %0d on the %s side",
                   frame.describe(),
@@ -219,6 +235,14 @@ class sdr_tb_scoreboard;
     longint seen;
     longint error;
     if (!time_known) return;
+    if (clock != null) begin
+      if (!clock.stamp_ok(frame.first_cycle, longint'(model.rx_latency[frame.src_port]), stamp,
+                          TB_TS_SLACK_NS, expected)) begin
+        report.error($sformatf("%s reached the CPU with rx_ts %0h, expected about %0d ns",
+                               frame.describe(), stamp, expected));
+      end
+      return;
+    end
     expected = longint'(real'(frame.first_cycle - time_zero_cycle) * TB_INCR_NS) -
         longint'(model.rx_latency[frame.src_port]);
     if (expected < 0) expected += 64'd4 * 64'd1_000_000_000;
