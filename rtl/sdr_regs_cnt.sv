@@ -262,6 +262,7 @@ module sdr_regs_cnt
       .ROWS      (ING_ROWS),
       .NCNT      (2),
       .INC_W     (SDR_LEN_W),
+      .WIDE      (1),
       .FIFO_DEPTH(8)
   ) u_ing (
       .clk           (clk),
@@ -326,6 +327,7 @@ module sdr_regs_cnt
       .ROWS      (NPORTS),
       .NCNT      (2),
       .INC_W     (SDR_LEN_W),
+      .WIDE      (1),
       .FIFO_DEPTH(2)
   ) u_egr (
       .clk           (clk),
@@ -366,6 +368,7 @@ module sdr_regs_cnt
       .ROWS      (CFG.num_recovery),
       .NCNT      (RF_CNT),
       .INC_W     (LOST_W),
+      .WIDE      (SDR_RF_LOST),
       .FIFO_DEPTH(16)
   ) u_rf (
       .clk           (clk),

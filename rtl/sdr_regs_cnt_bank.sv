@@ -9,6 +9,8 @@ module sdr_regs_cnt_bank
     parameter  int unsigned ROWS       = 16,
     parameter  int unsigned NCNT       = 2,
     parameter  int unsigned INC_W      = 1,
+    // the one counter that may add more than one per event
+    parameter  int unsigned WIDE       = 0,
     parameter  int unsigned FIFO_DEPTH = 16,
     localparam int unsigned ROW_A      = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned CNT_A      = (NCNT > 1) ? $clog2(NCNT) : 1
@@ -45,10 +47,23 @@ module sdr_regs_cnt_bank
   localparam int unsigned RAM_ROWS = (DUAL || ROWS >= 256) ? ROWS : 256;
   localparam int unsigned RAM_A = $clog2(RAM_ROWS);
 
+  // events wait with one wide increment and a bit for every other counter
   typedef struct packed {
     logic [ROW_A-1:0] row;
-    logic [NCNT-1:0][INC_W-1:0] incr;
+    logic [INC_W-1:0] wide;
+    logic [NCNT-1:0]  ones;
   } event_t;
+
+  function automatic event_t pack_event(input logic [ROW_A-1:0] row,
+                                        input logic [NCNT-1:0][INC_W-1:0] incr);
+    event_t evt;
+    evt.row  = row;
+    evt.wide = incr[WIDE];
+    for (int k = 0; k < NCNT; k++) begin
+      evt.ones[k] = incr[k][0];
+    end
+    return evt;
+  endfunction
 
   // ===========================================================================
   // Source FIFOs
@@ -69,7 +84,7 @@ module sdr_regs_cnt_bank
         .flush_i    (1'b0),
         .in_valid_i (evt_valid_i[s]),
         .in_ready_o (fifo_in_ready[s]),
-        .in_data_i  ('{row: evt_row_i[s], incr: evt_incr_i[s]}),
+        .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
         .out_valid_o(fifo_valid[s]),
         .out_ready_i(fifo_take[s]),
         .out_data_o (fifo_head[s]),
@@ -101,7 +116,8 @@ module sdr_regs_cnt_bank
   logic b_valid_q;
   logic b_host_q;
   logic [ROW_A-1:0] b_row_q;
-  logic [NCNT-1:0][INC_W-1:0] b_incr_q;
+  logic [INC_W-1:0] b_wide_q;
+  logic [NCNT-1:0] b_ones_q;
   logic c_valid_q;
   logic [ROW_A-1:0] c_row_q;
   logic [NCNT-1:0][HALF_W-1:0] c_low_q;
@@ -201,7 +217,8 @@ module sdr_regs_cnt_bank
 
   always_comb begin
     for (int k = 0; k < NCNT; k++) begin
-      low_sum[k] = {1'b0, base[k*SDR_CNT_W+:HALF_W]} + (HALF_W + 1)'(b_incr_q[k]);
+      low_sum[k] = {1'b0, base[k*SDR_CNT_W+:HALF_W]}
+          + ((k == WIDE) ? (HALF_W + 1)'(b_wide_q) : (HALF_W + 1)'(b_ones_q[k]));
       result[k*SDR_CNT_W+:SDR_CNT_W] = {c_high_q[k] + HALF_W'(c_carry_q[k]), c_low_q[k]};
     end
   end
@@ -227,7 +244,8 @@ module sdr_regs_cnt_bank
   always_ff @(posedge clk) begin
     b_row_q  <= issue_row;
     bypass_q <= issue_row_written;
-    b_incr_q <= grant.incr;
+    b_wide_q <= grant.wide;
+    b_ones_q <= grant.ones;
     c_row_q  <= b_row_q;
     for (int k = 0; k < NCNT; k++) begin
       c_low_q[k]   <= low_sum[k][HALF_W-1:0];
@@ -311,10 +329,22 @@ module sdr_regs_cnt_bank
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  function automatic bit narrow_ok(input logic [NCNT-1:0][INC_W-1:0] incr);
+    for (int k = 0; k < NCNT; k++) begin
+      if (k != WIDE && (incr[k] & ~INC_W'(1)) != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   for (genvar s = 0; s < NSRC; s++) begin : g_check
     a_no_loss :
     assert property (@(posedge clk) disable iff (!rst_n) evt_valid_i[s] |-> fifo_in_ready[s])
     else $error("sdr_regs_cnt_bank: event of source %0d lost on a full FIFO", s);
+    a_narrow_increments :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_valid_i[s] |-> narrow_ok(
+        evt_incr_i[s]
+    ))
+    else $error("sdr_regs_cnt_bank: source %0d adds more than one to a narrow counter", s);
     a_row_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         evt_valid_i[s] |-> (32'(evt_row_i[s]) < ROWS))
