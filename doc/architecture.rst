@@ -189,7 +189,8 @@ unit registers           sdr_ureg_req_t {write, addr, wdata} to the owner of a r
                          region (sdr_gcl for port gates, sdr_psfp for stream gates), one
                          access at a time. The owner answers with exactly one
                          sdr_ureg_rsp_t within 60 cycles: data, error (OK, LATCHED,
-                         BAD_VALUE, UNMAPPED) and an optional high word for the host
+                         BAD_VALUE, UNMAPPED), a bad-write flag for a write to a
+                         read-only register and an optional high word for the host
                          latch.
 commit events            sdr_commit_evt_t pulses to the owners of admin banks: latch at
                          step 1 (written banks become pending), done at step 3 with the
