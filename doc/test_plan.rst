@@ -14,7 +14,10 @@ reading all counters through AXI4-Lite and comparing them with the model.
 sdr_buf, the hardest unit, also has a testbench of its own (dv/buf) with a
 model of cell ownership, queues and admission. sdr_sched and sdr_egress have
 unit testbenches (dv/sched, dv/egress) for what the top level cannot reach
-yet: finite gate closes, and R-TAG edits, which need the stream units.
+yet: finite gate closes, and R-TAG edits, which need the stream units. The
+counter banks (dv/cnt) and the register file (dv/regs) have their own
+testbenches for rates, bypasses and address decode that the top level
+reaches only in part.
 
 Every test runs from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, under a cycle watchdog, on a
@@ -113,6 +116,35 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        the express side sends
    * - egress credits
      - credit return per beat, no overrun
+   * - cnt random
+     - every counter bank under random events and host reads, each read
+       between the model value 256 cycles earlier and the current one, then
+       every counter exact
+   * - cnt burst, cnt catchup
+     - the worst sustained rate of every bank, and a descriptor every four
+       cycles for 400 cycles, with no event lost
+   * - cnt same_row
+     - events of one row back to back (bypass and the flop-bank stall)
+   * - cnt reset
+     - core reset in mid-traffic, every counter zero after it
+   * - cnt carry
+     - byte counters past 2^32 on a macro bank and a flop bank
+   * - regs decode
+     - every hole of the address map, writes to read-only registers and
+       partial strobes, with their ERR_STATUS bits
+   * - regs staging
+     - table regions to lane, table and index, table reads, recovery
+       function value checks, STAGE_FULL and the commit marker on every lane
+   * - regs ureg
+     - forwarding to the port and stream gate owners, their errors and the
+       change-time latch, commits refused for a bad admin bank
+   * - regs ts
+     - timestamp FIFO order, latches, overflow and interrupts
+   * - regs misc
+     - shapers, LATENT_STATUS, realign status and owner interrupts
+   * - regs host_reset, regs core_reset
+     - staged entries behind the marker dropped by a host reset, a commit
+       aborted by a core reset
 
 3 Cases for units not built yet
 ===============================
