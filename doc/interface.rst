@@ -1403,6 +1403,8 @@ must be reset with the host domain. irq_o is low. The first access accepted
 after the reset sees the host registers at their reset values and the core
 registers unchanged. A commit that completed during the host reset is not
 reported in COMMIT_STATUS, but CONFIG_VERSION and STATUS.COMMIT_BUSY show it.
+A COMMIT_CTRL write that the host reset meets before its markers are pushed
+(before its write response) has no effect.
 
 14 Concurrent requests
 ======================

@@ -145,6 +145,8 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - regs host_reset, regs core_reset
      - staged entries behind the marker dropped by a host reset, a commit
        aborted by a core reset
+   * - regs host_commit
+     - a host reset in the cycle after a commit request, before its markers
 
 3 Cases for units not built yet
 ===============================

@@ -78,10 +78,15 @@ module sdr_regs_commit
             marked_q <= '0;
           end
         end
+        // A host reset before the markers are in drops the staged entries in
+        // every unit, so the request is dropped with them rather than run a
+        // commit that latches gate banks without its table entries.
         COMMIT_MARKER: begin
           marked_q <= marked_q | marker_take;
           if (markers_in) begin
             state_q <= COMMIT_TOKEN;
+          end else if (host_fence_i && (marked_q == '0)) begin
+            state_q <= COMMIT_IDLE;
           end
         end
         COMMIT_TOKEN: begin

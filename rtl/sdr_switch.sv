@@ -452,9 +452,10 @@ module sdr_switch
   );
 
   // Stand-ins until sdr_frer, sdr_gcl and sdr_egress
-  // drive these: staged entries are taken and dropped, table reads and unit
-  // register accesses are answered in the next cycle (tables with zero, unit
-  // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
+  // drive these: staged entries are taken and dropped (not during a host
+  // reset, as a staging FIFO), table reads and unit register accesses are
+  // answered in the next cycle (tables with zero, unit registers with
+  // UNMAPPED), and no stream, gate or timestamp event occurs.
   logic hrd_stub_q;
   logic ureg_stub_q;
 
@@ -468,7 +469,7 @@ module sdr_switch
     end
   end
 
-  assign frer_stage_ready = 1'b1;
+  assign frer_stage_ready = !host_fence;
   assign frer_hrd_ready = 1'b1;
   assign frer_hrd_rsp_valid = hrd_stub_q;
   assign frer_hrd_rsp = '0;

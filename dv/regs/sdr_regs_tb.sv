@@ -206,6 +206,9 @@ module sdr_regs_tb;
     return {32'(lane), 32'(req.index), 32'(req.tbl), 32'hA5A5_0000 | 32'(req.index)};
   endfunction
 
+  // staging FIFOs take no entry while a host reset drops theirs
+  assign stage_ready = {4{!host_fence}};
+
   bit              hrd_pend     [4];
   int              hrd_wait     [4];
   sdr_tbl_rd_req_t hrd_held     [4];
@@ -707,6 +710,43 @@ module sdr_regs_tb;
     expect_eq("CONFIG_VERSION at reset", data, 0);
   endtask
 
+  task automatic test_host_commit();
+    logic [31:0] data;
+
+    // a host reset that meets a commit request before its markers drops it
+    for (int i = 0; i < 5; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    @(negedge clk);
+    axil_req.aw_valid = 1'b1;
+    axil_req.aw_addr  = 20'h10;
+    axil_req.w_valid  = 1'b1;
+    axil_req.w_data   = 32'h1;
+    axil_req.w_strb   = 4'hF;
+    while (!u_dut.commit_start) @(negedge clk);
+    host_fence        = 1'b1;
+    axil_req          = '0;
+    @(negedge clk);
+    host_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    host_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    host_fence = 1'b0;
+    repeat (60) @(negedge clk);
+    expect_eq("latch pulses", latch_pulses, 0);
+    expect_eq("done pulses", done_pulses, 0);
+    foreach (staged[l]) begin
+      foreach (staged[l][i]) expect_eq("no marker", staged[l][i].marker, 0);
+    end
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 0);
+
+    // the next request runs
+    check_write(20'h10, 32'h1, E_NONE);
+    repeat (60) @(negedge clk);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 1);
+    expect_eq("latch pulses", latch_pulses, 1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -719,7 +759,6 @@ module sdr_regs_tb;
     now             = '0;
     commit_ack      = 1'b0;
     commit_done     = 1'b0;
-    stage_ready     = '1;
     hrd_ready       = '1;
     hrd_rsp_valid   = '0;
     hrd_rsp         = '0;
@@ -758,6 +797,7 @@ module sdr_regs_tb;
       "misc": test_misc();
       "host_reset": test_host_reset();
       "core_reset": test_core_reset();
+      "host_commit": test_host_commit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     pass();
