@@ -1011,10 +1011,12 @@ Every counter is 64 bits wide and read only. The low word lies at +0 and the
 high word at +4. A read of the low word returns it and latches the high word of
 the same counter, and the next read of +4 returns the latched word. A read of
 +4 that does not follow a read of the low word of the same counter returns the
-high word as it is then. The latch is host-domain state. Counters are cleared
-only by rst_core_n and wrap at 2^64. A counter trails the decision that
-counts an event (the ingress check, the verdict of a unit, the admission of a
-copy, or the last beat accepted by the MAC) by at most 256 cycles.
+high word as it is then. The latch is host-domain state, and it is emptied
+when the core domain is fenced, so that a read of +4 after a core reset returns
+zero. Counters are cleared only by rst_core_n and wrap at 2^64. A counter
+trails the decision that counts an event (the ingress check, the verdict of a
+unit, the admission of a copy, or the last beat accepted by the MAC) by at most
+256 cycles.
 
 Port p has the counters at 0x10000 + p x 0x100 + id x 8 listed below. Ids 5 to
 8 and 26 to 31 are unmapped.

@@ -628,6 +628,8 @@ module sdr_regs_axil
       change_latch_q      <= '0;
       ts_ns_latch_q       <= '0;
       ts_sec_latch_q      <= '0;
+    end else if (core_fence_i) begin
+      cnt_latch_valid_q <= 1'b0;
     end else if (core_read) begin
       unique case (acc_addr_q)
         A_TIME_NS: sec_latch_q <= crsp_latch_i[SDR_SEC_W-1:0];

@@ -18,6 +18,7 @@ module sdr_regs_tb;
   localparam int E_UNMAPPED = 0;
   localparam int E_STAGE_FULL = 1;
   localparam int E_BANK_LATCHED = 2;
+  localparam int E_NOT_READY = 3;
   localparam int E_BAD_WRITE = 4;
   localparam int E_BAD_VALUE = 5;
   localparam int E_NONE = -1;
@@ -67,6 +68,88 @@ module sdr_regs_tb;
   sdr_stat_evt_t sf_stat;
   sdr_stat_evt_t rf_stat;
   sdr_ts_evt_t [NMAC-1:0] ts;
+
+  // recovery function counter k of function i, written straight into its bank
+  function automatic logic [19:0] rf_addr(input int index, input int k);
+    return 20'h14000 + 20'(index * 64 + k * 8);
+  endfunction
+
+  task automatic set_rf_counter(input int index, input int k, input logic [63:0] value);
+    u_dut.u_cnt.u_rf.g_single.u_ram.g_behav.mem[index][k*64+:64] = value;
+  endtask
+
+  // start a read and return once the core engine has passed it to a counter bank
+  task automatic start_counter_read(input logic [19:0] addr);
+    longint start;
+    @(negedge clk);
+    axil_req.ar_valid = 1'b1;
+    axil_req.ar_addr  = addr;
+    axil_req.r_ready  = 1'b1;
+    start = cycle;
+    while (!u_dut.cnt_rd_req) begin
+      @(negedge clk);
+      if (axil_rsp.ar_ready) axil_req.ar_valid = 1'b0;
+      if (cycle - start > TIMEOUT) fail($sformatf("read 0x%05h not passed to the bank", addr));
+    end
+    axil_req.ar_valid = 1'b0;
+  endtask
+
+  task automatic test_cnt_fence();
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint start;
+
+    // a core reset ends a counter read in flight with NOT_READY
+    set_rf_counter(3, 2, 64'h0000_0011_0000_0022);
+    start_counter_read(rf_addr(3, 2));
+    core_fence = 1'b1;
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    start = cycle;
+    while (!axil_rsp.r_valid) begin
+      @(negedge clk);
+      if (cycle - start > TIMEOUT) fail("counter read cut by a core reset not answered");
+    end
+    expect_eq("cut read response", axil_rsp.r_resp, SDR_RESP_SLVERR);
+    @(negedge clk);
+    axil_req.r_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    core_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    core_fence = 1'b0;
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    axi_read(20'h00028, data, resp);
+    expect_eq("ERR_STATUS after the cut read", data, 1 << E_NOT_READY);
+    axi_write(20'h00028, data, 4'hF, resp);
+
+    // the latched high word does not outlive a core reset
+    set_rf_counter(5, 0, 64'h0000_0007_0000_0001);
+    check_read(rf_addr(5, 0), E_NONE, data);
+    expect_eq("low word", data, 1);
+    reset_domain(1'b1);
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check_read(rf_addr(5, 0) + 4, E_NONE, data);
+    expect_eq("high word after a core reset", data, 0);
+
+    // a host reset drops the answer of the read it cut
+    set_rf_counter(6, 1, 64'h0000_0000_0000_0AAA);
+    set_rf_counter(7, 1, 64'h0000_0000_0000_0BBB);
+    start_counter_read(rf_addr(6, 1));
+    host_fence = 1'b1;
+    axil_req   = '0;
+    @(negedge clk);
+    host_rst_n = 1'b0;
+    @(negedge clk);
+    host_rst_n = 1'b1;
+    @(negedge clk);
+    host_fence = 1'b0;
+    check_read(rf_addr(7, 1), E_NONE, data);
+    expect_eq("counter B after a host reset", data, 32'h0BBB);
+    check_read(rf_addr(6, 1), E_NONE, data);
+    expect_eq("counter A after a host reset", data, 32'h0AAA);
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -798,6 +881,7 @@ module sdr_regs_tb;
       "host_reset": test_host_reset();
       "core_reset": test_core_reset();
       "host_commit": test_host_commit();
+      "cnt_fence": test_cnt_fence();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     pass();
