@@ -484,9 +484,8 @@ module sdr_switch
       .now_o (now)
   );
 
-  // Stand-ins until sdr_gcl and sdr_egress drive these: unit register
-  // accesses are answered in the next cycle with UNMAPPED, and no gate or
-  // timestamp event occurs.
+  // Stand-in until sdr_gcl drives these: unit register accesses are
+  // answered in the next cycle with UNMAPPED, and no gate event occurs.
   logic ureg_stub_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin

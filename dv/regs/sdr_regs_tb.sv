@@ -18,6 +18,7 @@ module sdr_regs_tb;
   localparam int E_UNMAPPED = 0;
   localparam int E_STAGE_FULL = 1;
   localparam int E_BANK_LATCHED = 2;
+  localparam int E_NOT_READY = 3;
   localparam int E_BAD_WRITE = 4;
   localparam int E_BAD_VALUE = 5;
   localparam int E_NONE = -1;
@@ -67,6 +68,88 @@ module sdr_regs_tb;
   sdr_stat_evt_t sf_stat;
   sdr_stat_evt_t rf_stat;
   sdr_ts_evt_t [NMAC-1:0] ts;
+
+  // recovery function counter k of function i, written straight into its bank
+  function automatic logic [19:0] rf_addr(input int index, input int k);
+    return 20'h14000 + 20'(index * 64 + k * 8);
+  endfunction
+
+  task automatic set_rf_counter(input int index, input int k, input logic [63:0] value);
+    u_dut.u_cnt.u_rf.g_single.u_ram.g_behav.mem[index][k*64+:64] = value;
+  endtask
+
+  // start a read and return once the core engine has passed it to a counter bank
+  task automatic start_counter_read(input logic [19:0] addr);
+    longint start;
+    @(negedge clk);
+    axil_req.ar_valid = 1'b1;
+    axil_req.ar_addr  = addr;
+    axil_req.r_ready  = 1'b1;
+    start = cycle;
+    while (!u_dut.cnt_rd_req) begin
+      @(negedge clk);
+      if (axil_rsp.ar_ready) axil_req.ar_valid = 1'b0;
+      if (cycle - start > TIMEOUT) fail($sformatf("read 0x%05h not passed to the bank", addr));
+    end
+    axil_req.ar_valid = 1'b0;
+  endtask
+
+  task automatic test_cnt_fence();
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint start;
+
+    // a core reset ends a counter read in flight with NOT_READY
+    set_rf_counter(3, 2, 64'h0000_0011_0000_0022);
+    start_counter_read(rf_addr(3, 2));
+    core_fence = 1'b1;
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    start = cycle;
+    while (!axil_rsp.r_valid) begin
+      @(negedge clk);
+      if (cycle - start > TIMEOUT) fail("counter read cut by a core reset not answered");
+    end
+    expect_eq("cut read response", axil_rsp.r_resp, SDR_RESP_SLVERR);
+    @(negedge clk);
+    axil_req.r_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    core_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    core_fence = 1'b0;
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    axi_read(20'h00028, data, resp);
+    expect_eq("ERR_STATUS after the cut read", data, 1 << E_NOT_READY);
+    axi_write(20'h00028, data, 4'hF, resp);
+
+    // the latched high word does not outlive a core reset
+    set_rf_counter(5, 0, 64'h0000_0007_0000_0001);
+    check_read(rf_addr(5, 0), E_NONE, data);
+    expect_eq("low word", data, 1);
+    reset_domain(1'b1);
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check_read(rf_addr(5, 0) + 4, E_NONE, data);
+    expect_eq("high word after a core reset", data, 0);
+
+    // a host reset drops the answer of the read it cut
+    set_rf_counter(6, 1, 64'h0000_0000_0000_0AAA);
+    set_rf_counter(7, 1, 64'h0000_0000_0000_0BBB);
+    start_counter_read(rf_addr(6, 1));
+    host_fence = 1'b1;
+    axil_req   = '0;
+    @(negedge clk);
+    host_rst_n = 1'b0;
+    @(negedge clk);
+    host_rst_n = 1'b1;
+    @(negedge clk);
+    host_fence = 1'b0;
+    check_read(rf_addr(7, 1), E_NONE, data);
+    expect_eq("counter B after a host reset", data, 32'h0BBB);
+    check_read(rf_addr(6, 1), E_NONE, data);
+    expect_eq("counter A after a host reset", data, 32'h0AAA);
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -206,6 +289,9 @@ module sdr_regs_tb;
     return {32'(lane), 32'(req.index), 32'(req.tbl), 32'hA5A5_0000 | 32'(req.index)};
   endfunction
 
+  // staging FIFOs take no entry while a host reset drops theirs
+  assign stage_ready = {4{!host_fence}};
+
   bit              hrd_pend     [4];
   int              hrd_wait     [4];
   sdr_tbl_rd_req_t hrd_held     [4];
@@ -264,6 +350,11 @@ module sdr_regs_tb;
 
     commit_ack  <= 1'b0;
     commit_done <= 1'b0;
+    if (!core_rst_n) begin
+      token_pend = 1'b0;
+      hrd_pend   = '{default: 1'b0};
+      ureg_pend  = '{default: 1'b0};
+    end
     if (token_pend) begin
       if (token_wait == 0) begin
         commit_done <= 1'b1;
@@ -630,6 +721,115 @@ module sdr_regs_tb;
     expect_eq("irq", irq, 1);
   endtask
 
+  // fence, reset, release and drop the fence, as the reset controller does
+  task automatic reset_domain(input bit core);
+    @(negedge clk);
+    if (core) core_fence = 1'b1;
+    else host_fence = 1'b1;
+    @(negedge clk);
+    if (core) core_rst_n = 1'b0;
+    else host_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    if (core) core_rst_n = 1'b1;
+    else host_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    if (core) core_fence = 1'b0;
+    else host_fence = 1'b0;
+  endtask
+
+  task automatic test_host_reset();
+    logic [31:0] data;
+
+    // entries ahead of a marker survive, the ones behind it are dropped
+    for (int i = 0; i < 10; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h10, 32'h1, E_NONE);
+    for (int i = 0; i < 30; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h00024, 32'h1FF, E_NONE);
+    check_write(20'h01800, 32'h1, E_NONE);
+    reset_domain(1'b0);
+    expect_eq("irq low after a host reset", irq, 0);
+
+    // the lane count restarts, host registers are at reset, core ones kept
+    repeat (60) @(negedge clk);
+    for (int i = 0; i < 64; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    check_write(20'h40000, 32'h0, E_STAGE_FULL);
+    check_read(20'h00024, E_NONE, data);
+    expect_eq("IRQ_MASK after a host reset", data, 0);
+    check_read(20'h01800, E_NONE, data);
+    expect_eq("CBS_CTRL kept", data, 1);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 1);
+  endtask
+
+  task automatic test_core_reset();
+    logic [31:0] data;
+    logic [1:0] resp;
+
+    // a commit cut by a core reset is reported aborted
+    check_write(20'h01800, 32'h1, E_NONE);
+    check_write(20'h10, 32'h1, E_NONE);
+    reset_domain(1'b1);
+
+    // until READY only ID, BUILD and STATUS answer
+    axi_read(20'h01800, data, resp);
+    expect_eq("core register while not ready", resp, SDR_RESP_SLVERR);
+    axi_read(20'h00000, data, resp);
+    expect_eq("ID", data, 32'h5344_5254);
+    expect_eq("ID response", resp, SDR_RESP_OKAY);
+    axi_read(20'h00008, data, resp);
+    expect_eq("STATUS not ready", data[0], 0);
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    axi_read(20'h00028, data, resp);
+    expect_eq("NOT_READY", data, 32'h8);
+    axi_write(20'h00028, data, 4'hF, resp);
+    check_read(20'h00014, E_NONE, data);
+    expect_eq("COMMIT_STATUS aborted", data[1], 1);
+    check_read(20'h00020, E_NONE, data);
+    expect_eq("IRQ COMMIT_ABORTED", data[1], 1);
+    check_read(20'h01800, E_NONE, data);
+    expect_eq("CBS_CTRL at reset", data, 0);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION at reset", data, 0);
+  endtask
+
+  task automatic test_host_commit();
+    logic [31:0] data;
+
+    // a host reset that meets a commit request before its markers drops it
+    for (int i = 0; i < 5; i++) check_write(20'h40000 + 20'(i * 16), i, E_NONE);
+    @(negedge clk);
+    axil_req.aw_valid = 1'b1;
+    axil_req.aw_addr  = 20'h10;
+    axil_req.w_valid  = 1'b1;
+    axil_req.w_data   = 32'h1;
+    axil_req.w_strb   = 4'hF;
+    while (!u_dut.commit_start) @(negedge clk);
+    host_fence        = 1'b1;
+    axil_req          = '0;
+    @(negedge clk);
+    host_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    host_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    host_fence = 1'b0;
+    repeat (60) @(negedge clk);
+    expect_eq("latch pulses", latch_pulses, 0);
+    expect_eq("done pulses", done_pulses, 0);
+    foreach (staged[l]) begin
+      foreach (staged[l][i]) expect_eq("no marker", staged[l][i].marker, 0);
+    end
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 0);
+
+    // the next request runs
+    check_write(20'h10, 32'h1, E_NONE);
+    repeat (60) @(negedge clk);
+    check_read(20'h00018, E_NONE, data);
+    expect_eq("CONFIG_VERSION", data, 1);
+    expect_eq("latch pulses", latch_pulses, 1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -642,7 +842,6 @@ module sdr_regs_tb;
     now             = '0;
     commit_ack      = 1'b0;
     commit_done     = 1'b0;
-    stage_ready     = '1;
     hrd_ready       = '1;
     hrd_rsp_valid   = '0;
     hrd_rsp         = '0;
@@ -679,6 +878,10 @@ module sdr_regs_tb;
       "ureg": test_ureg();
       "ts": test_ts();
       "misc": test_misc();
+      "host_reset": test_host_reset();
+      "core_reset": test_core_reset();
+      "host_commit": test_host_commit();
+      "cnt_fence": test_cnt_fence();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     pass();
