@@ -126,7 +126,7 @@ class sdr_tb_test_stream_frer extends sdr_tb_test;
     path_a = peer(src);
     path_b = peer(src, 2);
     sink   = pick_port(TB_CPU);
-    while (sink == path_a || sink == path_b) sink = pick_port(TB_CPU);
+    while (sink == path_a || sink == path_b || sink == src) sink = pick_port(TB_CPU);
     talker   = {8'h02, 8'hF0, 32'($urandom)};
     listener = {8'h02, 8'hF1, 32'($urandom)};
     rewrite  = {8'h02, 8'hF2, 32'($urandom)};
