@@ -45,9 +45,17 @@ FRER_TB   := $(if $(wildcard rtl/sdr_frer.sv),$(BUILD)/tb_frer/Vsdr_frer_tb)
 FRER_RTL  := $(if $(wildcard rtl/sdr_frer.f),-f rtl/sdr_frer.f,rtl/sdr_pkg.sv \
              $(filter-out rtl/sdr_pkg.sv,$(wildcard rtl/sdr_fifo.sv rtl/sdr_stage_fifo.sv rtl/sdr_ram_*.sv rtl/sdr_frer*.sv)))
 
-test: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top $(BUILD)/tb_buf/Vsdr_buf_tb \
-      $(BUILD)/tb_sched/Vsdr_sched_tb $(BUILD)/tb_egress/Vsdr_egress_tb $(BUILD)/tb_gcl/Vsdr_gcl_tb \
-      $(FRER_TB)
+# every testbench binary that the test list runs, one line per bench
+TEST_BINS := $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
+TEST_BINS += $(BUILD)/tb_buf/Vsdr_buf_tb
+TEST_BINS += $(BUILD)/tb_sched/Vsdr_sched_tb
+TEST_BINS += $(BUILD)/tb_egress/Vsdr_egress_tb
+TEST_BINS += $(BUILD)/tb_gcl/Vsdr_gcl_tb
+TEST_BINS += $(BUILD)/tb_cnt/Vsdr_cnt_tb
+TEST_BINS += $(BUILD)/tb_regs/Vsdr_regs_tb
+TEST_BINS += $(FRER_TB)
+
+test: $(TEST_BINS)
 	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
 
 # 1,000 random commits under full traffic in each build, outside CI
@@ -92,10 +100,19 @@ $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
 
-$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv dv/gcl/*.sv
+$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
 	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb
+$(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
+	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
+
+$(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_regs --top-module sdr_regs_tb \
+	  -f rtl/sdr_regs.f $(shell cat dv/regs/sdr_regs_tb.f 2>/dev/null) -o Vsdr_regs_tb
 
 # ============================================================================
 # Elaboration

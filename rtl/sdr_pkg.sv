@@ -600,6 +600,16 @@ package sdr_pkg;
     logic [SDR_MAX_PORTS-1:0] mask;
   } sdr_fdb_entry_t;
 
+  // stream identification entry as stored; the host sees it with the
+  // valid bit at data bit 63 and the handle at bits 72:64
+  typedef struct packed {
+    logic valid;
+    logic [SDR_HANDLE_W-1:0] handle;
+    logic source;
+    logic [SDR_VID_W-1:0] vid;
+    logic [SDR_MAC_W-1:0] mac;
+  } sdr_sid_entry_t;
+
   // ===========================================================================
   // Unit register regions
   // ===========================================================================
@@ -620,12 +630,14 @@ package sdr_pkg;
   } sdr_ureg_req_t;
 
   // latch = 1 stores rlatch in the host-side read latch (a later read of the
-  // high word returns it)
+  // high word returns it). bad_write marks a write to an RO register of the
+  // region, which the host sees as BAD_WRITE, and comes with err = OK.
   typedef struct packed {
     sdr_ureg_err_e err;
     logic [SDR_AXIL_DATA_W-1:0] rdata;
     logic latch;
     logic [SDR_AXIL_DATA_W-1:0] rlatch;
+    logic bad_write;
   } sdr_ureg_rsp_t;
 
   // commit steps seen by the owners of admin banks, each a one-cycle pulse
