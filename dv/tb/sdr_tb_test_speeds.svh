@@ -16,9 +16,10 @@ class sdr_tb_test_speeds extends sdr_tb_test;
   localparam longint WARM_NS = 15_000;
   localparam int DRAIN_FRAMES = 6;
 
-  sdr_tb_flow flows   [$];
-  bit [47:0] group_low;
-  bit [47:0] group_high;
+  sdr_tb_flow        flows      [        $];
+  int                held       [TB_NPORTS];
+  bit         [47:0] group_low;
+  bit         [47:0] group_high;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -163,10 +164,12 @@ class sdr_tb_test_speeds extends sdr_tb_test;
     // after the last arrival, since the egress queues follow a random walk.
     bound = longint'(DRAIN_FRAMES) * longint'(high + SDR_WIRE_OVERHEAD) * slowest_ps /
         TB_PERIOD_PS + 300;
-    overruns = 0;
-    for (int p = 0; p < TB_NPORTS; p++) overruns += env.rx[p].overruns;
-    if (overruns != 0)
-      env.report.error($sformatf("%s: receive beats held %0d times", name, overruns));
+    for (int p = 0; p < TB_NPORTS; p++) begin
+      overruns = env.rx[p].overruns - held[p];
+      held[p]  = env.rx[p].overruns;
+      if (overruns != 0)
+        env.report.error($sformatf("%s: port %0d held receive beats %0d times", name, p, overruns));
+    end
     if (drain > bound)
       env.report.error(
           $sformatf(
