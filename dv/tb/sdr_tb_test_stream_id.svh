@@ -4,7 +4,6 @@
 
 class sdr_tb_test_stream_id extends sdr_tb_test;
 
-  localparam bit [19:0] REG_SID = 20'h4_0000;
   localparam int CAM_BASE = TB_CFG.sid_sets * TB_CFG.sid_ways;
 
   bit [47:0] stream_da[$];
@@ -14,23 +13,11 @@ class sdr_tb_test_stream_id extends sdr_tb_test;
   endfunction
 
   task sid_stage(int index, bit valid, bit [47:0] mac, bit [11:0] vid, bit source, int handle);
-    sdr_tb_stream_entry         entry = new();
-    bit                 [127:0] data;
-    entry.valid  = valid;
-    entry.mac    = mac;
-    entry.vid    = vid;
-    entry.source = source;
-    entry.handle = SDR_HANDLE_W'(handle);
-    data         = entry.data();
-    env.write_reg(REG_SID + 20'(index) * 20'h10 + 20'h4, data[63:32]);
-    env.write_reg(REG_SID + 20'(index) * 20'h10 + 20'h8, data[95:64]);
-    env.write_reg(REG_SID + 20'(index) * 20'h10 + 20'hC, data[127:96]);
-    env.write_reg(REG_SID + 20'(index) * 20'h10, data[31:0]);
-    env.model.stream.stage(index, entry);
+    sdr_tb_stream_host::sid_stage(env, index, valid, mac, vid, source, handle);
   endtask
 
   function int set_index(bit [47:0] mac, bit [11:0] vid, bit source, int way);
-    return int'(sdr_sid_hash(mac, vid, source)) * TB_CFG.sid_ways + way;
+    return sdr_tb_stream_host::set_index(mac, vid, source, way);
   endfunction
 
   // frames from every port but the CPU to the given DAs, spaced out
