@@ -20,6 +20,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   bit                                     key_valid  [ NUM_KEYS];
   int                                     fdb_writes;
   int                                     map_writes;
+  int                                     sid_writes;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -122,6 +123,39 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
     end
   endtask
 
+  // Entries keyed on the DA of the CPU station, the SA of a port station or
+  // a rewritten key, in their set or in the CAM. The CPU port shows the
+  // handle of each frame it receives.
+  task stage_streams();
+    int count = $urandom_range(3, 1);
+    for (int i = 0; i < count; i++) begin
+      bit [47:0] mac;
+      bit        source;
+      int        index;
+      case ($urandom_range(
+          2, 0
+      ))
+        0: begin
+          mac    = env.station[TB_CPU];
+          source = 1'b0;
+        end
+        1: begin
+          mac    = env.station[pick_port(TB_CPU)];
+          source = 1'b1;
+        end
+        default: begin
+          mac    = key_mac[$urandom_range(NUM_KEYS - 1, 0)];
+          source = 1'b0;
+        end
+      endcase
+      if ($urandom_range(3, 0) == 0) index = sdr_tb_stream_host::CAM_BASE + $urandom_range(31, 0);
+      else index = sdr_tb_stream_host::set_index(mac, 12'd1, source, $urandom_range(3, 0));
+      sdr_tb_stream_host::sid_stage(env, index, $urandom_range(3, 0) != 0, mac, 12'd1, source,
+                                    $urandom_range(511, 0));
+      sid_writes++;
+    end
+  endtask
+
   // ===========================================================================
   // Host
   // ===========================================================================
@@ -132,6 +166,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       env.wait_cycles($urandom_range(2_500, 200));
       if ($urandom_range(7, 0) != 0) stage_keys();
       if ($urandom_range(2, 0) == 0) stage_maps();
+      if ($urandom_range(1, 0) == 0) stage_streams();
       env.commit();
       commits++;
       if (i % 10 == 9) begin
@@ -169,6 +204,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
     env.report.figure("reconfig_copies_checked", real'(env.sb.tx_copies));
     env.report.figure("reconfig_fdb_writes", real'(fdb_writes));
     env.report.figure("reconfig_class_map_writes", real'(map_writes));
+    env.report.figure("reconfig_stream_id_writes", real'(sid_writes));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
     env.report.figure("reconfig_servo_steps", real'(servo.steps));
   endtask
