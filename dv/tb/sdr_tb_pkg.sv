@@ -109,6 +109,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_tx_port.svh"
   `include "sdr_tb_env.svh"
   `include "sdr_tb_stream_servo.svh"
+  `include "sdr_tb_stream_host.svh"
   `include "sdr_tb_test.svh"
   `include "sdr_tb_test_smoke.svh"
   `include "sdr_tb_test_learn.svh"
