@@ -21,6 +21,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   int                                     fdb_writes;
   int                                     map_writes;
   int                                     sid_writes;
+  bit                                     trace;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -54,6 +55,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
           length = pick_length(60, 256);
           frame = env.make(p, key_mac[$urandom_range(NUM_KEYS-1, 0)], length, pcp, 1'b1, 12'd1,
                            pcp < 4);
+          if (trace) begin
+            $display("TRACE frame %0d from %0d to %012h ready at cycle %0d", frame.id, p,
+                     frame.da(), next_ps[p] / TB_PERIOD_PS);
+          end
         end else begin
           length = pick_length(60, 1518);
           frame  = env.make(p, env.station[peer(p)], length, pcp, 1'b1, 12'd1, pcp < 4);
@@ -111,6 +116,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       key_valid[k] = $urandom_range(4, 0) != 0;
       key_mask[k]  = SDR_MAX_PORTS'($urandom) & TB_ALL_PORTS;
       env.fdb_stage(key_index[k], key_entry(k));
+      if (trace) begin
+        $display("TRACE cycle %0d stage key %012h valid %0b mask %03h", env.cycle, key_mac[k],
+                 key_valid[k], key_mask[k]);
+      end
       fdb_writes++;
     end
   endtask
@@ -167,7 +176,9 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       if ($urandom_range(7, 0) != 0) stage_keys();
       if ($urandom_range(2, 0) == 0) stage_maps();
       if ($urandom_range(1, 0) == 0) stage_streams();
+      if (trace) $display("TRACE cycle %0d commit %0d requested", env.cycle, i);
       env.commit();
+      if (trace) $display("TRACE cycle %0d commit %0d seen done", env.cycle, i);
       commits++;
       if (i % 10 == 9) begin
         env.read_reg(TB_REG_CONFIG_VERSION, version);
@@ -181,6 +192,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   virtual task body();
     int total;
     if (!$value$plusargs("commits=%d", total)) total = 50;
+    trace = $test$plusargs("trace");
     env.watchdog = longint'(total) * 12_000 + 400_000;
     env.learn_stations();
     pick_keys();
