@@ -419,9 +419,12 @@ class sdr_tb_model;
 
   function void copy_stream_result(sdr_tb_outcome from, sdr_tb_outcome to);
     if (!from.handle_valid || !to.handle_valid || from.handle != to.handle) return;
-    to.drop         = from.drop;
-    to.dest         = from.dest;
-    to.deliver      = from.deliver;
+    if (from.drop == SDR_DROP_FRER_DUP || from.drop == SDR_DROP_FRER_ROGUE || from.split) begin
+      to.drop    = from.drop;
+      to.dest    = from.dest;
+      to.deliver = from.deliver;
+      to.split   = from.split;
+    end
     to.rtag_push    = from.rtag_push;
     to.rtag_pop     = from.rtag_pop;
     to.rtag_rewrite = from.rtag_rewrite;

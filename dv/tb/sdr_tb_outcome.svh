@@ -16,6 +16,7 @@ class sdr_tb_outcome;
   bit                              rtag_pop;
   bit                              rtag_rewrite;
   bit          [             15:0] seq;
+  bit                              split;
 
   function bit same(sdr_tb_outcome other);
     if (dest != other.dest || deliver != other.deliver || cls != other.cls) return 1'b0;

@@ -183,6 +183,7 @@ class sdr_tb_stream_model;
     outcome.rtag_rewrite = verdict.rewrite;
     outcome.seq          = verdict.seq;
     if (verdict.split) begin
+      outcome.split   = 1'b1;
       outcome.dest    = verdict.split_mask & TB_ALL_PORTS & ~(SDR_MAX_PORTS'(1) << src);
       outcome.deliver = outcome.dest;
       outcome.drop    = outcome.dest == '0 ? SDR_DROP_NO_DEST : SDR_DROP_NONE;
