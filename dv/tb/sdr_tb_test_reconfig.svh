@@ -20,6 +20,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   bit                                     key_valid  [ NUM_KEYS];
   int                                     fdb_writes;
   int                                     map_writes;
+  int                                     sid_writes;
+  bit                                     trace;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -53,6 +55,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
           length = pick_length(60, 256);
           frame = env.make(p, key_mac[$urandom_range(NUM_KEYS-1, 0)], length, pcp, 1'b1, 12'd1,
                            pcp < 4);
+          if (trace) begin
+            $display("TRACE frame %0d from %0d to %012h ready at cycle %0d", frame.id, p,
+                     frame.da(), next_ps[p] / TB_PERIOD_PS);
+          end
         end else begin
           length = pick_length(60, 1518);
           frame  = env.make(p, env.station[peer(p)], length, pcp, 1'b1, 12'd1, pcp < 4);
@@ -110,6 +116,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       key_valid[k] = $urandom_range(4, 0) != 0;
       key_mask[k]  = SDR_MAX_PORTS'($urandom) & TB_ALL_PORTS;
       env.fdb_stage(key_index[k], key_entry(k));
+      if (trace) begin
+        $display("TRACE cycle %0d stage key %012h valid %0b mask %03h", env.cycle, key_mac[k],
+                 key_valid[k], key_mask[k]);
+      end
       fdb_writes++;
     end
   endtask
@@ -119,6 +129,39 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       if ($urandom_range(3, 0) != 0) continue;
       env.set_preempt_map(p, 8'($urandom));
       map_writes++;
+    end
+  endtask
+
+  // Entries keyed on the DA of the CPU station, the SA of a port station or
+  // a rewritten key, in their set or in the CAM. The CPU port shows the
+  // handle of each frame it receives.
+  task stage_streams();
+    int count = $urandom_range(3, 1);
+    for (int i = 0; i < count; i++) begin
+      bit [47:0] mac;
+      bit        source;
+      int        index;
+      case ($urandom_range(
+          2, 0
+      ))
+        0: begin
+          mac    = env.station[TB_CPU];
+          source = 1'b0;
+        end
+        1: begin
+          mac    = env.station[pick_port(TB_CPU)];
+          source = 1'b1;
+        end
+        default: begin
+          mac    = key_mac[$urandom_range(NUM_KEYS - 1, 0)];
+          source = 1'b0;
+        end
+      endcase
+      if ($urandom_range(3, 0) == 0) index = sdr_tb_stream_host::CAM_BASE + $urandom_range(31, 0);
+      else index = sdr_tb_stream_host::set_index(mac, 12'd1, source, $urandom_range(3, 0));
+      sdr_tb_stream_host::sid_stage(env, index, $urandom_range(3, 0) != 0, mac, 12'd1, source,
+                                    $urandom_range(511, 0));
+      sid_writes++;
     end
   endtask
 
@@ -132,7 +175,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       env.wait_cycles($urandom_range(2_500, 200));
       if ($urandom_range(7, 0) != 0) stage_keys();
       if ($urandom_range(2, 0) == 0) stage_maps();
+      if ($urandom_range(1, 0) == 0) stage_streams();
+      if (trace) $display("TRACE cycle %0d commit %0d requested", env.cycle, i);
       env.commit();
+      if (trace) $display("TRACE cycle %0d commit %0d seen done", env.cycle, i);
       commits++;
       if (i % 10 == 9) begin
         env.read_reg(TB_REG_CONFIG_VERSION, version);
@@ -146,6 +192,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   virtual task body();
     int total;
     if (!$value$plusargs("commits=%d", total)) total = 50;
+    trace = $test$plusargs("trace");
     env.watchdog = longint'(total) * 12_000 + 400_000;
     env.learn_stations();
     pick_keys();
@@ -169,6 +216,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
     env.report.figure("reconfig_copies_checked", real'(env.sb.tx_copies));
     env.report.figure("reconfig_fdb_writes", real'(fdb_writes));
     env.report.figure("reconfig_class_map_writes", real'(map_writes));
+    env.report.figure("reconfig_stream_id_writes", real'(sid_writes));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
     env.report.figure("reconfig_servo_steps", real'(servo.steps));
   endtask
