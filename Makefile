@@ -51,6 +51,7 @@ TEST_BINS += $(BUILD)/tb_buf/Vsdr_buf_tb
 TEST_BINS += $(BUILD)/tb_sched/Vsdr_sched_tb
 TEST_BINS += $(BUILD)/tb_egress/Vsdr_egress_tb
 TEST_BINS += $(BUILD)/tb_gcl/Vsdr_gcl_tb
+TEST_BINS += $(BUILD)/tb_psfp/Vsdr_psfp_tb
 TEST_BINS += $(BUILD)/tb_cnt/Vsdr_cnt_tb
 TEST_BINS += $(BUILD)/tb_regs/Vsdr_regs_tb
 TEST_BINS += $(FRER_TB)
@@ -99,6 +100,11 @@ $(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
+
+$(BUILD)/tb_psfp/Vsdr_psfp_tb: rtl/*.sv rtl/macros/*.sv dv/psfp/*.sv dv/psfp/sdr_psfp_tb.f
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_psfp --top-module sdr_psfp_tb \
+	  -f dv/psfp/sdr_psfp_tb.f -o Vsdr_psfp_tb
 
 $(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f
 	mkdir -p $(dir $@)

@@ -1030,16 +1030,16 @@ module sdr_psfp_tb;
       errors++;
     end
     if (errors == 0 && frames_checked > 0) begin
-      $display("PASS sdr_psfp_tb seed %0d", seed);
+      $display("TEST PASSED all psfp seed=%0d", seed);
     end else begin
-      $display("FAIL sdr_psfp_tb seed %0d: %0d errors", seed, errors);
+      $display("TEST FAILED all psfp seed=%0d: %0d errors", seed, errors);
     end
     $finish;
   end
 
   initial begin
     #50ms;
-    $display("FAIL sdr_psfp_tb: timeout");
+    $display("TEST FAILED all psfp: cycle watchdog");
     $finish;
   end
 
