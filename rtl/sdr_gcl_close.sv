@@ -30,7 +30,8 @@ module sdr_gcl_close
 );
 
   localparam int unsigned NCLS = SDR_NUM_CLASSES;
-  localparam int unsigned SETTLE = 4;
+  // one round of the time-to-close pipeline and its three stages
+  localparam int unsigned SETTLE = NCLS + 4;
 
   // ===========================================================================
   // Search state

@@ -4,7 +4,10 @@
 
 module sdr_gcl_due
   import sdr_pkg::*;
-(
+#(
+    // due_o rises LEAD_NS ahead of at_i
+    parameter int unsigned LEAD_NS = 0
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic [SDR_TIME_W-1:0] sched_i,
@@ -20,24 +23,25 @@ module sdr_gcl_due
   // registered in halves. The current cycle then only compares its low bits
   // with the time elapsed since, so due_o is high from exactly the first
   // cycle whose schedule time is at or after at_i. The elapsed time of two
-  // cycles must stay below 2^NEAR_W ns.
+  // cycles must stay below 1,024 ns.
 
-  localparam int unsigned NEAR_W = 10;
+  localparam int unsigned NEAR_W = $clog2(LEAD_NS + 1024) + 1;
 
   logic [      31:0] low_q;
   logic              borrow_q;
   logic [      31:0] at_high_q;
   logic [      31:0] now_high_q;
-  logic [NEAR_W-1:0] ref_q;
+  logic [       9:0] ref_q;
   logic              valid_q;
 
   logic              past_q;
   logic              far_q;
   logic [NEAR_W-1:0] near_q;
-  logic [NEAR_W-1:0] ref2_q;
+  logic [       9:0] ref2_q;
   logic              known_q;
 
   logic [      31:0] high;
+  logic [       9:0] since;
   logic [NEAR_W-1:0] elapsed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,7 +60,7 @@ module sdr_gcl_due
     {borrow_q, low_q} <= {1'b0, at_i[31:0]} - {1'b0, sched_i[31:0]};
     at_high_q <= at_i[63:32];
     now_high_q <= sched_i[63:32];
-    ref_q <= sched_i[NEAR_W-1:0];
+    ref_q <= sched_i[9:0];
 
     past_q <= high[31];
     far_q <= !high[31] && ((high != '0) || (low_q[31:NEAR_W] != '0));
@@ -64,8 +68,20 @@ module sdr_gcl_due
     ref2_q <= ref_q;
   end
 
-  assign elapsed = sched_i[NEAR_W-1:0] - ref2_q;
+  // the 10-bit difference wraps on its own before the lead is added
+  assign since   = sched_i[9:0] - ref2_q;
+  assign elapsed = NEAR_W'(since) + NEAR_W'(LEAD_NS);
   assign known_o = known_q;
   assign due_o   = known_q && (past_q || (!far_q && (near_q <= elapsed)));
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_known_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_i))
+  else $error("sdr_gcl_due: unknown valid");
+`endif
 
 endmodule

@@ -135,6 +135,8 @@ module sdr_gcl_port
   gcl_pos_t current_q;
   logic hold_level_q;
   logic hold_out_q;
+  logic hold_fire;
+  logic hold_now;
 
   // ===========================================================================
   // List RAM and its port
@@ -353,8 +355,37 @@ module sdr_gcl_port
 
   assign hold_adv = (walk_ev[W_HOLD].op == GCL_OP_HOLD) ? params[walk_ev[W_HOLD].pos.bank].hold_adv :
       params[walk_ev[W_HOLD].pos.bank].release_adv;
-  assign walk_ev_ready[W_HOLD] = !hold_valid_q && !hold_calc_q;
+  // The hold walker runs at most HOLD_AHEAD_NS ahead, which covers the
+  // largest advance, so it never laps a list without hold entries.
+  localparam int unsigned HOLD_AHEAD_NS = 8192;
+
+  logic pace_valid_q;
+  logic pace_stable;
+  logic pace_due;
+  logic pace_known;
+
+  assign pace_stable = walk_ev_valid[W_HOLD] && pace_valid_q;
+
+  sdr_gcl_due #(
+      .LEAD_NS(HOLD_AHEAD_NS)
+  ) u_pace (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .sched_i(sched_i),
+      .valid_i(pace_stable),
+      .load_i (1'b0),
+      .at_i   (walk_ev[W_HOLD].at),
+      .known_o(pace_known),
+      .due_o  (pace_due)
+  );
+
+  assign walk_ev_ready[W_HOLD] = !hold_valid_q && !hold_calc_q && pace_due;
   assign hold_load = hold_calc_q;
+
+  // like the gates, the hold level changes in the cycle of its event
+  assign hold_fire = hold_valid_q && hold_known && hold_due && !(hold_skip_q && hold_first_q);
+  assign hold_now = (takeover_fire && !admin_q.enable) ? 1'b0 :
+      hold_fire ? hold_set_q : hold_level_q;
 
   // ===========================================================================
   // Change time unit
@@ -421,7 +452,7 @@ module sdr_gcl_port
   assign list_idx = host_off_i[10:3];
 
   assign status_word = {
-    current_q.idx, 8'h00, gate_o.open, 4'h0, hold_out_q, written_q, realign_q, pending_q
+    current_q.idx, 8'h00, gate_o.open, 4'h0, gate_o.hold, written_q, realign_q, pending_q
   };
 
   function automatic logic [31:0] params_word(input gcl_params_t p, input logic [3:0] index);
@@ -803,6 +834,7 @@ module sdr_gcl_port
   assign gate_settled = (slot_valid_q[head_q] && slot_known[head_q] && !slot_due[head_q]) ||
       (!slot_valid_q[head_q] && !walk_ev_valid[W_GATE] && !walk_busy[W_GATE]);
   assign hold_settled = (hold_valid_q && hold_known && !hold_due) ||
+      (!hold_valid_q && !hold_calc_q && pace_known && !pace_due) ||
       (!hold_valid_q && !hold_calc_q && !walk_ev_valid[W_HOLD] && !walk_busy[W_HOLD]);
   assign realign_end = realign_walking_q && gate_settled && hold_settled && !realign_walk;
 
@@ -813,7 +845,7 @@ module sdr_gcl_port
     walk_emit = '1;
 
     // truncation restarts the gate walker behind the events kept
-    if (cut_q == CUT_APPLY) begin
+    if (cut_q == CUT_APPLY && !step_i) begin
       walk_restart[W_GATE] = 1'b1;
       walk_pos[W_GATE] = resume_pos;
       walk_emit[W_GATE] = 1'b0;
@@ -853,6 +885,11 @@ module sdr_gcl_port
         CUT_HIGH: cut_q <= CUT_APPLY;
         default:  cut_q <= CUT_IDLE;
       endcase
+
+      // a step abandons a truncation, and the change time is recomputed
+      if (step_i) begin
+        cut_q <= CUT_IDLE;
+      end
 
       // drop at or after Tc, or a cycle start B_j with Tc - B_j below both
       // the cycle time and the extension
@@ -914,6 +951,7 @@ module sdr_gcl_port
       hold_calc_q <= 1'b0;
       hold_skip_q <= 1'b0;
       hold_first_q <= 1'b0;
+      pace_valid_q <= 1'b0;
       realign_disabled_q <= 1'b0;
       boot_q <= 1'b1;
     end else begin
@@ -946,6 +984,8 @@ module sdr_gcl_port
       end
 
       // hold events
+      pace_valid_q <= walk_ev_valid[W_HOLD] && !walk_ev_ready[W_HOLD] && !walk_restart[W_HOLD] &&
+          !walk_stop[W_HOLD];
       hold_calc_q <= walk_ev_valid[W_HOLD] && walk_ev_ready[W_HOLD] &&
           (walk_ev[W_HOLD].op != GCL_OP_SET);
       if (hold_calc_q) begin
@@ -968,14 +1008,14 @@ module sdr_gcl_port
         hold_calc_q  <= 1'b0;
         hold_skip_q  <= 1'b1;
       end
+      // the output holds its value through a realignment
       if (!realign_q) begin
-        hold_out_q <= hold_level_q;
+        hold_out_q <= hold_now;
       end
 
       // takeover to a disabled list drops the hold
       if (takeover_fire && !admin_q.enable) begin
         hold_level_q <= 1'b0;
-        hold_out_q   <= 1'b0;
       end
 
       // realignment with all gates closed
@@ -996,7 +1036,6 @@ module sdr_gcl_port
       end else if (realign_end) begin
         realign_q <= 1'b0;
         realign_walking_q <= 1'b0;
-        hold_out_q <= hold_level_q;
       end
     end
   end
@@ -1118,7 +1157,7 @@ module sdr_gcl_port
 
   // the gate state changes in the cycle of the event, ahead of its register
   assign gate_o.open = (realign_q || step_i) ? '0 : fire_first ? fired_gates : gates_q;
-  assign gate_o.hold = hold_out_q;
+  assign gate_o.hold = realign_q ? hold_out_q : hold_now;
 
   assign realign_o = realign_q;
   assign gate_change_o = takeover_fire && (chg_q == CHG_KNOWN);

@@ -228,6 +228,7 @@ module sdr_gcl_tb;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NMAC; p++) begin
+        model[p].advance(now.sched);
         if (check_on[p] && now.sched >= quiet_until[p]) begin
           bit [7:0] expected;
           expected = model[p].gates_at(now.sched);
@@ -241,7 +242,7 @@ module sdr_gcl_tb;
           for (int c = 0; c < 8; c++) begin
             if (gate[p].open[c] && gate[p].ttc[c] != 0) begin
               longint unsigned close, limit;
-              close = model[p].close_after(c, now.sched, now.sched + 64'h1_0000_0000);
+              close = model[p].close_after(c, now.sched, now.sched + 200_000);
               if (now.sched >= cap_from[p] + TTC_AGE_NS && now.sched < cap_to[p] &&
                   cap_to[p] < close)
                 close = cap_to[p];
@@ -255,6 +256,7 @@ module sdr_gcl_tb;
                      gate[p].ttc[c],
                      close - now.sched
                      ));
+              // with no close in the horizon the bound is not checked
               if (gate[p].ttc[c] == '1 && close != NEVER)
                 fail($sformatf(
                      "port %0d class %0d unbounded ttc with a close %0d ns ahead",

@@ -129,20 +129,28 @@ package sdr_gcl_tb_pkg;
   // Per-port history of lists
   // ===========================================================================
 
+  // A takeover is never undone: after a backward step the list in
+  // operation stays, so the active list only moves forward.
   class gcl_port_model;
     gcl_list lists[$];
+    int active;
 
     function new();
       gcl_list first;
       first = new();
       lists.push_back(first);
+      active = 0;
+    endfunction
+
+    function void advance(longint unsigned t);
+      while (active + 1 < lists.size() && t >= lists[active+1].takeover) active++;
     endfunction
 
     function gcl_list at(longint unsigned t);
-      for (int i = lists.size() - 1; i > 0; i--) begin
-        if (t >= lists[i].takeover) return lists[i];
-      end
-      return lists[0];
+      int i;
+      i = active;
+      while (i + 1 < lists.size() && t >= lists[i+1].takeover) i++;
+      return lists[i];
     endfunction
 
     function void take(gcl_list next, longint unsigned tc);

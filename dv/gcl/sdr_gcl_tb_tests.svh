@@ -227,6 +227,7 @@ task automatic test_cancel();
       model[1].lists[$].ends = NEVER;
       model[1].lists[$].stretched = 0;
       cap_from[1] = NEVER;
+      cap_to[1] = 0;
     end
     read_reg(1, 'h080, status);
     if (status[0]) fail("PENDING high after a cancel");
@@ -289,8 +290,13 @@ task automatic test_hold();
         level = hold_model(model[2].lists[$], now.sched, known);
         if (known) begin
           checked++;
-          if (gate[2].hold !== level)
+          if (gate[2].hold !== level) begin
+            gcl_list l;
+            l = model[2].lists[$];
+            $display("DBG adv %0d/%0d base %0d cycle %0d len %0d cs %0d", l.hold_adv, l.release_adv, l.base, l.cycle, l.len, l.cycle_start(now.sched));
+            for (int i = 0; i < l.len; i++) $display("DBG %0d start %0d op %0d", i, l.start[i], l.entry_op[i]);
             fail($sformatf("hold %0d, model %0d", gate[2].hold, level));
+          end
         end
       end
     end
@@ -302,6 +308,15 @@ endtask
 // ============================================================================
 // Time steps
 // ============================================================================
+
+function automatic bit realigning(input int port);
+  unique case (port)
+    0: return u_dut.g_port[0].u_port.realign_o;
+    1: return u_dut.g_port[1].u_port.realign_o;
+    2: return u_dut.g_port[2].u_port.realign_o;
+    default: return u_dut.g_port[3].u_port.realign_o;
+  endcase
+endfunction
 
 task automatic test_step();
   gcl_list list, second;
@@ -334,10 +349,12 @@ task automatic test_step();
     for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
     @(negedge clk);
     step_at = cycle;
+    @(negedge clk);
     if (round % 2 == 1) begin
       // the change time follows the time after the step
       tc = change_time(second, now.sched + LEAD);
       void'(model[3].lists.pop_back());
+      if (model[3].active >= model[3].lists.size()) model[3].active = model[3].lists.size() - 1;
       model[3].lists[$].ends = NEVER;
       model[3].lists[$].stretched = 0;
       model[3].take(second.copy(), tc);
@@ -349,7 +366,8 @@ task automatic test_step();
     closed = 0;
     while (stat.realign) begin
       for (int p = 0; p < NMAC; p++) begin
-        if (gate[p].open !== 8'h00) fail($sformatf("port %0d open while realigning", p));
+        if (realigning(p) && gate[p].open !== 8'h00)
+          fail($sformatf("port %0d open while realigning", p));
       end
       if (cycle - step_at > REALIGN_CYCLES) fail("realignment over 1,024 cycles");
       @(negedge clk);
