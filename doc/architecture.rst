@@ -268,11 +268,73 @@ stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
 counters                       343,168 bits                     one event per bank every two cycles
+                                                                on macros, every cycle in flops
 =============================  ===============================  ======================================
 
 The counter RAMs hold 22 port counters per port (15,488 bits in the zone
 build), 8 per recovery function (131,072 bits) and 6 per stream filter
 (196,608 bits).
+
+7.1 Counter banks
+-----------------
+
+Counters are kept only in RAM. A bank is one RAM of rows with one
+read-modify-write pipeline. A row holds the counters that one event can
+change: the frame and byte counters of a port, two drop counters of a port,
+the six counters of a stream filter or the eight of a recovery function. Every
+event source writes at most one event per cycle into a FIFO of its own, and the
+bank serves its FIFOs round-robin, so an event changes exactly one row. The
+banks are listed below, with their worst sustained rate in events per cycle at
+the line rates of section 8.1.
+
+==============  ===============================  =====  ============  =========  =========
+Bank            Sources (FIFO depth)             Rows   Row           Zone bits  Worst rate
+==============  ===============================  =====  ============  =========  =========
+ingress         lane 0, receive contexts (8)     4 per  2 x 64        5,632      0.44
+                                                 port
+classification  lanes 1, 2, 4 and 5: FDB, join,  5 per  2 x 64        7,040      0.26
+                sdr_psfp, sdr_frer (16 each)     port
+admission 0, 1  lane 3, admission, ports of      2 per  2 x 64        1,536,     0.59
+                even and odd number (16)         port                 1,280
+egress          lanes 6 and up, one per port     1 per  2 x 64        1,408      0.13
+                (2)                              port
+stream filter   sdr_psfp statistics (16)         512    6 x 64        196,608    0.13
+recovery        sdr_frer statistics (16)         256    8 x 64        131,072    0.39
+==============  ===============================  =====  ============  =========  =========
+
+The rates follow from the frame rates of section 8.1. A receive context ends at
+most one frame every 11.5 cycles at 10 Gb/s, a runt included (25 wire bytes),
+which gives 0.44 for the five ports of the backbone build. A descriptor, at
+most 0.13 per cycle, causes at most one learning failure and one drop in
+classification, one refused copy per egress port and two recovery events. The
+background scan of sdr_frer adds at most one reset per passed frame. Egress
+carries at most the frame rate of its port, because no egress is
+oversubscribed, so a broadcast adds one event to each egress FIFO and never
+several to one. The admission lane is split by port parity because a broadcast
+of minimum frames with every copy refused reaches 0.98 events per cycle in the
+zone build.
+
+A bank of more than 4,096 bits sits on one-port macros behind sdr_ram_sp. It
+alternates read and write cycles and takes one event every two cycles (0.5).
+A smaller bank uses sdr_ram_1r1w and takes one event per cycle (1.0), except
+that an event right behind another one of the same row waits one cycle. Every
+worst rate stays below the bank's capacity with room for host reads. After a
+commit hold the descriptor arbiter catches up at one descriptor every 4
+cycles, which can raise the classification and recovery banks to 0.5 for a
+while. Their 16-entry FIFOs absorb that backlog, and every FIFO asserts that
+it is never full when an event arrives.
+
+The pipeline reads the row (stage 1), adds the low 32 bits of every counter
+(stage 2) and the high 32 bits with the carry (stage 3), and writes the row
+back. A one-port bank writes in the next write cycle. A row read while the
+previous event of the same row has not been written takes that event's result
+from the write register (same-address bypass). A host read takes the next
+read slot when no event waits, or at once after it has waited 16 cycles, so
+it returns within 40 cycles. A counter trails its event by at most 256
+cycles, which covers a full FIFO of every source of the bank.
+
+After a core reset every bank writes zero into each row, one per cycle, before
+STATUS.READY rises (512 cycles for the stream filter bank).
 
 8 Budgets
 =========
@@ -296,7 +358,7 @@ link RAM, operations/s             575 M          351 M (61%)        267 M (46%)
 queue entry next RAM, ops/s        575 M          298 M (52%)        226 M (39%)
 queue entry frame RAM, ops/s       575 M          149 M (26%)        113 M (20%)
 reference count engine, updates/s  287.5 M        at most 74.4 M     at most 56.5 M
-counter bank, events/s             287.5 M        split to fit       split to fit
+counter bank on macros, events/s   287.5 M        224 M (78%)        190 M (66%)
 =================================  =============  =================  =================
 
 The buffer path carries 256 bits x 575 MHz = 147.2 Gb/s. The link RAM

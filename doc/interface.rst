@@ -184,6 +184,17 @@ from the MAC merge sublayer that is high while preemption is verified and
 active on the port. The core samples it in every cycle, and a change affects
 only frames dispatched after it.
 
+The MAC merge sublayer follows the fragment rules of IEEE 802.3br, clause 99.
+Every fragment of a preemptable frame but the last carries at least 60 +
+64 x addFragSize bytes of frame data followed by a 4-byte mCRC, and the last
+fragment carries at least 60 bytes of frame data followed by the FCS.
+addFragSize is a MAC merge setting from 0 to 3. A preemptable frame can
+therefore be preempted only at a byte that leaves both limits met, and a frame
+of fewer than 120 + 64 x addFragSize bytes is never preempted. Every fragment
+costs 24 bytes of wire time besides its data (preamble or SMD, mCRC or FCS,
+and the interframe gap). The overrun rule of section 8.5 assumes addFragSize
+= 0.
+
 4 Reception
 ===========
 
@@ -352,7 +363,8 @@ lookup, a set match wins over a CAM match, a lower way over a higher one and a
 lower CAM index over a higher one. A DA match wins over an SA match. The
 winning entry gives the frame its stream handle, and a frame without a match
 has no handle and passes the stream units unchanged. The host places entries
-by index with the hash and uses the CAM when a set is full.
+by index with the hash and uses the CAM when a set is full. An entry placed
+in a set other than the one its key hashes to never matches.
 
 6.2 Stream filters
 ------------------
@@ -986,7 +998,8 @@ Offset   Name            Access  Reset       Domain  Fields
 =======  ==============  ======  ==========  ======  ===========================================
 
 A read of TS_POP on an empty FIFO returns zero and pops nothing. A timestamp
-that finds the FIFO full is discarded and sets OVERFLOW.
+that finds the FIFO full is discarded and sets OVERFLOW. TS_NS and TS_SEC of a
+port hold the entry popped by the last TS_POP read of that port with VALID = 1.
 
 11.7 Counters
 -------------
@@ -996,7 +1009,9 @@ high word at +4. A read of the low word returns it and latches the high word of
 the same counter, and the next read of +4 returns the latched word. A read of
 +4 that does not follow a read of the low word of the same counter returns the
 high word as it is then. The latch is host-domain state. Counters are cleared
-only by rst_core_n and wrap at 2^64.
+only by rst_core_n and wrap at 2^64. A counter trails the decision that
+counts an event (the ingress check, the verdict of a unit, the admission of a
+copy, or the last beat accepted by the MAC) by at most 256 cycles.
 
 Port p has the counters at 0x10000 + p x 0x100 + id x 8 listed below. Ids 5 to
 8 and 26 to 31 are unmapped.
@@ -1289,6 +1304,10 @@ Word.bits      Field               Meaning
 A commit request returns SLVERR (BAD_VALUE) when a written admin bank with
 ENABLE = 1 has a list length of 0 or a cycle time below 1,000 ns (port gate)
 or 10,000 ns (stream gate).
+
+The host domain holds one CHANGE_TIME latch for all port and stream gates. A
+read of CHANGE_TIME_HI returns the high word latched by the last
+CHANGE_TIME_LO read of any gate, or zero after a host reset.
 
 12 Drops
 ========

@@ -87,6 +87,7 @@ package sdr_pkg;
     int unsigned num_qentries;
     int unsigned alloc_cache;
     int unsigned rx_fifo_beats;
+    int unsigned rx_fifo_beats_1g;
     int unsigned eg_fifo_beats;
     int unsigned adm_fifo_depth;
     // forwarding
@@ -127,6 +128,7 @@ package sdr_pkg;
       num_qentries: SDR_NUM_QENTRIES,
       alloc_cache: 8,
       rx_fifo_beats: 4,
+      rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
@@ -161,6 +163,7 @@ package sdr_pkg;
       num_qentries: SDR_NUM_QENTRIES,
       alloc_cache: 8,
       rx_fifo_beats: 4,
+      rx_fifo_beats_1g: 2,
       eg_fifo_beats: 4,
       adm_fifo_depth: 16,
       fdb_sets: 2048,
@@ -596,6 +599,16 @@ package sdr_pkg;
     logic [SDR_MAC_W-1:0] mac;
     logic [SDR_MAX_PORTS-1:0] mask;
   } sdr_fdb_entry_t;
+
+  // stream identification entry as stored; the host sees it with the
+  // valid bit at data bit 63 and the handle at bits 72:64
+  typedef struct packed {
+    logic valid;
+    logic [SDR_HANDLE_W-1:0] handle;
+    logic source;
+    logic [SDR_VID_W-1:0] vid;
+    logic [SDR_MAC_W-1:0] mac;
+  } sdr_sid_entry_t;
 
   // ===========================================================================
   // Unit register regions

@@ -1,8 +1,10 @@
 rtl/sdr_pkg.sv
+rtl/sdr_psfp_gate_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv
+rtl/sdr_stage_fifo.sv
 rtl/sdr_rst_sync.sv
 rtl/sdr_rst_ctrl.sv
 rtl/macros/sdr_fakeram.sv
@@ -12,6 +14,15 @@ rtl/sdr_ing_merge.sv
 rtl/sdr_ingress.sv
 rtl/sdr_fdb_pipe.sv
 rtl/sdr_fdb.sv
+rtl/sdr_streamid_cam.sv
+rtl/sdr_streamid.sv
+rtl/sdr_gate_cc.sv
+rtl/sdr_psfp_mul.sv
+rtl/sdr_psfp_meter.sv
+rtl/sdr_psfp_grec.sv
+rtl/sdr_psfp_gwalk.sv
+rtl/sdr_psfp_gate.sv
+rtl/sdr_psfp.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
 rtl/sdr_buf_queue.sv
@@ -22,6 +33,7 @@ rtl/sdr_buf_port.sv
 rtl/sdr_buf_alloc.sv
 rtl/sdr_buf_rd.sv
 rtl/sdr_buf.sv
+rtl/sdr_sched_cbs.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
@@ -32,6 +44,8 @@ rtl/sdr_regs_axil.sv
 rtl/sdr_regs_cnt.sv
 rtl/sdr_regs_cnt_bank.sv
 rtl/sdr_regs_commit.sv
+rtl/sdr_regs_file.sv
+rtl/sdr_regs_ts.sv
 rtl/sdr_regs.sv
 rtl/sdr_switch.sv
 rtl/sdr_switch_zone.sv
