@@ -1,4 +1,5 @@
 rtl/sdr_pkg.sv
+rtl/sdr_gcl_pkg.sv
 rtl/sdr_psfp_gate_pkg.sv
 rtl/sdr_fifo.sv
 rtl/sdr_rr_arb.sv
@@ -47,5 +48,10 @@ rtl/sdr_regs_commit.sv
 rtl/sdr_regs_file.sv
 rtl/sdr_regs_ts.sv
 rtl/sdr_regs.sv
+rtl/sdr_gcl_due.sv
+rtl/sdr_gcl_walk.sv
+rtl/sdr_gcl_close.sv
+rtl/sdr_gcl_port.sv
+rtl/sdr_gcl.sv
 rtl/sdr_switch.sv
 rtl/sdr_switch_backbone.sv

@@ -392,11 +392,23 @@ module sdr_switch
   // Scheduling and transmit
   // ===========================================================================
 
-  // The gate engine is not built yet: every gate is open with an unbounded
-  // time to close, and no hold is requested.
-  for (genvar p = 0; p < NMAC; p++) begin : g_gate
-    assign gate[p] = '{open: '1, ttc: '1, hold_close: '0, hold: 1'b0};
-  end
+  sdr_gcl #(
+      .CFG(CFG)
+  ) u_gcl (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .rcfg_i          (rcfg),
+      .now_i           (now),
+      .commit_i        (commit_evt),
+      .host_fence_i    (host_fence),
+      .ureg_valid_i    (gcl_ureg_valid),
+      .ureg_ready_o    (gcl_ureg_ready),
+      .ureg_i          (gcl_ureg),
+      .ureg_rsp_valid_o(gcl_ureg_rsp_valid),
+      .ureg_rsp_o      (gcl_ureg_rsp),
+      .stat_o          (gcl_stat),
+      .gate_o          (gate)
+  );
 
   sdr_sched #(
       .CFG(CFG)
@@ -451,20 +463,17 @@ module sdr_switch
       .now_o (now)
   );
 
-  // Stand-ins until sdr_frer, sdr_gcl and sdr_egress
-  // drive these: staged entries are taken and dropped, table reads and unit
-  // register accesses are answered in the next cycle (tables with zero, unit
-  // registers with UNMAPPED), and no stream, gate or timestamp event occurs.
+  // Stand-ins until sdr_frer and sdr_egress
+  // drive these: staged entries are taken and dropped, table reads are
+  // answered in the next cycle with zero, and no stream or timestamp event
+  // occurs.
   logic hrd_stub_q;
-  logic ureg_stub_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      hrd_stub_q  <= '0;
-      ureg_stub_q <= '0;
+      hrd_stub_q <= '0;
     end else begin
-      hrd_stub_q  <= frer_hrd_valid;
-      ureg_stub_q <= gcl_ureg_valid;
+      hrd_stub_q <= frer_hrd_valid;
     end
   end
 
@@ -472,12 +481,6 @@ module sdr_switch
   assign frer_hrd_ready = 1'b1;
   assign frer_hrd_rsp_valid = hrd_stub_q;
   assign frer_hrd_rsp = '0;
-
-  // sdr_gcl replaces this
-  assign gcl_ureg_ready = 1'b1;
-  assign gcl_ureg_rsp_valid = ureg_stub_q;
-  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, default: '0};
-  assign gcl_stat = '0;
 
   // sdr_frer replaces this
   assign rf_stat = '0;
