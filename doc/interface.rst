@@ -598,7 +598,9 @@ of a frame is presented before its class gate opened.
 hold_req_o rises at the start of a set-and-hold entry minus
 OPER_HOLD_ADVANCE, and falls at the start of a set-and-release entry minus
 OPER_RELEASE_ADVANCE, each in the first cycle whose schedule time is at or
-after that time. The hold and release advances may be at most 5,000 ns (a
+after that time. These events take effect in list order, so when unequal
+advances put a release ahead of an earlier hold in time, the release takes
+effect in the cycle after that hold. The hold and release advances may be at most 5,000 ns (a
 larger value returns SLVERR, BAD_VALUE).
 
 8.7 Config change
@@ -616,7 +618,10 @@ Let B_j be the last boundary of the old list at or before Tc. When Tc = B_j
 the old list ends there. When Tc - B_j < OPER_CYCLE_EXT, the old list does not
 restart at B_j: the entry in force before B_j is stretched until Tc. Otherwise
 the old cycle that started at B_j is cut at Tc. A disabled old list ends at
-Tc.
+Tc. A boundary B_j that is reached before the change time is known, which
+takes at most 140 cycles after commit done, is not stretched, and its cycle is
+cut at Tc. A new list with a cycle time of 0 takes over at the later of B and
+R.
 
 From commit done until Tc, the next close of every class on a changing port is
 taken as no later than Tc, so no frame dispatched under the old list is on the
@@ -639,7 +644,9 @@ closed meanwhile, and hold_req_o keeps its value until the realignment ends.
 Every stream gate record is marked stale, and the gate walker realigns all
 256 gates within 32,768 cycles (57 us). A pending config change recomputes its
 change time as the first boundary at or after the schedule time after the step
-plus CONFIG_LEAD. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
+plus CONFIG_LEAD. A takeover is never undone by a step. When a backward step
+puts the schedule time more than one cycle before the base time of the port's
+oper list, its gates stay closed until the first cycle of the list starts. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
 realignment runs.
 
 8.9 Preemptable class map
@@ -1092,7 +1099,10 @@ returns SLVERR with ERR_STATUS.STAGE_FULL.
 
 Gate lists have 8-byte entries: entry i lies at base + i x 8, word 1 goes to
 the holding register and a write of word 0 writes the entry into the admin
-bank at once. Gate parameters are plain registers of the admin bank.
+bank at once. Gate parameters are plain registers of the admin bank. Port
+gate lists have a holding register of their own, shared by all ports, which
+a word 1 write with INTERVAL below 32 leaves unchanged. Both gate lists of a
+port read as zero after a core reset.
 
 11.9 FDB
 --------
@@ -1304,6 +1314,9 @@ Word.bits      Field               Meaning
 A commit request returns SLVERR (BAD_VALUE) when a written admin bank with
 ENABLE = 1 has a list length of 0 or a cycle time below 1,000 ns (port gate)
 or 10,000 ns (stream gate).
+
+CHANGE_TIME_LO and CHANGE_TIME_HI of a port gate give the last change time
+computed, which is 0 until the first commit that latched the bank.
 
 The host domain holds one CHANGE_TIME latch for all port and stream gates. A
 read of CHANGE_TIME_HI returns the high word latched by the last
