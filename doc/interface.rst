@@ -646,7 +646,7 @@ Every stream gate record is marked stale, and the gate walker realigns all
 change time as the first boundary at or after the schedule time after the step
 plus CONFIG_LEAD. A takeover is never undone by a step. When a backward step
 puts the schedule time more than one cycle before the base time of the port's
-oper list, its gates stay closed until the first cycle of the list starts. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
+oper list, its gates stay closed until one cycle before that base time. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
 realignment runs.
 
 8.9 Preemptable class map
