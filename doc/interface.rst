@@ -1316,7 +1316,10 @@ ENABLE = 1 has a list length of 0 or a cycle time below 1,000 ns (port gate)
 or 10,000 ns (stream gate).
 
 CHANGE_TIME_LO and CHANGE_TIME_HI of a port gate give the last change time
-computed, which is 0 until the first commit that latched the bank.
+computed, which is 0 until the first commit that latched the bank. A new
+change time is computed within 140 cycles after commit done, or after the
+realignment that a step causes, and a read before then returns the previous
+value.
 
 The host domain holds one CHANGE_TIME latch for all port and stream gates. A
 read of CHANGE_TIME_HI returns the high word latched by the last
