@@ -423,11 +423,23 @@ module sdr_switch
   // Scheduling and transmit
   // ===========================================================================
 
-  // The gate engine is not built yet: every gate is open with an unbounded
-  // time to close, and no hold is requested.
-  for (genvar p = 0; p < NMAC; p++) begin : g_gate
-    assign gate[p] = '{open: '1, ttc: '1, hold_close: '0, hold: 1'b0};
-  end
+  sdr_gcl #(
+      .CFG(CFG)
+  ) u_gcl (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .rcfg_i          (rcfg),
+      .now_i           (now),
+      .commit_i        (commit_evt),
+      .host_fence_i    (host_fence),
+      .ureg_valid_i    (gcl_ureg_valid),
+      .ureg_ready_o    (gcl_ureg_ready),
+      .ureg_i          (gcl_ureg),
+      .ureg_rsp_valid_o(gcl_ureg_rsp_valid),
+      .ureg_rsp_o      (gcl_ureg_rsp),
+      .stat_o          (gcl_stat),
+      .gate_o          (gate)
+  );
 
   sdr_sched #(
       .CFG(CFG)
@@ -483,24 +495,6 @@ module sdr_switch
       .tctl_i(tctl),
       .now_o (now)
   );
-
-  // Stand-in until sdr_gcl drives these: unit register accesses are
-  // answered in the next cycle with UNMAPPED, and no gate event occurs.
-  logic ureg_stub_q;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ureg_stub_q <= '0;
-    end else begin
-      ureg_stub_q <= gcl_ureg_valid;
-    end
-  end
-
-  // sdr_gcl replaces this
-  assign gcl_ureg_ready = 1'b1;
-  assign gcl_ureg_rsp_valid = ureg_stub_q;
-  assign gcl_ureg_rsp = '{err: SDR_UREG_UNMAPPED, default: '0};
-  assign gcl_stat = '0;
 
 
   sdr_regs #(
