@@ -133,6 +133,8 @@ module sdr_gcl_port
   logic [NCLS-1:0] gates_q;
   logic [NCLS-1:0] gates_prev_q;
   gcl_pos_t current_q;
+  // entry in force this cycle, including an event that fires now
+  gcl_pos_t current;
   logic hold_level_q;
   logic hold_out_q;
   logic hold_fire;
@@ -273,6 +275,7 @@ module sdr_gcl_port
   assign fire_second = fire_first && slot_valid_q[!head_q] && slot_due[!head_q];
   assign fired_gates = fire_second ? slot_q[!head_q].gates : slot_q[head_q].gates;
   assign fired_pos = fire_second ? slot_q[!head_q].pos : slot_q[head_q].pos;
+  assign current = fire_first ? fired_pos : current_q;
   assign takeover_fire = fire_first && (slot_q[head_q].pos.takeover ||
                                         (fire_second && slot_q[!head_q].pos.takeover));
 
@@ -320,7 +323,7 @@ module sdr_gcl_port
     kept          = '0;
     kept[head_q]  = keep_head;
     kept[!head_q] = keep_tail;
-    resume_pos    = keep_tail ? slot_q[!head_q].pos : keep_head ? slot_q[head_q].pos : current_q;
+    resume_pos    = keep_tail ? slot_q[!head_q].pos : keep_head ? slot_q[head_q].pos : current;
   end
 
   // ===========================================================================
@@ -841,7 +844,7 @@ module sdr_gcl_port
   always_comb begin
     walk_restart = '0;
     walk_stop = '0;
-    walk_pos = {NWALK{current_q}};
+    walk_pos = {NWALK{current}};
     walk_emit = '1;
 
     // truncation restarts the gate walker behind the events kept
@@ -861,7 +864,7 @@ module sdr_gcl_port
 
     if (search_restart || search_reset) begin
       walk_restart[W_SEARCH] = 1'b1;
-      walk_pos[W_SEARCH] = current_q;
+      walk_pos[W_SEARCH] = current;
       walk_emit[W_SEARCH] = 1'b1;
     end
   end
