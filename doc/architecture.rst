@@ -328,7 +328,7 @@ admission 0, 1  lane 3, admission, ports of      2 per  2 x 64        1,536,    
 egress          lanes 6 and up, one per port     1 per  2 x 64        1,408      0.13
                 (2)                              port
 stream filter   sdr_psfp statistics (16)         512    6 x 64        196,608    0.13
-recovery        sdr_frer statistics (16)         256    8 x 64        131,072    0.39
+recovery        sdr_frer statistics (64)         256    8 x 64        131,072    0.39
 ==============  ===============================  =====  ============  =========  =========
 
 The rates follow from the frame rates of section 8.1. A receive context ends at
@@ -350,8 +350,13 @@ that an event right behind another one of the same row waits one cycle. Every
 worst rate stays below the bank's capacity with room for host reads. After a
 commit hold the descriptor arbiter catches up at one descriptor every 4
 cycles, which can raise the classification and recovery banks to 0.5 for a
-while. Their 16-entry FIFOs absorb that backlog, and every FIFO asserts that
-it is never full when an event arrives.
+while. The classification FIFOs of 16 entries absorb that backlog. The
+recovery bank also takes the reset scan of every idle function and the
+LATENT_ERRORS events, and in the backbone build up to 41 recovery events can
+wait in sdr_frer after the two commit holds. sdr_frer queues them in a
+statistics FIFO of 64 entries and may empty it back to back, so the recovery
+FIFO of the bank also has 64 entries. Every FIFO asserts that it is never full
+when an event arrives.
 
 The pipeline reads the row (stage 1), adds the low 32 bits of every counter
 (stage 2) and the high 32 bits with the carry (stage 3), and writes the row

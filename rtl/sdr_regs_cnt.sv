@@ -54,6 +54,11 @@ module sdr_regs_cnt
   localparam int unsigned SF_CNT = 6;
   localparam int unsigned RF_CNT = 8;
   localparam int unsigned LOST_W = 6;
+
+  // The recovery FIFO holds a whole 64-entry backlog, because sdr_frer can
+  // empty its statistics FIFO back to back after a commit hold and this
+  // one-port bank takes one event every two cycles.
+  localparam int unsigned RF_FIFO_DEPTH = 64;
   localparam int unsigned NCLS = 4;
 
   typedef enum logic [2:0] {
@@ -369,7 +374,7 @@ module sdr_regs_cnt
       .NCNT      (RF_CNT),
       .INC_W     (LOST_W),
       .WIDE      (SDR_RF_LOST),
-      .FIFO_DEPTH(16)
+      .FIFO_DEPTH(RF_FIFO_DEPTH)
   ) u_rf (
       .clk           (clk),
       .rst_n         (rst_n),

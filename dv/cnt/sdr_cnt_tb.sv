@@ -486,6 +486,16 @@ module sdr_cnt_tb;
         run_traffic(2_000);
         read_all();
       end
+      "rf_catchup": begin
+        // the recovery statistics FIFO of sdr_frer empties its 64 entries back to back
+        run_traffic(1_000);
+        for (int i = 0; i < 64; i++) begin
+          rf_queue.push_back('{valid: 1'b1, index: 9'(pick(0, NRCVY - 1)), incr: 8'(pick(1, 255)),
+                               lost: 6'(pick(0, 63))});
+        end
+        run_traffic(1_000);
+        read_all();
+      end
       "same_row": begin
         same_row = 1'b1;
         read_gap = 6;
