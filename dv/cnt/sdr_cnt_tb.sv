@@ -496,6 +496,22 @@ module sdr_cnt_tb;
         run_traffic(1_000);
         read_all();
       end
+      "row_gap": begin
+        // One admission row again after 0 to 4 events of other rows, so
+        // that the repeat meets every stage of the read-modify-write
+        // pipeline. The idle slots keep the lane below the bank rate.
+        desc_pct = 0;
+        ing_pct  = 0;
+        run_traffic(100);
+        for (int i = 0; i < 400; i++) begin
+          adm_queue.push_back(drop_event(0, 14));
+          for (int j = 1; j <= i % 5; j++) adm_queue.push_back(drop_event(2 * j, 14));
+          adm_queue.push_back(drop_event(0, 14));
+          repeat (4) adm_queue.push_back('0);
+        end
+        run_traffic(3_000);
+        read_all();
+      end
       "same_row": begin
         same_row = 1'b1;
         read_gap = 6;
