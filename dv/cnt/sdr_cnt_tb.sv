@@ -79,6 +79,7 @@ module sdr_cnt_tb;
   longint          cycle;
   bit              traffic;
   bit              carry_mode;
+  bit              tx_pair;
   bit              same_row;
 
   // model: exact totals and the events of the last TRAIL + 64 cycles
@@ -267,6 +268,13 @@ module sdr_cnt_tb;
         if (p < 2 && cycle % 2 == p) begin
           cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
                        bytes: 12'hFFF};
+        end
+      end else if (tx_pair) begin
+        // an express frame and a resumed preemptable frame finish together
+        // and leave the egress lane in two consecutive cycles
+        if (cycle % tx_gap < 2) begin
+          cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
+                       bytes: pick(60, 2048)};
         end
       end else if (cycle >= tx_next[p] && pick(0, 3) == 0) begin
         cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
@@ -460,6 +468,7 @@ module sdr_cnt_tb;
     cycle            = 0;
     traffic          = 1'b0;
     carry_mode       = 1'b0;
+    tx_pair          = 1'b0;
     same_row         = 1'b0;
     rd_req           = 1'b0;
     rd_addr          = '0;
@@ -494,6 +503,11 @@ module sdr_cnt_tb;
                                lost: 6'(pick(0, 63))});
         end
         run_traffic(1_000);
+        read_all();
+      end
+      "tx_pair": begin
+        tx_pair = 1'b1;
+        run_traffic(20_000);
         read_all();
       end
       "row_gap": begin
