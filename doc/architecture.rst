@@ -364,8 +364,10 @@ back. A one-port bank writes in the next write cycle. A row read while the
 previous event of the same row has not been written takes that event's result
 from the write register (same-address bypass). A host read takes the next
 read slot when no event waits, or at once after it has waited 16 cycles, so
-it returns within 40 cycles. A counter trails its event by at most 256
-cycles, which covers a full FIFO of every source of the bank.
+it returns within 40 cycles. A counter trails its event by at most 512
+cycles. The longest wait is in the recovery bank, where 128 events (the
+statistics FIFO of sdr_frer and the bank FIFO) drain at one every two cycles
+with host reads between them.
 
 After a core reset every bank writes zero into each row, one per cycle, before
 STATUS.READY rises (512 cycles for the stream filter bank).

@@ -1016,7 +1016,7 @@ when the core domain is fenced, so that a read of +4 after a core reset returns
 zero. Counters are cleared only by rst_core_n and wrap at 2^64. A counter
 trails the decision that counts an event (the ingress check, the verdict of a
 unit, the admission of a copy, or the last beat accepted by the MAC) by at most
-256 cycles.
+512 cycles.
 
 Port p has the counters at 0x10000 + p x 0x100 + id x 8 listed below. Ids 5 to
 8 and 26 to 31 are unmapped.

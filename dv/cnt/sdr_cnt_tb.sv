@@ -16,7 +16,7 @@ module sdr_cnt_tb;
   localparam int DESC_CYCLES = 4;
 
   // limits that the counter section of the specification gives
-  localparam int TRAIL = 256;
+  localparam int TRAIL = 512;
   localparam int READ_LIMIT = 64;
 
   // model keys of the three counter regions
