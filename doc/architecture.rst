@@ -296,13 +296,13 @@ stream filters, meters         512 entries each                 4 slots per desc
 stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
-counters                       343,168 bits                     one event per bank every two cycles
+counters                       344,576 bits                     one event per bank every two cycles
                                                                 on macros, every cycle in flops
 =============================  ===============================  ======================================
 
-The counter RAMs hold 22 port counters per port (15,488 bits in the zone
-build), 8 per recovery function (131,072 bits) and 6 per stream filter
-(196,608 bits).
+The counter RAMs hold 24 counter slots per port for its 22 port counters
+(16,896 bits in the zone build), 8 counters per recovery function (131,072
+bits) and 6 per stream filter (196,608 bits).
 
 7.1 Counter banks
 -----------------
