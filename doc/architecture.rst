@@ -296,13 +296,13 @@ stream filters, meters         512 entries each                 4 slots per desc
 stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
-counters                       343,168 bits                     one event per bank every two cycles
+counters                       344,576 bits                     one event per bank every two cycles
                                                                 on macros, every cycle in flops
 =============================  ===============================  ======================================
 
-The counter RAMs hold 22 port counters per port (15,488 bits in the zone
-build), 8 per recovery function (131,072 bits) and 6 per stream filter
-(196,608 bits).
+The counter RAMs hold 24 counter slots per port for its 22 port counters
+(16,896 bits in the zone build), 8 counters per recovery function (131,072
+bits) and 6 per stream filter (196,608 bits).
 
 7.1 Counter banks
 -----------------
@@ -328,7 +328,7 @@ admission 0, 1  lane 3, admission, ports of      2 per  2 x 64        1,536,    
 egress          lanes 6 and up, one per port     1 per  2 x 64        1,408      0.13
                 (2)                              port
 stream filter   sdr_psfp statistics (16)         512    6 x 64        196,608    0.13
-recovery        sdr_frer statistics (16)         256    8 x 64        131,072    0.39
+recovery        sdr_frer statistics (64)         256    8 x 64        131,072    0.39
 ==============  ===============================  =====  ============  =========  =========
 
 The rates follow from the frame rates of section 8.1. A receive context ends at
@@ -350,8 +350,13 @@ that an event right behind another one of the same row waits one cycle. Every
 worst rate stays below the bank's capacity with room for host reads. After a
 commit hold the descriptor arbiter catches up at one descriptor every 4
 cycles, which can raise the classification and recovery banks to 0.5 for a
-while. Their 16-entry FIFOs absorb that backlog, and every FIFO asserts that
-it is never full when an event arrives.
+while. The classification FIFOs of 16 entries absorb that backlog. The
+recovery bank also takes the reset scan of every idle function and the
+LATENT_ERRORS events, and in the backbone build up to 41 recovery events can
+wait in sdr_frer after the two commit holds. sdr_frer queues them in a
+statistics FIFO of 64 entries and may empty it back to back, so the recovery
+FIFO of the bank also has 64 entries. Every FIFO asserts that it is never full
+when an event arrives.
 
 The pipeline reads the row (stage 1), adds the low 32 bits of every counter
 (stage 2) and the high 32 bits with the carry (stage 3), and writes the row
@@ -359,8 +364,10 @@ back. A one-port bank writes in the next write cycle. A row read while the
 previous event of the same row has not been written takes that event's result
 from the write register (same-address bypass). A host read takes the next
 read slot when no event waits, or at once after it has waited 16 cycles, so
-it returns within 40 cycles. A counter trails its event by at most 256
-cycles, which covers a full FIFO of every source of the bank.
+it returns within 40 cycles. A counter trails its event by at most 512
+cycles. The longest wait is in the recovery bank, where 128 events (the
+statistics FIFO of sdr_frer and the bank FIFO) drain at one every two cycles
+with host reads between them.
 
 After a core reset every bank writes zero into each row, one per cycle, before
 STATUS.READY rises (512 cycles for the stream filter bank).

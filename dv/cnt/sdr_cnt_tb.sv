@@ -16,7 +16,7 @@ module sdr_cnt_tb;
   localparam int DESC_CYCLES = 4;
 
   // limits that the counter section of the specification gives
-  localparam int TRAIL = 256;
+  localparam int TRAIL = 512;
   localparam int READ_LIMIT = 64;
 
   // model keys of the three counter regions
@@ -79,6 +79,7 @@ module sdr_cnt_tb;
   longint          cycle;
   bit              traffic;
   bit              carry_mode;
+  bit              tx_pair;
   bit              same_row;
 
   // model: exact totals and the events of the last TRAIL + 64 cycles
@@ -267,6 +268,13 @@ module sdr_cnt_tb;
         if (p < 2 && cycle % 2 == p) begin
           cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
                        bytes: 12'hFFF};
+        end
+      end else if (tx_pair) begin
+        // an express frame and a resumed preemptable frame finish together
+        // and leave the egress lane in two consecutive cycles
+        if (cycle % tx_gap < 2) begin
+          cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
+                       bytes: pick(60, 2048)};
         end
       end else if (cycle >= tx_next[p] && pick(0, 3) == 0) begin
         cnt[6+p] = '{valid: 1'b1, kind: SDR_EVT_TX, drop: SDR_DROP_NONE, port: p,
@@ -460,6 +468,7 @@ module sdr_cnt_tb;
     cycle            = 0;
     traffic          = 1'b0;
     carry_mode       = 1'b0;
+    tx_pair          = 1'b0;
     same_row         = 1'b0;
     rd_req           = 1'b0;
     rd_addr          = '0;
@@ -484,6 +493,37 @@ module sdr_cnt_tb;
         run_traffic(400);
         desc_pct = 52;
         run_traffic(2_000);
+        read_all();
+      end
+      "rf_catchup": begin
+        // the recovery statistics FIFO of sdr_frer empties its 64 entries back to back
+        run_traffic(1_000);
+        for (int i = 0; i < 64; i++) begin
+          rf_queue.push_back('{valid: 1'b1, index: 9'(pick(0, NRCVY - 1)), incr: 8'(pick(1, 255)),
+                               lost: 6'(pick(0, 63))});
+        end
+        run_traffic(1_000);
+        read_all();
+      end
+      "tx_pair": begin
+        tx_pair = 1'b1;
+        run_traffic(20_000);
+        read_all();
+      end
+      "row_gap": begin
+        // One admission row again after 0 to 4 events of other rows, so
+        // that the repeat meets every stage of the read-modify-write
+        // pipeline. The idle slots keep the lane below the bank rate.
+        desc_pct = 0;
+        ing_pct  = 0;
+        run_traffic(100);
+        for (int i = 0; i < 400; i++) begin
+          adm_queue.push_back(drop_event(0, 14));
+          for (int j = 1; j <= i % 5; j++) adm_queue.push_back(drop_event(2 * j, 14));
+          adm_queue.push_back(drop_event(0, 14));
+          repeat (4) adm_queue.push_back('0);
+        end
+        run_traffic(3_000);
         read_all();
       end
       "same_row": begin
