@@ -63,6 +63,7 @@ class sdr_tb_test_gate_pending extends sdr_tb_test_sched;
     env.gm.commit_request();
     write_entry(far_port, 0, 8'h01, 0, 5_000, SDR_RESP_SLVERR);
     env.commit_wait();
+    env.wait_cycles(CHANGE_TIME_CYCLES);
     begin
       bit     [31:0] low;
       bit     [31:0] high;

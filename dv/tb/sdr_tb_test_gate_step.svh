@@ -46,6 +46,7 @@ class sdr_tb_test_gate_step extends sdr_tb_test_sched;
     commit_gates();
     env.wait_cycles(200);
     time_step(-5_000_000);
+    env.wait_cycles(CHANGE_TIME_CYCLES);
     for (int p = 0; p < TB_NMAC; p++) begin
       longint seen;
       read_change_time(p, seen);

@@ -42,6 +42,9 @@ class sdr_tb_test_sched extends sdr_tb_test;
   localparam int STATUS_REALIGNING = 1;
   localparam int STATUS_WRITTEN = 2;
 
+  // CHANGE_TIME holds its previous value until the engine has computed the new one
+  localparam int CHANGE_TIME_CYCLES = 140;
+
   function new(sdr_tb_env env);
     super.new(env);
   endfunction
@@ -117,6 +120,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.commit_request();
     env.gm.commit_request();
     env.commit_wait();
+    env.wait_cycles(CHANGE_TIME_CYCLES);
     env.read_reg(REG_COMMIT_TIME_LO, low);
     env.read_reg(REG_COMMIT_TIME_HI, high);
     commit_time = longint'({high, low});
