@@ -55,7 +55,9 @@ class sdr_tb_gate_list;
     return longint'(base_sec) * 64'd1_000_000_000 + longint'(base_ns);
   endfunction
 
+  // PTP time has no negative values, and the unsigned divide below would wrap.
   function void set_base(longint sched_ns);
+    if (sched_ns < 0) $fatal(1, "gate list base %0d ns is negative", sched_ns);
     base_sec = 48'(sched_ns / 64'd1_000_000_000);
     base_ns  = 30'(sched_ns % 64'd1_000_000_000);
   endfunction

@@ -10,6 +10,12 @@ class sdr_tb_test_gate_past_base extends sdr_tb_test_sched;
     super.new(env);
   endfunction
 
+  // Early in the run the schedule time is below three cycles, so the base
+  // then goes back less than one cycle to stay a valid PTP time.
+  function longint past_base(longint request, longint cycle);
+    return request >= 3 * cycle ? request - 3 * cycle : request % cycle;
+  endfunction
+
   // The first commit measures how long a commit takes. Later ones place the
   // base on the expected commit time, with a cycle of a quarter of the lead,
   // so a boundary falls on the reference time or within a few ns of it.
@@ -36,7 +42,7 @@ class sdr_tb_test_gate_past_base extends sdr_tb_test_sched;
         list.add(8'($urandom) | 8'h80, cycle - guard_ns(p));
         list.add(8'hFF, guard_ns(p));
         list.cycle_time = cycle;
-        list.set_base(trial == 0 ? request - 3 * cycle : estimate);
+        list.set_base(trial == 0 ? past_base(request, cycle) : estimate);
         write_bank(p, list);
       end
       commit_gates();
