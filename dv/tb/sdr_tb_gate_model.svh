@@ -471,9 +471,27 @@ class sdr_tb_gate_model;
         if (exempt_range(c - 4, c + 4)) continue;
         if (i + 1 < times.size() && times[i+1] - times[i] < 8) continue;
         got = sdr_tb_gate_probe_log::value_at(p, c + 1);
-        if (got != want) gate_error(p, c + 1, got, want);
+        if (got != want) begin
+          gate_error(p, c + 1, got, want);
+          report_next_change(p, c - 1, want);
+        end
       end
     end
+  endfunction
+
+  // where the missing value did show up, to tell a lag from a wrong list
+  function void report_next_change(int port, longint cycle, bit [7:0] want);
+    if (report.errors > report.shown) return;
+    foreach (sdr_tb_gate_probe_log::change_cycle[port][i]) begin
+      longint seen_cycle = sdr_tb_gate_probe_log::change_cycle[port][i];
+      if (seen_cycle < cycle) continue;
+      if (sdr_tb_gate_probe_log::change_gates[port][i] == want) begin
+        $display("      port %0d: %02h appears %0d cycles later, at %0d ns", port, want,
+                 seen_cycle - cycle - 1, sched_of_cycle(seen_cycle));
+        return;
+      end
+    end
+    $display("      port %0d: %02h never appears after that", port, want);
   endfunction
 
   function void gate_error(int port, longint cycle, bit [7:0] seen, bit [7:0] want);

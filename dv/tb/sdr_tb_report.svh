@@ -10,16 +10,18 @@ class sdr_tb_report;
   string       first_error;
   bit          closed;
   longint      cycle;
+  int          shown = 20;
 
   function new(string test_name, int unsigned seed);
     this.test_name = test_name;
     this.seed      = seed;
+    void'($value$plusargs("max_errors=%d", shown));
   endfunction
 
   // log an error and keep running, so that a list of mismatches can be shown
   function void error(string reason);
     if (closed) return;
-    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, reason);
+    if (errors < shown) $display("ERROR cycle %0d: %s", cycle, reason);
     if (errors == 0) first_error = reason;
     errors++;
   endfunction
