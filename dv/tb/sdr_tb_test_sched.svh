@@ -180,6 +180,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
     longint    seconds = amount_ns / 64'd1_000_000_000;
     longint    nanos = amount_ns % 64'd1_000_000_000;
     longint    issue;
+    longint    before;
     longint    seen;
     longint    want;
     bit [31:0] status;
@@ -190,10 +191,10 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.write_reg(REG_TIME_CMD, 32'h1);
     env.gm.time_step(issue, amount_ns);
     env.wait_cycles(80);
-    issue = now_sched();
+    before = now_sched();
     read_sched(seen);
     want = now_sched();
-    $display("NOTE SCHED reads %0d ns, the model gives %0d to %0d ns across the read", seen, issue,
+    $display("NOTE SCHED reads %0d ns, the model gives %0d to %0d ns across the read", seen, before,
              want);
     if (seen > want || seen < want - 200) begin
       env.report.error($sformatf("SCHED reads %0d ns after a step of %0d ns, expected about %0d ns",
