@@ -42,6 +42,9 @@ class sdr_tb_test_sched extends sdr_tb_test;
   localparam int STATUS_REALIGNING = 1;
   localparam int STATUS_WRITTEN = 2;
 
+  // CHANGE_TIME holds its previous value until the engine has computed the new one
+  localparam int CHANGE_TIME_CYCLES = 140;
+
   function new(sdr_tb_env env);
     super.new(env);
   endfunction
@@ -117,6 +120,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.commit_request();
     env.gm.commit_request();
     env.commit_wait();
+    env.wait_cycles(CHANGE_TIME_CYCLES);
     env.read_reg(REG_COMMIT_TIME_LO, low);
     env.read_reg(REG_COMMIT_TIME_HI, high);
     commit_time = longint'({high, low});
@@ -176,6 +180,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
     longint    seconds = amount_ns / 64'd1_000_000_000;
     longint    nanos = amount_ns % 64'd1_000_000_000;
     longint    issue;
+    longint    before;
     longint    seen;
     longint    want;
     bit [31:0] status;
@@ -186,8 +191,11 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.write_reg(REG_TIME_CMD, 32'h1);
     env.gm.time_step(issue, amount_ns);
     env.wait_cycles(80);
+    before = now_sched();
     read_sched(seen);
     want = now_sched();
+    $display("NOTE SCHED reads %0d ns, the model gives %0d to %0d ns across the read", seen, before,
+             want);
     if (seen > want || seen < want - 200) begin
       env.report.error($sformatf("SCHED reads %0d ns after a step of %0d ns, expected about %0d ns",
                                  seen, amount_ns, want));
