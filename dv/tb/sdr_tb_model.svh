@@ -413,12 +413,22 @@ class sdr_tb_model;
   function void stream_result(sdr_tb_frame frame, sdr_tb_outcome outcome);
     int        offset = rtag_offset(frame.data);
     bit [15:0] seq = offset < 0 ? 16'h0 : {frame.data[offset+4], frame.data[offset+5]};
+    longint    mono = longint'(real'(frame.last_cycle - stream.zero_cycle) * TB_INCR_NS);
+    // schedule time equals monotonic time while the time base is not stepped
+    stream.psfp_apply(frame, outcome, mono, mono);
+    if (outcome.drop != SDR_DROP_NONE && outcome.drop != SDR_DROP_NO_DEST) return;
     stream.frer_apply(outcome, frame.src_port, offset >= 0, seq,
                       longint'(real'(frame.last_cycle) * TB_INCR_NS));
   endfunction
 
   function void copy_stream_result(sdr_tb_outcome from, sdr_tb_outcome to);
     if (!from.handle_valid || !to.handle_valid || from.handle != to.handle) return;
+    to.cls = from.cls;
+    if (from.drop inside {[SDR_DROP_MAX_SDU : SDR_DROP_METER]}) begin
+      to.drop    = from.drop;
+      to.dest    = from.dest;
+      to.deliver = from.deliver;
+    end
     if (from.drop == SDR_DROP_FRER_DUP || from.drop == SDR_DROP_FRER_ROGUE || from.split) begin
       to.drop    = from.drop;
       to.dest    = from.dest;

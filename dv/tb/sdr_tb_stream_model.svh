@@ -1,5 +1,5 @@
 // =============================================================================
-// sdr_tb_stream_model.svh : stream identification and FRER reference model
+// sdr_tb_stream_model.svh : stream identification, PSFP and FRER model
 // =============================================================================
 
 class sdr_tb_stream_entry;
@@ -24,6 +24,38 @@ class sdr_tb_stream_entry;
   endfunction
 endclass
 
+// one stream gate list with its parameters
+class sdr_tb_stream_gate;
+  bit              enable;
+  bit              open = 1'b1;
+  bit              ipv_valid;
+  bit     [   2:0] ipv;
+  longint          base_ns;
+  longint          cycle_ns;
+  bit              entry_open     [$];
+  bit              entry_ipv_valid[$];
+  bit     [   2:0] entry_ipv      [$];
+  longint          entry_ns       [$];
+
+  // state and IPV at schedule time t, at or after the base time
+  function void state(longint t, output bit is_open, output bit has_ipv, output bit [2:0] value);
+    longint offset;
+    longint start = 0;
+    is_open = open;
+    has_ipv = ipv_valid;
+    value   = ipv;
+    if (!enable || entry_ns.size() == 0) return;
+    offset = (t - base_ns) % cycle_ns;
+    foreach (entry_ns[i]) begin
+      if (start >= cycle_ns || offset < start) break;
+      is_open = entry_open[i];
+      has_ipv = entry_ipv_valid[i];
+      value   = entry_ipv[i];
+      start += entry_ns[i];
+    end
+  endfunction
+endclass
+
 class sdr_tb_stream_model;
 
   localparam int NUM_SET_ENTRIES = TB_CFG.sid_sets * TB_CFG.sid_ways;
@@ -41,6 +73,39 @@ class sdr_tb_stream_model;
   int                                 frer_owned_tbl  [          $];
   int                                 frer_owned_index[          $];
   bit                         [127:0] frer_owned_data [          $];
+
+  // ===========================================================================
+  // Stream filters, meters and stream gates
+  // ===========================================================================
+
+  localparam int NUM_FILTERS = 512;
+  localparam longint UNITS_PER_BYTE = 8_000_000;
+
+  // A frame whose colour or gate state changes within this many ns of its
+  // last beat is accepted with either result, because the testbench knows
+  // the cycle of the last beat only to a few cycles of the core's stamp.
+  longint                             tolerance_ns    = 16;
+  longint                             zero_cycle;
+
+  bit                         [127:0] filter_word     [NUM_FILTERS];
+  bit                                 filter_blocked  [NUM_FILTERS];
+  bit                         [127:0] meter_word      [NUM_FILTERS];
+  longint                             meter_tc        [NUM_FILTERS];
+  longint                             meter_te        [NUM_FILTERS];
+  longint                             meter_last      [NUM_FILTERS];
+  bit                                 meter_red       [NUM_FILTERS];
+  int                                 psfp_tbl        [          $];
+  int                                 psfp_index      [          $];
+  bit                         [127:0] psfp_data       [          $];
+  int                                 psfp_owned_tbl  [          $];
+  int                                 psfp_owned_index[          $];
+  bit                         [127:0] psfp_owned_data [          $];
+  sdr_tb_stream_gate                  gate_oper       [        int];
+  sdr_tb_stream_gate                  gate_next       [        int];
+  longint                             gate_change_ns  [        int];
+  longint                             filter_cnt      [NUM_FILTERS] [6];
+  int                                 ambiguous;
+  bit                                 blocked_event;
 
   function new();
     frer = new();
@@ -60,12 +125,33 @@ class sdr_tb_stream_model;
     frer_owned_tbl.delete();
     frer_owned_index.delete();
     frer_owned_data.delete();
+    foreach (filter_word[i]) begin
+      filter_word[i]    = '0;
+      filter_blocked[i] = 1'b0;
+      meter_word[i]     = '0;
+      meter_red[i]      = 1'b0;
+      for (int k = 0; k < 6; k++) filter_cnt[i][k] = 0;
+    end
+    psfp_tbl.delete();
+    psfp_index.delete();
+    psfp_data.delete();
+    psfp_owned_tbl.delete();
+    psfp_owned_index.delete();
+    psfp_owned_data.delete();
+    gate_oper.delete();
+    gate_next.delete();
+    gate_change_ns.delete();
+    ambiguous     = 0;
+    blocked_event = 1'b0;
   endfunction
 
   function void reset_host();
     staged.delete();
     staged_entry.delete();
     frer.drop_staged();
+    psfp_tbl.delete();
+    psfp_index.delete();
+    psfp_data.delete();
   endfunction
 
   // ===========================================================================
@@ -89,6 +175,12 @@ class sdr_tb_stream_model;
     frer_owned_index = frer.staged_index;
     frer_owned_data  = frer.staged_data;
     frer.drop_staged();
+    psfp_owned_tbl   = psfp_tbl;
+    psfp_owned_index = psfp_index;
+    psfp_owned_data  = psfp_data;
+    psfp_tbl.delete();
+    psfp_index.delete();
+    psfp_data.delete();
   endfunction
 
   function void commit_done();
@@ -111,9 +203,35 @@ class sdr_tb_stream_model;
     frer_owned_tbl.delete();
     frer_owned_index.delete();
     frer_owned_data.delete();
+
+    // filter and meter writes, with their state restarted
+    foreach (psfp_owned_tbl[i]) begin
+      int index = psfp_owned_index[i];
+      if (psfp_owned_tbl[i] == 0) begin
+        filter_word[index]    = psfp_owned_data[i];
+        filter_blocked[index] = 1'b0;
+      end else begin
+        meter_word[index] = psfp_owned_data[i];
+        meter_tc[index]   = longint'(psfp_owned_data[i][87:64]) * UNITS_PER_BYTE;
+        meter_te[index]   = longint'(psfp_owned_data[i][119:96]) * UNITS_PER_BYTE;
+        meter_last[index] = 0;
+        meter_red[index]  = 1'b0;
+      end
+    end
+    psfp_owned_tbl.delete();
+    psfp_owned_index.delete();
+    psfp_owned_data.delete();
+
+    // latched gate banks take over at their change time
+    foreach (gate_next[g]) begin
+      if (gate_next[g] != null && !gate_change_ns.exists(g)) gate_change_ns[g] = -1;
+    end
   endfunction
 
   function void commit_aborted();
+    psfp_owned_tbl.delete();
+    psfp_owned_index.delete();
+    psfp_owned_data.delete();
     table_next = table_now;
     owned.delete();
     owned_entry.delete();
@@ -152,6 +270,176 @@ class sdr_tb_stream_model;
     if (index < 0) index = find(with_owned, sa, vid, 1'b1);
     handle = index < 0 ? '0 : entry(with_owned, index).handle;
     return index >= 0;
+  endfunction
+
+  // ===========================================================================
+  // PSFP
+  // ===========================================================================
+
+  function void psfp_stage(int tbl, int index, bit [127:0] data);
+    psfp_tbl.push_back(tbl);
+    psfp_index.push_back(index);
+    psfp_data.push_back(data);
+  endfunction
+
+  // The admin bank of a gate, latched by the next commit. The test gives
+  // the change time once it knows it.
+  function void gate_admin(int gate, sdr_tb_stream_gate bank);
+    if (!gate_oper.exists(gate)) gate_oper[gate] = new();
+    gate_next[gate] = bank;
+    gate_change_ns.delete(gate);
+  endfunction
+
+  function void gate_change_at(int gate, longint change_ns);
+    gate_change_ns[gate] = change_ns;
+  endfunction
+
+  function void gate_cancel(int gate);
+    gate_next.delete(gate);
+    gate_change_ns.delete(gate);
+  endfunction
+
+  function void gate_state(int gate, longint t, output bit is_open, output bit has_ipv,
+                           output bit [2:0] value);
+    sdr_tb_stream_gate bank;
+    if (!gate_oper.exists(gate)) gate_oper[gate] = new();
+    bank = gate_oper[gate];
+    if (gate_next.exists(gate) && gate_change_ns.exists(gate) && gate_change_ns[gate] >= 0 &&
+        t >= gate_change_ns[gate]) begin
+      bank = gate_next[gate];
+    end
+    bank.state(t, is_open, has_ipv, value);
+  endfunction
+
+  // the new list is the oper list once the change time has passed
+  function void gate_retire(int gate);
+    if (!gate_next.exists(gate)) return;
+    gate_oper[gate] = gate_next[gate];
+    gate_next.delete(gate);
+    gate_change_ns.delete(gate);
+  endfunction
+
+  // colour of a frame of n units at time t: 0 green, 1 yellow, 2 red
+  function int meter_colour(int index, longint n, longint t, ref longint tc, ref longint te,
+                            ref longint last);
+    bit     [127:0] word = meter_word[index];
+    longint         dt;
+    longint         c;
+    longint         excess = 0;
+    longint         cbs = longint'(word[87:64]) * UNITS_PER_BYTE;
+    longint         ebs = longint'(word[119:96]) * UNITS_PER_BYTE;
+    dt   = t > last ? t - last : 0;
+    last = t > last ? t : last;
+    c    = tc + longint'(word[23:0]) * dt;
+    if (c > cbs) begin
+      excess = c - cbs;
+      c      = cbs;
+    end
+    tc = c;
+    te = te + longint'(word[55:32]) * dt + (word[24] ? excess : 0);
+    if (te > ebs) te = ebs;
+    if (meter_red[index]) return 2;
+    if (n <= tc) begin
+      tc -= n;
+      return 0;
+    end
+    if (n <= te) begin
+      te -= n;
+      return 1;
+    end
+    return 2;
+  endfunction
+
+  // Filter, gate and meter of a frame with a handle, in arrival order. A
+  // frame whose result would change within the band is counted as ambiguous
+  // and takes the result at the nominal time.
+  function void psfp_apply(sdr_tb_frame frame, sdr_tb_outcome outcome, longint mono_ns,
+                           longint sched_ns);
+    int                    h;
+    bit            [127:0] word;
+    sdr_drop_e             reason = SDR_DROP_NONE;
+    sdr_drop_e             other = SDR_DROP_NONE;
+    bit                    is_open;
+    bit                    has_ipv = 1'b0;
+    bit            [  2:0] value;
+    bit                    open_early;
+    bit                    open_late;
+    bit                    ipv_early;
+    bit            [  2:0] value_early;
+    int                    colour = 0;
+    sdr_tb_outcome         second;
+    if (!outcome.handle_valid) return;
+    h    = int'(outcome.handle);
+    word = filter_word[h];
+    filter_cnt[h][0]++;
+    if (!word[63]) begin
+      filter_cnt[h][1]++;
+      return;
+    end
+
+    // blocked state and maximum SDU
+    if (filter_blocked[h]) begin
+      reason = SDR_DROP_BLOCKED;
+    end else if (word[11:0] != 0 && frame.len() > int'(word[11:0])) begin
+      reason = SDR_DROP_MAX_SDU;
+      if (word[12]) begin
+        filter_blocked[h] = 1'b1;
+        blocked_event     = 1'b1;
+      end
+    end
+    if (reason != SDR_DROP_NONE) begin
+      filter_cnt[h][2]++;
+      psfp_drop(outcome, reason);
+      return;
+    end
+
+    // stream gate at the schedule time of the last beat
+    if (word[16]) begin
+      int gate = int'(word[31:24]);
+      gate_state(gate, sched_ns, is_open, has_ipv, value);
+      gate_state(gate, sched_ns - tolerance_ns, open_early, ipv_early, value_early);
+      gate_state(gate, sched_ns + tolerance_ns, open_late, ipv_early, value_early);
+      if (open_early != is_open || open_late != is_open) ambiguous++;
+      if (!is_open) begin
+        filter_cnt[h][3]++;
+        psfp_drop(outcome, SDR_DROP_GATE_CLOSED);
+        return;
+      end
+    end
+
+    // meter, with the colour at both ends of the band
+    if (word[44] && meter_word[int'(word[40:32])][31]) begin
+      int     m = int'(word[40:32]);
+      longint n = longint'(frame.len()) * UNITS_PER_BYTE;
+      longint tc = meter_tc[m];
+      longint te = meter_te[m];
+      longint last = meter_last[m];
+      int     early;
+      int     late;
+      early  = meter_colour(m, n, mono_ns - tolerance_ns, tc, te, last);
+      tc     = meter_tc[m];
+      te     = meter_te[m];
+      last   = meter_last[m];
+      late   = meter_colour(m, n, mono_ns + tolerance_ns, tc, te, last);
+      colour = meter_colour(m, n, mono_ns, meter_tc[m], meter_te[m], meter_last[m]);
+      if (colour == 2 && meter_word[m][26]) meter_red[m] = 1'b1;
+      if (early != colour || late != colour) ambiguous++;
+      if (colour == 2 || colour == 1 && meter_word[m][25]) begin
+        filter_cnt[h][4]++;
+        psfp_drop(outcome, SDR_DROP_METER);
+        return;
+      end
+    end
+
+    filter_cnt[h][1]++;
+    if (colour == 1) filter_cnt[h][5]++;
+    if (has_ipv) outcome.cls = int'(value);
+  endfunction
+
+  function void psfp_drop(sdr_tb_outcome outcome, sdr_drop_e reason);
+    outcome.drop    = reason;
+    outcome.dest    = '0;
+    outcome.deliver = '0;
   endfunction
 
   // ===========================================================================
