@@ -145,5 +145,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_mcast_threshold.svh"
   `include "sdr_tb_test_stream_id.svh"
   `include "sdr_tb_test_stream_frer.svh"
+  `include "sdr_tb_test_stream_psfp.svh"
 
 endpackage

@@ -258,6 +258,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_psfp": begin
+        sdr_tb_test_stream_psfp t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
