@@ -258,6 +258,9 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
     env.model.stream.gate_change_at(GATE, base_ns);
     env.read_reg(regs + GATE_STATUS, status);
     if (!status[0]) env.report.error("gate: GATE_STATUS.PENDING is clear before the change time");
+
+    // a stream gate may take 2,048 cycles to compute its change time
+    env.wait_cycles(2_100);
     env.read_reg(regs + CHANGE_TIME_LO, low);
     env.read_reg(regs + CHANGE_TIME_HI, high);
     if ({high, low} != 64'(base_ns)) begin
@@ -331,6 +334,7 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
   // ===========================================================================
 
   virtual task body();
+    env.watchdog = 3_000_000;
     env.model.stream.zero_cycle = env.sb.time_zero_cycle;
     env.learn_stations();
     src  = pick_port(TB_CPU);
@@ -340,8 +344,11 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
     $display("NOTE stream_psfp: source port %0d, sink port %0d, band %0d ns", src, sink,
              env.model.stream.tolerance_ns);
 
+    $display("NOTE stream_psfp: filters");
     filters();
+    $display("NOTE stream_psfp: meters");
     meters();
+    $display("NOTE stream_psfp: gates");
     gates();
   endtask
 
