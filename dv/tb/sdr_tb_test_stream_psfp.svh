@@ -17,8 +17,14 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
   localparam longint GATE_CYCLE_NS = 100_000;
   localparam int FRAME_BYTES = 500;
 
-  string counter_names[6] = '{"MATCHING", "PASSING", "SDU_DROPS", "GATE_DROPS", "METER_DROPS",
-                              "YELLOW"};
+  string counter_names[6] = '{
+      "MATCHING",
+      "PASSING",
+      "SDU_DROPS",
+      "GATE_DROPS",
+      "METER_DROPS",
+      "YELLOW"
+  };
 
   int src;
   int sink;
@@ -71,10 +77,17 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
       da    = {8'h02, 8'h5F, 32'($urandom)};
       index = env.model.free_way(da, 12'd1);
     end while (index < 0);
-    env.fdb_stage(index, '{valid: 1'b1, is_static: 1'b1, age: 2'd0, vid: 12'd1, mac: da,
-                           mask: SDR_MAX_PORTS'(1) << sink});
-    sdr_tb_stream_host::sid_stage(env, sdr_tb_stream_host::set_index(da, 12'd1, 1'b0, 0), 1'b1,
-                                  da, 12'd1, 1'b0, handle);
+    env.fdb_stage(index,
+                  '{
+                      valid: 1'b1,
+                      is_static: 1'b1,
+                      age: 2'd0,
+                      vid: 12'd1,
+                      mac: da,
+                      mask: SDR_MAX_PORTS'(1) << sink
+                  });
+    sdr_tb_stream_host::sid_stage(env, sdr_tb_stream_host::set_index(da, 12'd1, 1'b0, 0), 1'b1, da,
+                                  12'd1, 1'b0, handle);
   endtask
 
   function longint sched_ns();
@@ -106,20 +119,29 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
   endfunction
 
   task check_filter_counters(string part, int handle, longint slack = 0);
-    bit [31:0] low;
-    bit [31:0] high;
-    longint    seen;
-    longint    expected;
+    bit     [31:0] low;
+    bit     [31:0] high;
+    longint        seen;
+    longint        expected;
+    string         line = "";
     for (int id = 0; id < 6; id++) begin
       env.read_reg(REG_FILTER_COUNTERS + 20'(handle) * 20'h40 + 20'(id) * 20'h8, low);
       env.read_reg(REG_FILTER_COUNTERS + 20'(handle) * 20'h40 + 20'(id) * 20'h8 + 20'h4, high);
       seen     = longint'({high, low});
       expected = env.model.stream.filter_cnt[handle][id];
+      line     = {line, $sformatf(" %s %0d", counter_names[id], seen)};
       if (seen > expected + slack || seen < expected - slack) begin
-        env.report.error($sformatf("%s: filter %0d counter %s reads %0d, expected %0d", part,
-                                   handle, counter_names[id], seen, expected));
+        env.report.error($sformatf(
+                         "%s: filter %0d counter %s reads %0d, expected %0d",
+                         part,
+                         handle,
+                         counter_names[id],
+                         seen,
+                         expected
+                         ));
       end
     end
+    $display("NOTE %s: filter %0d%s", part, handle, line);
   endtask
 
   task check_ambiguous(string part);
@@ -182,9 +204,9 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
   // excess rates are set well below one frame per frame time, so every
   // colour is reached within a short burst.
   task meters();
-    bit [47:0] da[3];
-    int        lengths[$];
-    longint    line_kbps = TB_CFG.port_10g[src] ? 10_000_000 : 1_000_000;
+    bit     [47:0] da                                                        [3];
+    int            lengths                                                   [$];
+    longint        line_kbps = TB_CFG.port_10g[src] ? 10_000_000 : 1_000_000;
     for (int i = 0; i < 3; i++) stream(20 + i, da[i]);
     meter(20, int'(line_kbps / 4), int'(line_kbps / 8), 4 * FRAME_BYTES, 3 * FRAME_BYTES, 1'b0,
           1'b0);
@@ -218,9 +240,9 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
   // ===========================================================================
 
   task gate_bank(bit open_first, bit [2:0] ipv, longint first_ns, longint base_ns);
-    sdr_tb_stream_gate bank = new();
-    bit [19:0]         regs = REG_GATE + 20'(GATE) * 20'h80;
-    bit [19:0]         list = REG_GATE_LIST + 20'(GATE) * 20'h200;
+    sdr_tb_stream_gate        bank = new();
+    bit                [19:0] regs = REG_GATE + 20'(GATE) * 20'h80;
+    bit                [19:0] list = REG_GATE_LIST + 20'(GATE) * 20'h200;
     bank.enable   = 1'b1;
     bank.open     = 1'b1;
     bank.base_ns  = base_ns;
@@ -235,8 +257,8 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
     bank.entry_ns.push_back(GATE_CYCLE_NS - first_ns);
     for (int i = 0; i < 2; i++) begin
       env.write_reg(list + 20'(i) * 20'h8 + 20'h4, 32'(bank.entry_ns[i]));
-      env.write_reg(list + 20'(i) * 20'h8,
-                    {24'h0, bank.entry_ipv[i], bank.entry_ipv_valid[i], 3'b000, bank.entry_open[i]});
+      env.write_reg(list + 20'(i) * 20'h8, {
+                    24'h0, bank.entry_ipv[i], bank.entry_ipv_valid[i], 3'b000, bank.entry_open[i]});
     end
     env.write_reg(regs + 'h04, 32'd2);
     env.write_reg(regs + 'h08, 32'(GATE_CYCLE_NS));
@@ -264,8 +286,8 @@ class sdr_tb_test_stream_psfp extends sdr_tb_test;
     env.read_reg(regs + CHANGE_TIME_LO, low);
     env.read_reg(regs + CHANGE_TIME_HI, high);
     if ({high, low} != 64'(base_ns)) begin
-      env.report.error($sformatf("gate: change time reads %0d, expected %0d", {high, low},
-                                 base_ns));
+      env.report.error($sformatf("gate: change time reads %0d, expected %0d", {high, low}, base_ns
+                       ));
     end
   endtask
 
