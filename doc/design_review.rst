@@ -50,7 +50,7 @@ findings are listed below.
      - Both dispatchers share a wire-free time per port. Without active
        preemption one frame starts at a time. With it, the express check
        adds the preemptable side's non-preemptable remainder.
-     - Without active preemption: top-level test preempt and backpressure (one frame at a time per port). Gate windows are not built, so the close check is not yet written.
+     - Top-level test gate_shared_close (express and preemptable classes closing together, preemption active on even and then odd ports, no byte on the wire past a close, both builds); preempt and backpressure; sdr_sched unit tests fit and fit_pmac.
    * - 4
      - A 1 GbE list of 64 slots of 488 ns keeps class 0 open across 56 of
        them. A 16-entry lookahead capped its time to close at 7.8 us, so a
@@ -59,7 +59,7 @@ findings are listed below.
      - A close search per class walks the list one entry per cycle up to the
        longest frame time and reports the span covered as a lower bound
        until it finds the close.
-     - Not yet written: the gate engine is not built.
+     - Top-level test gate_dense_list (64 slots of 488 ns, class 0 open across 56, 1,518-byte frames at 70% of line rate, no drop, both builds); sdr_gcl unit test dense.
    * - 5
      - A commit with 300 staged entries held descriptors for about 520 ns.
        A frame received inside its stream gate window met the gate closed,
@@ -69,7 +69,7 @@ findings are listed below.
      - Stream gates and meters are evaluated at the frame's own reception
        time. Gate records keep the previous state, and the descriptor age
        at the gate is bounded below the minimum stream gate interval.
-     - Not yet written: stream gates and meters are not built.
+     - sdr_psfp unit testbench (psfp all, seeds 1 to 3: meters at rx_mono and gate records at rx_sched across commits); top-level test stream_psfp.
    * - 6
      - A new list closes an always-open class at the first boundary after a
        short lead. A 1,522-byte frame dispatched under the old list ran about
@@ -80,7 +80,7 @@ findings are listed below.
        the dispatch latency, the hold advance and the computation. From the
        commit on, the time to close on a changing port is capped at the
        change time.
-     - Not yet written: the gate engine is not built.
+     - Top-level tests gate_change_lead (1,518-byte frames in flight when a new list closes their class at the change time) and gate_past_base (a past base whose boundary falls on the commit), both builds; sdr_gcl unit test change.
    * - 7
      - The host stages new entries while a commit drains unit by unit. The
        FRER unit took a map entry meant for the next commit after stream
@@ -89,7 +89,7 @@ findings are listed below.
      - high
      - Every commit pushes a marker into each staging FIFO and latches the
        written admin banks. A write to a latched bank returns SLVERR.
-     - Top-level test commit_drain (host writes to the FDB while a commit drains under traffic, both builds). Admin banks are not built.
+     - Top-level tests commit_drain (host writes to the FDB while a commit drains under traffic) and reconfig (random commits under full traffic), both builds; gate_pending (SLVERR on a latched admin bank and cancel); sdr_gcl unit test cancel; sdr_frer unit test commit.
    * - 8
      - A host reset cleared the staged entries of a commit halfway through
        stream identification, while the version still incremented, so a
@@ -110,7 +110,7 @@ findings are listed below.
        mapped handle before the commit starts with take-any, and software
        moves a stream to a fresh function by unmapping it in one commit and
        mapping it in a later one.
-     - Not yet written: FRER is not built.
+     - sdr_frer unit test commit and the recovery model of make model (second review, case 1).
    * - 10
      - A time step of -300 us with a stream gate at phase 100 us of a 1 ms
        cycle. The gate record said open until its next change, so frames
@@ -120,7 +120,7 @@ findings are listed below.
      - A step marks every stream gate record stale, and frames that meet a
        stale gate are dropped and counted as gate-realigning. All gates
        realign within 32,768 cycles (57 us).
-     - Not yet written: stream gates are not built.
+     - Port gates: top-level test gate_step (steps backward and forward while lists run, both builds) and sdr_gcl unit test step. Stream gates: sdr_psfp unit testbench (a backward step on a running gate). The realignment bound of all 256 stream gates is not measured.
    * - 11
      - Ten zone ports start express frames in one cycle. Round-robin express
        reads delayed the last first beat by 9 cycles, and a preemptable frame
@@ -131,7 +131,7 @@ findings are listed below.
        express reads, and the preemptable dispatcher starts nothing while an
        express frame is eligible on the port. The express path is at most
        15 + (E - 1) cycles, 25 in the zone build counting the CPU port.
-     - Partly: top-level test preempt measures express frames behind preemptable ones; synchronized express openings need the gate engine and are not yet written.
+     - Top-level test gate_express_window (express windows opening in one cycle on every port with preemptable traffic running, wait measured against the minimum fragment plus 16 cycles, both builds).
 
 2 Second review of the plan
 ===========================
@@ -159,7 +159,7 @@ the test plan (doc/test_plan.rst).
      - A function keeps its history of seen numbers through any change of
        its handles or parameters. Only a function that had no mapped handle
        before the commit starts by taking any number.
-     - Not yet written: FRER is not built. Listed in the test plan.
+     - sdr_frer unit test commit (a function gains a handle and keeps its history) and the recovery model of make model.
    * - 2
      - Meters refilled by ingress time in schedule time. After a backward
        step of 10 s every frame looked older than the meter's last update, so
@@ -168,7 +168,7 @@ the test plan (doc/test_plan.rst).
      - high
      - Meters refill by a monotonic time that steps and sets never change,
        carried in the descriptor (rx_mono).
-     - Not yet written: meters are not built. Listed in the test plan.
+     - sdr_psfp unit testbench (meters refilled by rx_mono). A backward step with meters running is not yet tested.
    * - 3
      - A committed port gate list waits in its admin bank for a base time
        1 s ahead. Host writes to the bank were accepted again after the
@@ -178,7 +178,7 @@ the test plan (doc/test_plan.rst).
      - Writes to a committed admin bank return SLVERR until its list has
        taken over, and a host command cancels a pending change. Stream gate
        lists follow the same rule.
-     - Not yet written: gate lists are not built. Listed in the test plan.
+     - Top-level test gate_pending (a list with a base 1 s ahead, host writes to the latched bank answered with SLVERR, cancel) and sdr_gcl unit test cancel; stream gate banks in the sdr_psfp unit testbench.
    * - 4
      - The ingress time was taken at the first beat. A preemptable frame held
        for 300 us by its sender reached the stream gate lookup far older than
@@ -187,9 +187,8 @@ the test plan (doc/test_plan.rst).
      - high
      - A second time is sampled at the last beat (rx_sched, rx_mono) and used
        for stream gates and meters. PTP timestamps keep the first-beat time.
-     - The descriptor fields are built in sdr_ingress and checked by the
-       ingress scratch tests only. The gate and meter cases are not yet
-       written. Listed in the test plan.
+     - sdr_psfp unit testbench (gate records and meters evaluated at the
+       descriptor's rx_sched and rx_mono); top-level test stream_psfp.
    * - 5
      - A core reset cut a frame in reception. After the reset the context
        took the next beat of the cut frame as a new frame start, parsed

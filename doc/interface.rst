@@ -743,8 +743,10 @@ The core keeps three times, all advanced in every cycle by the increment
   2^64 of the PTP time, with the same fraction;
 * monotonic time: 64-bit ns that is never stepped or set.
 
-All three start at 0 after rst_core_n. A write of TIME_INCR_NS applies the new
-increment from the next cycle. The reset increment is 1.739130 ns, the period
+All three start at 0 after rst_core_n. They hold 0 until the eighth rising
+edge of clk after rst_core_n rises and have advanced by one increment after
+that edge, and every unit sees the same time in the same cycle. A write of
+TIME_INCR_NS applies the new increment from the next cycle. The reset increment is 1.739130 ns, the period
 at 575 MHz.
 
 9.2 Step and set

@@ -129,7 +129,8 @@ class sdr_tb_env;
     core_down = 1'b0;
     for (int p = 0; p < NP; p++) rx[p].core_reset();
     sb.time_known      = 1'b1;
-    sb.time_zero_cycle = cycle + 3;
+    // the times hold 0 until the eighth edge after the pin rises (9.1)
+    sb.time_zero_cycle = cycle + 7;
     gm.reset_core(sb.time_zero_cycle);
   endfunction
 
