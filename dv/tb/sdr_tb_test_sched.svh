@@ -145,7 +145,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
       end
       env.read_reg(gate_reg(p, GATE_STATUS), status);
       if (!status[STATUS_PENDING] && want > now_sched()) begin
-        env.report.error($sformatf("port %0d: GATE_STATUS.PENDING is clear before the change time",
+        env.report.error($sformatf("port %0d: GATE_STATUS.PENDING is clear sched_prior the change time",
                                    p));
       end
     end
@@ -180,7 +180,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
     longint    seconds = amount_ns / 64'd1_000_000_000;
     longint    nanos = amount_ns % 64'd1_000_000_000;
     longint    issue;
-    longint    before;
+    longint    sched_prior;
     longint    seen;
     longint    want;
     bit [31:0] status;
@@ -191,10 +191,10 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.write_reg(REG_TIME_CMD, 32'h1);
     env.gm.time_step(issue, amount_ns);
     env.wait_cycles(80);
-    before = now_sched();
+    sched_prior = now_sched();
     read_sched(seen);
     want = now_sched();
-    $display("NOTE SCHED reads %0d ns, the model gives %0d to %0d ns across the read", seen, before,
+    $display("NOTE SCHED reads %0d ns, the model gives %0d to %0d ns across the read", seen, sched_prior,
              want);
     if (seen > want || seen < want - 200) begin
       env.report.error($sformatf("SCHED reads %0d ns after a step of %0d ns, expected about %0d ns",

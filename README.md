@@ -8,52 +8,64 @@ classes per port. It comes in two builds, fixed by the thin top modules
 575 MHz on ASAP7.
 
 ```
-             +-------------+   descriptors   +------------------+
- MAC RX ---->| sdr_ingress |---------------->| stream branch    |---+
- (express,   |  parse, pack|      +--------->| (FIFO for now)   |   |
-  preempt-   +------+------+      |          +------------------+   v
-  able, CPU)        | beats       |          +---------+        +----------+
-                    v             +--------->| sdr_fdb |------->| sdr_join |
-             +-------------+                 +---------+        +----+-----+
-             |   sdr_buf   |<----------------------------------------+
-             | cells, free |   verdicts: admission and queueing
-             | list, queues|
-             +--+-------+--+
-      head of   |       ^ dequeue        +-----------+
-      queue     v       |                | sdr_time  |  PTP, schedule and
-             +-------------+             +-----------+  monotonic time
-             |  sdr_sched  |             +-----------+
-             +-------------+             | sdr_regs  |  AXI4-Lite, commits,
-             +-------------+   read      +-----------+  counters, irq
+                                  +--------------+  +----------+  +-----------+
+                 descriptors  +-->| sdr_streamid |->| sdr_psfp |->| sdr_frer  |---+
+             +-------------+  |   +--------------+  +----------+  +-----------+   |
+ MAC RX ---->| sdr_ingress |--+                                                   v
+ (express,   |  parse, pack|  |   +---------+                               +----------+
+  preempt-   +------+------+  +-->| sdr_fdb |------------------------------>| sdr_join |
+  able, CPU)        | beats       +---------+                               +----+-----+
+                    v                                                            |
+             +-------------+<-------------------------------------------------------+
+             |   sdr_buf   |   verdicts: admission and queueing
+             | cells, free |
+             | list, queues|             +-----------+
+             +--+-------+--+             | sdr_time  |  PTP, schedule and
+      head of   |       ^ dequeue        +-----------+  monotonic time
+      queue     v       |                +-----------+
+             +-------------+  gates      | sdr_regs  |  AXI4-Lite, commits,
+             |  sdr_sched  |<------------+ sdr_gcl   |  counters, timestamps, irq
+             +-------------+             +-----------+
+             +-------------+   read
  MAC TX <----| sdr_egress  |<-- beats from sdr_buf
              +-------------+
 ```
 
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`. The microarchitecture is `doc/architecture.rst`, the
-review of the plan is `doc/design_review.rst`, and what does not work yet is
-listed in [doc/known_issues.rst](doc/known_issues.rst). Software uses
-`sw/sdr_regs.h`.
+reviews of the plan are `doc/design_review.rst`, the tests are listed in
+`doc/test_plan.rst`, and what does not work yet is listed in
+[doc/known_issues.rst](doc/known_issues.rst). Software uses `sw/sdr_regs.h`.
 
-## Features that work today
+## Features
 
-The list below holds what the top-level and unit tests exercise.
+The list below holds what the top-level and unit tests exercise. Where a
+feature has failing tests or missed figures, the known issues name them.
 
 - Receive on the express and preemptable interface of every MAC port and on
   the CPU port, with tuser.sof framing, C-tag and R-TAG parsing, the PTP flag,
   CPU metadata, ingress timestamps and every ingress drop reason.
 - Forwarding by an 8,192-entry FDB with learning at line rate, station moves,
   aging, flooding, and static and multicast entries written through commits.
+- Stream identification (1,024 hashed entries and a 32-entry overflow CAM,
+  null and source identification), stream filters with maximum SDU and the
+  blocked state, 256 stream gates with admin and oper lists and config
+  change, and 512 two-rate three-colour meters.
+- FRER: 256 sequence generators and 256 recovery functions with vector and
+  match recovery, individual recovery, the reset timeout, latent error
+  detection, splitting and R-TAG push, pop and rewrite.
 - The 8,192-cell shared buffer with its free list, multicast reference counts,
   per-port and per-class admission thresholds and credit-based read engines.
-- Strict-priority dispatch per port on an express and a preemptable side,
-  with preemption and resumption, tag editing (VLAN strip, R-TAG push, pop
-  and rewrite), padding, and the CPU port's transmit metadata. The R-TAG
-  edits and the fit check against a closing gate are exercised by the unit
-  testbenches of sdr_egress and sdr_sched, because the units that would
-  request them at the top level are not built yet.
-- The AXI4-Lite register file, commits of static FDB entries, 64-bit counters,
-  interrupts and the PTP time base.
+- One gate engine per MAC port (sdr_gcl) with 256-entry admin and oper lists,
+  config change with the cycle-time extension, hold and release, time to
+  close, and realignment after a time step.
+- Dispatch per port on an express and a preemptable side by strict priority
+  and credit-based shapers within open gates, with transmission-overrun
+  prevention, preemption and resumption, tag editing and padding.
+- The AXI4-Lite register file, versioned commits of every table and admin
+  bank, 64-bit counters in RAM banks (port, stream filter and recovery
+  function counters), egress timestamp FIFOs, interrupts and the PTP time
+  base.
 
 ## Measured results
 
@@ -62,19 +74,23 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | 39 cycles | 39 cycles | at most 64 cycles | `make test` (latency) |
+| Latency, 64-byte express frame, last beat in to first beat out | LAT_ZONE cycles | LAT_BB cycles | at most 64 cycles | `make test` (latency) |
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
+| Mixed port speeds, carried of offered, 60 to 1,518-byte frames | SPEEDS_ZONE | SPEEDS_BB | no drops | `make test` (speeds) |
+| Random commits under full traffic, short run | 50 commits, RC_ZONE frames | 50 commits, RC_BB frames | no loss, duplicate, corruption or reorder | `make test` (reconfig) |
+| Random commits under full traffic, long run | 1,000 commits, 12,470 frames | 1,000 commits, 17,302 frames | as above | `make reconfig` |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
-mixed-size zone figure is lower because the window ends on the tail of
-maximum-length frames at 1 GbE.
+random-commit runs commit static FDB entries, preemptable class maps and
+stream identification entries; the other kinds of configuration are not yet
+committed by that test (see the known issues). The gate timing and express
+wait figures of the gate tests are not met yet and are listed in the known
+issues with their values.
 
-Synthesis of the zone build (`make synth`, outside CI, with the memory limit
-raised as the known issues say) gives a worst setup slack of -1,225 ps at
-the slow corner before placement against the 575 MHz target, so the clock
-target is missed today. The failing paths are listed in the known issues.
+Synthesis figures (`make synth`, outside CI) are in the known issues, with
+the units that miss the area budget or the clock.
 
 ## Building and testing
 
@@ -91,12 +107,12 @@ views. The targets are:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
-| `make test` | builds the top-level testbench of each build and the unit testbenches of sdr_buf, sdr_sched and sdr_egress, runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
+| `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file), runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
-| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) and a timing report before placement |
+| `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
+| `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
+| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement |
 
-Of the 30 mutants, 27 are caught by the test named in their row, two are
-waived as equivalent with their reasons, and one waits for an equivalence
-proof (see the known issues). On an 8-core machine `.ci/run` took 14
-minutes in a clean clone, most of it in the mutant builds.
+A test line marked `known` in `dv/tests/list.txt` is a listed known issue: it
+runs and is reported, but does not fail the run.
