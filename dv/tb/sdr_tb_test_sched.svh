@@ -145,7 +145,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
       end
       env.read_reg(gate_reg(p, GATE_STATUS), status);
       if (!status[STATUS_PENDING] && want > now_sched()) begin
-        env.report.error($sformatf("port %0d: GATE_STATUS.PENDING is clear sched_prior the change time",
+        env.report.error($sformatf("port %0d: GATE_STATUS.PENDING is clear before the change time",
                                    p));
       end
     end
