@@ -2,90 +2,175 @@
 Known issues
 ============
 
-Each entry below names a feature that is not built yet, a check that is not
-run, a target that is not measured, or a weakness found by a probe or by
-reasoning, with its reason. No test in dv/tests/list.txt is currently marked
-as a known failure.
+Each entry below names a failing test, a missed target or budget, a check
+that is not run, or a weakness found by a review, a probe or by reasoning,
+with its reason. Tests marked ``known`` in dv/tests/list.txt run in every
+``make test`` and are reported, but do not fail the run.
 
-1 Features not built
-====================
+1 Failing tests
+===============
 
-The features below are specified in doc/interface.rst but have no RTL yet.
+The tests below fail today. Each failure has been traced as far as the
+table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test (build, seed)
+     - Failure and state
+   * - gate_random (both, 1)
+     - Frames on the wire past their class close: whole express frames
+       that started too late and resumed preemptable fragments, 5 in the
+       backbone build and 7 in the zone build, and time-to-close values
+       above the real close. Not yet traced to sdr_sched, sdr_gcl or the
+       set-and-hold partial fit.
+   * - gate_shared_close (both, 1)
+     - With preemption active, an express frame checked against its own
+       later close preempts a preemptable frame that fitted its own close,
+       and the preemptable remainder runs past that close (zone port 6,
+       close at 341,227 ns, fragment until 344,810 ns). The specification
+       does not cover this case yet. A fix is to check an express frame
+       also against the close of a preemptable frame in flight.
+   * - gate_express_window (both, 1)
+     - The first express frame after a window opening waits up to 1,967
+       cycles (zone port 9) and 1,091 cycles (backbone port 1) against the
+       bound of the minimum fragment plus 16 cycles (55 cycles at 10 GbE).
+       Most openings are within the bound. Not traced yet.
+   * - gate_dense_list (both, 1)
+     - Under 64 slots of 488 ns with class 0 open across 56, frames of
+       class 0 stop leaving (240 left open on zone port 8, 515 in the
+       backbone build), so the time to close reported over many entries
+       falls short of the real close. The close search walks one entry in
+       3 to 4 cycles, not one per cycle.
+   * - gate_pending (both, 1)
+     - A write of word 1 (INTERVAL) of an admin list entry returns OKAY
+       while the bank is latched. Word 1 goes to the shared holding
+       register (11.8), and the test expects SLVERR (BANK_LATCHED) for any
+       write into a latched bank. The specification must say which.
+   * - gate_step (both, 1)
+     - Time-to-close values far above the close after a backward step (zone,
+       135 samples), besides the errors of the gate_o timing.
+   * - gate_past_base, gate_change_lead, gate_cycle_ext (both, 1)
+     - Gate changes on gate_o were seen 5 to 6 cycles after the programmed
+       time, against the one-cycle target. The testbench placed the start of
+       the times 5 cycles early. Section 9.1 now states the cycle in which
+       the times start counting, and the testbench follows it, so the
+       results of these tests with that change are as listed in
+       dv/tests/list.txt.
+   * - gcl lists (unit, 2)
+     - A time to close of 836 ns with the close 211 ns ahead (port 0,
+       class 1), so the reported value is not a lower bound in that case.
+   * - frer random (unit, 1 and 2)
+     - The testbench model applies entries staged after the commit marker at
+       that commit. 10.2 gives them to the next commit. The model must keep
+       the marker position.
+   * - frer stage_drop (unit, 1)
+     - The testbench drives stage_drop_i with a blocking assignment after
+       the clock edge, which races the sampled value, so sdr_stage_fifo's
+       output stability assertion fires.
+
+2 Targets and budgets missed
+============================
+
+The figures below miss a target of the requirements or a budget of the
+architecture. Each names the make target that measured it.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Feature
-     - Effect today
-   * - Stream identification, PSFP and FRER
-     - Descriptors pass the stream branch through a FIFO as frames of no
-       stream. Their registers and tables return SLVERR.
-   * - Gate engine (sdr_gcl)
-     - Every gate input of sdr_sched is tied open with an unbounded time to
-       close and no hold, so hold_req_o is never asserted at the top level.
-       Shapers, overrun prevention with the partial fit and hold are tested
-       in the sdr_sched unit testbench only.
-
-2 Checks not run
-================
-
-The checks below are not part of make lint test elab mutants yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Check
-     - Reason
-   * - Coverage, formal proofs, Murphi models
-     - They join once every unit runs at the top level.
-   * - Timing at 575 MHz is missed
-     - make synth on the zone build (run once, outside CI, 72 minutes) gives
-       1.25 million cells and 104 macros, and a worst setup slack of
-       -1,225 ps at the slow corner before placement (-475 ns total over 830
-       endpoints). The worst paths are the pending-increment sums of the
-       sdr_regs counter banks (15 lanes summed in one cycle, -1,225 ps), the
-       64-bit counter add (-313 ps), the host reset used as data in the
-       AXI4-Lite slave (-1,105 ps), the port cell count of sdr_ingress
-       (two contexts and a three-operand add in one cycle, -588 ps) and the
-       one flop that drives the write enable of all 64 data macros in sdr_buf
-       (-445 ps). sdr_fdb, sdr_sched, sdr_egress and sdr_time meet the clock
-       with about 700 ps to spare. The backbone build was not synthesized.
-   * - make synth stops on the FDB staging FIFO
-     - The flow refuses arrays over 4,096 bits, and the FDB staging FIFO is a
-       flop array of 65 x 89 bits. The figures above were taken with
-       SYNTH_MEMORY_MAX_BITS=8192 given on the command line.
-   * - Area
-     - sdr_ingress (318,000 cells), sdr_egress (280,000) and sdr_regs
-       (256,000) hold most of the design in flops: per-context FIFOs and
-       descriptor copies, per-context beat FIFOs, and per-counter pending
-       increments.
-   * - sdr_egress area target missed
-     - With per-frame fields moved to a side FIFO and the unpack register
-       removed, a generic Yosys run on sdr_egress alone (synth -flatten, no
-       Liberty) gives 35,695 flops and 152,459 cells, against 40,429 flops
-       and 150,038 cells before, so the timestamp logic took back what the
-       flops saved. The beat FIFOs hold 21,672 of the flops. Sizing the 1 GbE
-       contexts at 2 beats needs the read engine of sdr_buf to start each
-       context with its own FIFO depth in credits. make synth was not run.
-   * - Layout (make pnr) and the gate-level test from X
-     - Not run.
-   * - Mutant M30 is not run
-     - It turns a range guard on the source port number of sdr_fdb (port
-       below 11) into port at most 11, and no build produces port 11, so no
-       test can catch it and it is equivalent in context. It is not proved
-       with eqy yet, and the two waivers that the mutant rules allow are
-       taken by M08 and M14, so the row waits for that proof.
+   * - Target or budget
+     - Figure
+   * - Gate timing (every change within one cycle, no transmission past a
+       close)
+     - Missed in the gate tests of section 1 (``make test``).
    * - Express wait behind a preemptable frame
-     - The target of the minimum fragment plus 16 cycles is not measured:
-       the preempt test counts preemptions but does not time the wait.
+     - Up to 1,967 cycles against 55 (gate_express_window, ``make test``).
+   * - Latency split of the stream branch (6 + 8 + 6 cycles)
+     - sdr_streamid 6 to 9, sdr_psfp 16 to 19 (the meter path takes 15),
+       sdr_frer 10 to 13 cycles. The total latency target still holds:
+       LAT_ZONE cycles (zone) and LAT_BB cycles (backbone) against 64
+       (latency, ``make test``).
+   * - Port gate realignment within 1,024 cycles
+     - 251 to 284 cycles measured with 30-entry lists; about 1,170 cycles
+       estimated for 256 entries, not measured.
+   * - Stream gate realignment within 32,768 cycles
+     - About 132 cycles per enabled gate plus 9 per list entry walked, so
+       many enabled gates with long lists exceed the bound. Not measured.
+   * - Close search of one entry per cycle
+     - 3 cycles per entry, 4 after a cycle wrap.
+   * - Register read within 64 cycles
+     - List words of sdr_gcl wait for the 512-write clear after a core
+       reset, and sdr_frer and sdr_fdb hold host reads while a commit
+       applies its entries, so such reads can take longer.
+   * - Area: sdr_egress below 100,000 cells
+     - 172,955 standard cells (``make synth SYN_TOP=sdr_egress``). The
+       beat FIFOs hold most of its flops. The 1 GbE contexts now have
+       2-beat FIFOs, which that run includes.
+   * - Area: sdr_regs below 40,000 cells
+     - 105,516 standard cells (``make synth SYN_TOP=sdr_regs``), mostly the
+       counter staging FIFOs, the register file and the per-port timestamp
+       holding registers.
+   * - Area: the zone build below 600,000 cells
+     - Not measured for the complete design. The unit runs of
+       ``make synth SYN_TOP=<unit>`` give sdr_psfp 173,069, sdr_egress
+       172,955, sdr_frer 138,204, sdr_regs 105,516 and sdr_streamid 71,526
+       standard cells, so the build is above the budget.
+   * - Clock of 575 MHz
+     - SYNTH_SUMMARY
 
-3 Weaknesses
+3 Features and checks not complete
+==================================
+
+The items below are specified or required but not complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Random commits under full traffic
+     - The reconfig test (50 commits in ``make test``, 1,000 per build in
+       ``make reconfig``) commits static FDB entries, preemptable class maps
+       and stream identification entries. It does not yet commit port gate
+       lists, stream gate lists, meters, or FRER functions and maps.
+   * - Top-level stream tests
+     - stream_psfp does not step the time, so GATE_REALIGN at the top level
+       is not tested, and COUPLING, the cycle-time extension of a stream gate
+       and its cancel are not exercised at the top level. A backward step
+       with meters running is not tested.
+   * - Recovery statistics after a commit hold
+     - The independent review of the counter banks found that the catch-up
+       after a commit hold can queue up to 41 recovery events. sdr_regs
+       takes 64; sdr_frer still sends them through its own shorter queue and
+       does not pace its scan or merge RESETS with LATENT_ERRORS.
+   * - Ingress counter lane back-pressure
+     - The ingress counter bank cannot hold back its input lane, so a flood
+       of one-beat runts on every port after a core reset can overflow its
+       8-entry FIFO (an assertion fires). Legal traffic cannot.
+   * - Coverage, formal proofs, layout, gate-level test from X
+     - Not run. ``make pnr`` and the SymbiYosys proofs of the invariants are
+       not written.
+   * - Invariants as concurrent assertions
+     - Free plus used cells equal 8,192 is an assertion in sdr_buf. The
+       exactly-once rule and "no sequence number passes recovery twice" are
+       checked by the scoreboard and the sdr_frer unit testbench, not by RTL
+       assertions.
+   * - Mutant M30
+     - Not run. It turns a range guard on the source port number of
+       sdr_fdb (port below 11) into port at most 11. No build produces port
+       11, so no test can catch it, and it is equivalent only in context,
+       which an equivalence check of the module alone cannot show. The two
+       waivers that the mutant rules allow are taken by M08 and M14.
+   MUTANT_ROWS
+
+4 Weaknesses
 ============
 
-The weaknesses below were found by the unit designers' own probes or by
-reasoning. None of them fails a test today.
+The weaknesses below were found by the unit designers' probes, by reviews
+or by reasoning. None of them fails a test today.
 
 .. list-table::
    :header-rows: 1
@@ -93,31 +178,48 @@ reasoning. None of them fails a test today.
 
    * - Unit
      - Weakness
+   * - sdr_gcl
+     - A third gate event within about 3 cycles of two others (a cut near
+       both a cycle end and the change time) can land 1 to 2 cycles late. A
+       cancel after the change time is known may fire an old-list event a
+       few cycles late, and a hold of the new list that already fired is not
+       undone. The time to close reads 0 for 12 cycles after a class opens.
+       About 6,000 flops per port by count of the declarations.
+   * - sdr_sched
+     - A port waits 12 cycles between dispatches. The shapers and the
+       partial fit add about 1,500 flops per port.
+   * - sdr_psfp
+     - One shared change-time unit serves all stream gates at about 140
+       cycles each, so a commit that latches many gates can finish their
+       change times after the lead has run out. GATE_STATUS.OPEN, IPV and
+       ENTRY come from the gate record and can be one interval off.
+       sdr_psfp_gwalk.sv, sdr_psfp_meter.sv and sdr_psfp_gate.sv are longer
+       than the 600-line guide.
+   * - sdr_frer
+     - The recovery state is kept twice (two mirror banks) so that two
+       read-modify-writes and the scan fit, which doubles its RAM. A map
+       write costs up to 10 commit cycles, so 64 map writes hold the
+       pipeline about 650 cycles. sdr_frer.sv is longer than the 600-line
+       guide. The recovery model allows one commit or timeout per run and
+       copies trailing by at most 2 numbers; the pipeline model runs
+       individual recovery on one function and rewrites one function per
+       commit.
+   * - sdr_streamid
+     - Each 71-bit way takes a whole 256-bit macro. A full 64-entry commit
+       holds descriptors for about 68 cycles, a little over the 64 of the
+       descriptor age budget.
    * - sdr_buf queue manager
      - Free queue entries come back from the free list at one every two
-       cycles, because each pop reads the one-port next RAM. A burst that
-       meets recycled entries is admitted at that rate, and its refusals come
-       late. Only the case of an entirely free pool restarts the fast fresh
-       pointer.
-   * - sdr_buf queue manager
-     - A verdict takes 6 cycles to a valid queue head, and a broadcast's
-       first copy waits until every copy is decided.
-   * - sdr_buf cell store
-     - Releases have the lowest priority on the link RAM, and only the link
-       RAM budget bounds their wait.
+       cycles, because each pop reads the one-port next RAM. A verdict takes
+       6 cycles to a valid queue head.
    * - sdr_fdb
-     - A commit applies one staged entry every two cycles (read the set, then
-       write it), so 64 entries hold descriptors for about 136 cycles.
-   * - sdr_sched
-     - A port waits 12 cycles between dispatches.
-   * - sdr_regs
-     - Counters trail their events by up to about 70 cycles. A write taken by
-       the core just before a host fence takes effect without a response, and
-       a commit accepted in the last cycle before a core fence is refused
-       with SLVERR instead of being reported as aborted.
+     - A commit applies one staged entry every two cycles, so 64 entries
+       hold descriptors for about 136 cycles.
    * - sdr_ingress
-     - About 2,700 flops per receive context, mostly the time stamps carried
-       in the beat FIFO and two descriptor copies.
+     - A frame shorter than the beat FIFO can take the first-beat time and
+       CPU metadata of the frame behind it. Such a frame is always a runt
+       and is dropped. Two frame ends inside the beat FIFO (frames of one or
+       two beats) make the context wait with tready low.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
