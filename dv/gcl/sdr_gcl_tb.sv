@@ -500,6 +500,7 @@ module sdr_gcl_tb;
     unique case (test_name)
       "cc_random": test_cc_random();
       "regs": test_regs();
+      "holding": test_holding();
       "lists": test_lists();
       "change": test_change();
       "cancel": test_cancel();

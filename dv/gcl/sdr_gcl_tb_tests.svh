@@ -90,6 +90,23 @@ task automatic test_regs();
 endtask
 
 // ============================================================================
+// Holding register of the list entries
+// ============================================================================
+
+task automatic test_holding();
+  write_ok(1, 'h1004 + 8 * 3, 32'd4321);
+  expect_write(1, 'h1004 + 8 * 3, 32'd31, SDR_UREG_BAD_VALUE);
+
+  // other accesses between the two words
+  expect_reg(0, 'h008, 32'h0);
+  expect_write(2, 'h004, 32'd257, SDR_UREG_BAD_VALUE);
+
+  write_ok(1, 'h1000 + 8 * 3, 32'h0000_0155);
+  expect_reg(1, 'h1000 + 8 * 3, 32'h0000_0155);
+  expect_reg(1, 'h1004 + 8 * 3, 32'd4321);
+endtask
+
+// ============================================================================
 // Random lists and a second commit with cut and stretch
 // ============================================================================
 
