@@ -160,14 +160,17 @@ model-%: dv/model/%.m
 # ============================================================================
 
 SYN_BUILD ?= zone
+SYN_TOP   ?= sdr_switch_$(SYN_BUILD)
 SYN_WORK  ?= $(abspath $(BUILD))/syn
 SYN_CORES ?= $(JOBS)
 ORFS      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+             BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
+             NUM_CORES=$(SYN_CORES)
 
 synth:
 	$(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
+	scripts/syn_report $(SYN_WORK) $(SYN_TOP)
 
 clean:
 	rm -rf $(BUILD)

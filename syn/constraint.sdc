@@ -23,6 +23,10 @@ set_input_delay  -clock clk -min $in_delay_min  [all_inputs -no_clocks]
 set_output_delay -clock clk -max $out_delay_max [all_outputs]
 set_output_delay -clock clk -min $out_delay_min [all_outputs]
 
-# Both reset pins are asynchronous and reach logic only through two-flop
-# synchronizers in sdr_rst_ctrl, so no path from them is timed.
-set_false_path -from [get_ports {rst_core_n rst_host_n}]
+# Resets are asynchronous and reach logic only through two-flop
+# synchronizers (sdr_rst_ctrl in a build, the parent in a unit), so no path
+# from them is timed. A unit run has rst_n, a build rst_core_n and rst_host_n.
+set reset_ports [get_ports -quiet {rst_core_n rst_host_n rst_n}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
