@@ -214,3 +214,101 @@ the test plan (doc/test_plan.rst).
      - Top-level test reset_fence (host reset at ten phases around a
        TIME_INCR_NS write, core reset around host register writes, both
        builds), and the assertions of sdr_rst_ctrl in every test.
+
+3 Review of the counter banks
+=============================
+
+The counter structure of the architecture (section 7.1) was reviewed from
+its written plan, while the banks were being built, by a reviewer who had not
+seen the design, against the requirements and the interface specification.
+The cases worked were a broadcast from every port at once with every copy
+admitted and with every copy refused, a host read meeting an update of the
+same counter, a core reset in mid-burst, the catch-up after a commit hold,
+and a frame meeting both recoveries. The findings are listed below with
+their state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Backbone, every frame with individual and sequence recovery. After
+       commit holds of 64 + 64 cycles, 16.6 queued descriptors drain at
+       0.121 per cycle while frame events alone fill the recovery bank at
+       0.5. With scan resets and host reads, 24 to 41 events wait against a
+       FIFO of 16.
+     - high
+     - The recovery FIFO of the bank holds 64 events. Pacing the scan of
+       sdr_frer and merging its RESETS and LATENT_ERRORS events is not done
+       (known issues).
+     - Counter bank unit test rf_catchup.
+   * - 2
+     - Zone port 8: the MAC accepts the last beats of an express frame and a
+       resumed preemptable frame in one cycle, and the egress lane takes one
+       event per cycle, so one TX count is lost.
+     - medium
+     - sdr_egress holds the second finished frame until its lane is free.
+     - Counter bank unit test tx_pair; egress unit tests.
+   * - 3
+     - A beat with sof and tlast arrives while a frame is open: the open
+       frame is dropped as CUT and the new one as RUNT in one cycle.
+     - medium
+     - None needed: the receive context takes the sof beat of a cut again in
+       the next cycle, so the two events leave in different cycles.
+     - Not covered by a directed test. reset_cut and lengths cut frames in
+       other cycles.
+   * - 4
+     - After a core reset the MAC sends one-beat runts every cycle. The
+       ingress bank serves one event every two cycles and its FIFO of 8
+       overflows after 16 runts.
+     - medium
+     - Not fixed: the bank has no back-pressure to its input lane (known
+       issues). The receive context already stops while its own event
+       queue is full.
+     - None.
+   * - 5
+     - Backbone ingress bank on a two-port RAM: a read of a row in the cycle
+       the previous event of the same row is written read the old row, and
+       one increment was lost.
+     - medium
+     - None needed: the bypass from the last add stage covers the write
+       cycle.
+     - Counter bank unit test row_gap (count equals the sum of increments).
+   * - 6
+     - A counter read waits in a busy bank when a core reset clears the
+       pending read, and R never completes.
+     - high
+     - None needed: the AXI4-Lite slave ends a core read with SLVERR
+       (NOT_READY) when the core fence rises.
+     - Register file unit test cnt_fence.
+   * - 7
+     - A host reset cuts the read of counter A, and the next read, of B,
+       receives A's row.
+     - medium
+     - None needed: an access cut by the host fence is marked and its answer
+       dropped.
+     - Register file unit test cnt_fence.
+   * - 8
+     - Zone ingress bank with every FIFO full: 21 x 8 events at two cycles
+       each and host reads take about 380 cycles, above the stated trailing
+       bound of 256.
+     - low
+     - The bound is 512 cycles in 11.7.
+     - Counter bank unit tests with that bound.
+   * - 9
+     - The high-word latch of a counter survives a core reset, so a read of
+       the high word after READY returns a value from before the reset.
+     - low
+     - The latch is emptied when the core fence rises.
+     - Register file unit test cnt_fence.
+   * - 10
+     - The counter rows total 344,576 bits in the zone build, against
+       343,168 in the RAM table.
+     - low
+     - The RAM table is corrected.
+     - Not applicable.

@@ -118,7 +118,19 @@ architecture. Each names the make target that measured it.
        172,955, sdr_frer 138,204, sdr_regs 105,516 and sdr_streamid 71,526
        standard cells, so the build is above the budget.
    * - Clock of 575 MHz
-     - SYNTH_SUMMARY
+     - Before placement at the slow corner, the unit runs of
+       ``make synth SYN_TOP=<unit>`` give a worst setup slack of +202 ps
+       (sdr_frer), +589 ps (sdr_streamid), +338 ps (sdr_regs), +587 ps
+       (sdr_egress) and -15 ps (sdr_psfp, a path from the stream gate walker
+       to its stat_o output under the unit run's output delay of 30% of the
+       period). The complete zone build was not timed in this session: a run
+       of an earlier tree, started before the stream units, the gate engine
+       and the counter banks were merged, was still in its technology mapping
+       after two hours. The failing paths of the first attempt were reworked
+       in the RTL (the counter pending sums, the host reset as data in the
+       AXI4-Lite slave and the ingress port cell count), except the write
+       enable fanout of the 64 data macros in sdr_buf, which was not
+       re-measured.
 
 3 Features and checks not complete
 ==================================
@@ -164,7 +176,15 @@ The items below are specified or required but not complete.
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   MUTANT_ROWS
+   * - Mutants M32, M36, M39, M40, M41, M43 and M45
+     - Not run: no test catches them yet and no equivalence proof was made.
+       M32 (a walker flag of sdr_gcl reset to 1) and M43 (a scan request of
+       sdr_frer on the upper half of its initialization sweep) look
+       equivalent in context. M36 and M41 (stream gate walker visits), M45
+       (the stretch test of a stream gate at exactly OPER_CYCLE_EXT), M39
+       (an event of sdr_gcl known one cycle early) and M40 (the credit clip
+       of a shaper for very long frames at high idle slopes) need directed
+       tests.
 
 4 Weaknesses
 ============
