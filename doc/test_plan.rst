@@ -148,11 +148,65 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - regs host_commit
      - a host reset in the cycle after a commit request, before its markers
 
-3 Cases for units not built yet
-===============================
+   * - regs cnt_fence
+     - a counter read cut by a core reset (SLVERR), a read cut by a host
+       reset, and the high-word latch emptied by a core reset
+   * - cnt rf_catchup, cnt tx_pair, cnt row_gap
+     - the recovery bank after a commit hold, two TX events of one port in
+       consecutive cycles, and one row repeated behind 0 to 4 others
+   * - gcl cc_random
+     - the change-time unit against an independent calculation
+   * - gcl regs, lists, holding
+     - port gate registers, list reads and writes, error responses and the
+       shared holding register
+   * - gcl change, cancel
+     - config change with a past base on the commit, stretch and cut, the
+       cap at the change time, cancel and SLVERR on a latched bank
+   * - gcl hold, step, dense
+     - hold and release timing, steps backward and forward, and a dense list
+       of 488 ns slots (time to close as a lower bound)
+   * - psfp all
+     - filters, meters and a stream gate against a model, with commits,
+       register errors, a backward step and cancel
+   * - frer vector, match, history, wrap, take_any, timeout, scan, latent
+     - the recovery algorithms, 16-bit wrap inside the history window, the
+       reset timeout and the background scan, and latent error detection
+   * - frer individual, generate, split, back_to_back, commit, stage_drop,
+       random
+     - individual then sequence recovery, generation and tag actions,
+       splitting, frames of one function back to back, commits that rewrite
+       a function or change its handles, host reset of staged entries, and
+       random sequences with duplicates across paths
+   * - speeds
+     - ports of different speeds loaded at once with no egress
+       oversubscribed (1 GbE ports into an uplink and back, the CPU port,
+       multicast, express and preemptable), no drop
+   * - reconfig
+     - random commits under traffic with a servo stepping and steering the
+       time base; no loss, duplicate, corruption or reorder
+   * - mcast_threshold
+     - multicast to express and preemptable ports with the buffer at its
+       thresholds
+   * - stream_id, stream_psfp, stream_frer
+     - stream identification priorities, stream filters, meters and a stream
+       gate with IPV, and FRER generation, elimination, tags and splitting at
+       the MAC ports, with their counters
+   * - gate_pending, gate_past_base, gate_change_lead, gate_cycle_ext,
+       gate_step
+     - a commit with a base 1 s ahead (SLVERR, cancel), a past base on the
+       commit, a frame in flight across a change, the cycle-time extension
+       and time steps, against the gate model and the gate_o probe
+   * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
+     - the design review cases 3, 4 and 11, and random lists under full
+       traffic, with no byte past a close
+   * - cbs_slope, preempt_threshold
+     - shaped classes at their idle slopes, and a frame preempted repeatedly
+       and then refused at a buffer threshold
 
-The cases below wait for their units. Each becomes a directed test in the
-landing that builds the unit.
+3 Cases without a test yet
+==========================
+
+The cases below have no directed test yet.
 
 .. list-table::
    :header-rows: 1
@@ -160,46 +214,17 @@ landing that builds the unit.
 
    * - Unit
      - Case
-   * - sdr_gcl, sdr_sched
-     - Shared gate windows with both sides loaded, preemption active and not
-       active; the MAC model checks that no byte is on the wire after a
-       close.
-   * - sdr_gcl
-     - Dense lists of short slots with classes open across many entries,
-       carrying maximum-length frames at full rate, with no drop.
-   * - sdr_gcl
-     - A base time in the past whose boundary coincides with the commit, and
-       a maximum-length frame in flight across a config change.
-   * - sdr_gcl
-     - A committed list with a base time far ahead: admin writes return
-       SLVERR until it has taken over, and a cancel withdraws it.
-   * - sdr_gcl, sdr_psfp
-     - Backward and forward time steps while port and stream gate lists run;
-       the realignment bound is measured.
-   * - sdr_gcl, sdr_sched
-     - Synchronized express window openings on every port with preemptable
-       traffic; the express wait is measured against the minimum fragment
-       plus 16 cycles.
-   * - sdr_psfp
-     - Random commits with full staging near stream gate edges, and meters
-       at exactly CIR across commits.
    * - sdr_psfp
      - A backward step of 10 s under a conforming metered stream; no frame
        turns red.
    * - sdr_psfp
      - A preemptable frame held by its sender across several stream gate
-       intervals is judged at its last-beat time.
-   * - sdr_frer
-     - A commit adds a handle to a recovery function between two copies of
-       one sequence number; the second copy is discarded. A function with no
-       handle before the commit starts by taking any number.
-   * - sdr_frer
-     - Sequence wrap at 16 bits inside the history window, and the recovery
-       reset timeout.
-   * - sdr_buf, sdr_gcl
-     - A frame preempted repeatedly, then dropped at a buffer threshold, and
-       multicast to express and preemptable ports with the buffer at its
-       threshold.
+       intervals is judged at its last-beat time, at the top level.
+   * - sdr_psfp
+     - The realignment bound of all 256 stream gates after a step.
+   * - All
+     - Random commits that include port gate lists, stream gate lists,
+       meters and FRER functions and maps.
 
 4 Cover points
 ==============
