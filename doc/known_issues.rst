@@ -55,9 +55,9 @@ table says.
      - Gate changes on gate_o were seen 5 to 6 cycles after the programmed
        time, against the one-cycle target. The testbench placed the start of
        the times 5 cycles early. Section 9.1 now states the cycle in which
-       the times start counting, and the testbench follows it, so the
-       results of these tests with that change are as listed in
-       dv/tests/list.txt.
+       the times start counting, and the testbench follows it. These tests
+       were not run to completion after that change, so they stay listed as
+       known failures.
    * - gcl lists (unit, 2)
      - A time to close of 836 ns with the close 211 ns ahead (port 0,
        class 1), so the reported value is not a lower bound in that case.
@@ -90,7 +90,7 @@ architecture. Each names the make target that measured it.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_streamid 6 to 9, sdr_psfp 16 to 19 (the meter path takes 15),
        sdr_frer 10 to 13 cycles. The total latency target still holds:
-       LAT_ZONE cycles (zone) and LAT_BB cycles (backbone) against 64
+       61 cycles (zone) and 60 cycles (backbone) against 64
        (latency, ``make test``).
    * - Port gate realignment within 1,024 cycles
      - 251 to 284 cycles measured with 30-entry lists; about 1,170 cycles

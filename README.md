@@ -74,11 +74,11 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | LAT_ZONE cycles | LAT_BB cycles | at most 64 cycles | `make test` (latency) |
+| Latency, 64-byte express frame, last beat in to first beat out | 61 cycles | 60 cycles | at most 64 cycles | `make test` (latency) |
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
-| Mixed port speeds, carried of offered, 60 to 1,518-byte frames | SPEEDS_ZONE | SPEEDS_BB | no drops | `make test` (speeds) |
-| Random commits under full traffic, short run | 50 commits, RC_ZONE frames | 50 commits, RC_BB frames | no loss, duplicate, corruption or reorder | `make test` (reconfig) |
+| Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.02 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
+| Random commits under full traffic, short run | 50 commits, 725 frames | 50 commits, 930 frames | no loss, duplicate, corruption or reorder | `make test` (reconfig) |
 | Random commits under full traffic, long run | 1,000 commits, 12,470 frames | 1,000 commits, 17,302 frames | as above | `make reconfig` |
 
 The throughput figures are the offered load of the test window, which runs
