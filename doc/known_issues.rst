@@ -104,33 +104,90 @@ architecture. Each names the make target that measured it.
      - List words of sdr_gcl wait for the 512-write clear after a core
        reset, and sdr_frer and sdr_fdb hold host reads while a commit
        applies its entries, so such reads can take longer.
-   * - Area: sdr_egress below 100,000 cells
-     - 172,955 standard cells (``make synth SYN_TOP=sdr_egress``). The
-       beat FIFOs hold most of its flops. The 1 GbE contexts now have
-       2-beat FIFOs, which that run includes.
-   * - Area: sdr_regs below 40,000 cells
-     - 105,516 standard cells (``make synth SYN_TOP=sdr_regs``), mostly the
-       counter staging FIFOs, the register file and the per-port timestamp
-       holding registers.
-   * - Area: the zone build below 600,000 cells
-     - Not measured for the complete design. The unit runs of
-       ``make synth SYN_TOP=<unit>`` give sdr_psfp 173,069, sdr_egress
-       172,955, sdr_frer 138,204, sdr_regs 105,516 and sdr_streamid 71,526
-       standard cells, so the build is above the budget.
+   * - Area and clock, per unit
+     - Each unit was synthesized alone as top with the zone configuration
+       (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
+       results are listed in the table below.
+   * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
+       below 100,000, sdr_regs below 40,000
+     - Missed. The units alone add up to about 1.94 million standard cells.
+       sdr_gcl (463,777, ten engines), sdr_sched (363,999) and sdr_ingress
+       (210,502) are the largest. Flop-based RAM wrappers (sdr_ram_1r1w)
+       and FIFOs make up most of sdr_frer, sdr_streamid and sdr_fdb.
    * - Clock of 575 MHz
-     - Before placement at the slow corner, the unit runs of
-       ``make synth SYN_TOP=<unit>`` give a worst setup slack of +202 ps
-       (sdr_frer), +589 ps (sdr_streamid), +338 ps (sdr_regs), +587 ps
-       (sdr_egress) and -15 ps (sdr_psfp, a path from the stream gate walker
-       to its stat_o output under the unit run's output delay of 30% of the
-       period). The complete zone build was not timed in this session: a run
-       of an earlier tree, started before the stream units, the gate engine
-       and the counter banks were merged, was still in its technology mapping
-       after two hours. The failing paths of the first attempt were reworked
-       in the RTL (the counter pending sums, the host reset as data in the
-       AXI4-Lite slave and the ingress port cell count), except the write
-       enable fanout of the 64 data macros in sdr_buf, which was not
-       re-measured.
+     - Missed in sdr_gcl (-833 ps), sdr_ingress (-509 ps), sdr_buf
+       (-445 ps, one inverter driving the write enable of all 64 data
+       macros), sdr_sched (-427 ps) and sdr_psfp (-15 ps, a path to its
+       stat_o output under the unit run's output delay of 30% of the
+       period). The complete zone build was not timed in this session: a
+       run of an earlier tree was still in technology mapping after two
+       hours. The host reset as data in the AXI4-Lite slave and the counter
+       pending sums of the first attempt are gone; the ingress port cell
+       count path was shortened but the unit still misses.
+
+The unit syntheses gave the figures below (make synth SYN_TOP=<unit>, zone
+configuration, worst setup slack before placement at the slow corner).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 10 52
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - WNS (ps)
+     - Worst path
+   * - sdr_ingress
+     - 210,502
+     - 0
+     - -509.1
+     - max_len_q to the port cell slack (oversize check, cell decision and
+       slack update in one cycle)
+   * - sdr_fdb
+     - 42,157
+     - 8
+     - 267.3
+     - aging period to the age counter
+   * - sdr_streamid
+     - 71,526
+     - 4
+     - 589.1
+     - stage_drop_i to stage_ready_o
+   * - sdr_psfp
+     - 173,069
+     - 35
+     - -15.1
+     - stream gate walker address to stat_o
+   * - sdr_frer
+     - 138,204
+     - 7
+     - 202.5
+     - now_i to the scan compare
+   * - sdr_buf
+     - 197,378
+     - 96
+     - -445.0
+     - write enable register to the 64 data macros
+   * - sdr_gcl
+     - 463,777
+     - 40
+     - -833.5
+     - oper bank register to the hold walker
+   * - sdr_sched
+     - 363,999
+     - 0
+     - -427.0
+     - elapsed time to the shaper increment
+   * - sdr_egress
+     - 172,955
+     - 0
+     - 587.3
+     - now_i to the timestamp register
+   * - sdr_regs
+     - 105,516
+     - 9
+     - 337.7
+     - psfp_stage_ready_i to fdb_stage_valid_o
 
 3 Features and checks not complete
 ==================================
