@@ -219,6 +219,15 @@ The items below are specified or required but not complete.
      - The ingress counter bank cannot hold back its input lane, so a flood
        of one-beat runts on every port after a core reset can overflow its
        8-entry FIFO (an assertion fires). Legal traffic cannot.
+   * - Egress timestamps at the top level
+     - Checked in the sdr_egress unit testbench and through the timestamp
+       FIFO tests of the register file testbench. No top-level test checks
+       egress timestamps against the servo model yet, only ingress ones.
+   * - Model-checking counterexamples as tests
+     - The recovery model's counterexample (a change of MATCH after a
+       commit) became a rule in 6.6. It and the other directed cases drawn
+       from the two models are not yet tests of the sdr_frer unit
+       testbench.
    * - Coverage, formal proofs, layout, gate-level test from X
      - Not run. ``make pnr`` and the SymbiYosys proofs of the invariants are
        not written.
