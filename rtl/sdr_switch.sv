@@ -142,8 +142,6 @@ module sdr_switch
   sdr_tbl_rd_req_t sid_hrd;
   logic sid_hrd_rsp_valid;
   sdr_tbl_rd_rsp_t sid_hrd_rsp;
-  // verilator lint_off UNUSEDSIGNAL
-  // requests to the units that are not built yet are not read
   logic psfp_stage_valid;
   logic psfp_stage_ready;
   sdr_stage_t psfp_stage;
@@ -179,7 +177,6 @@ module sdr_switch
   sdr_stat_evt_t sf_stat;
   sdr_stat_evt_t rf_stat;
   sdr_ts_evt_t [NMAC-1:0] ts_evt;
-  // verilator lint_on UNUSEDSIGNAL
 
   // queues, dispatch and egress
   logic [NQ-1:0] hoq_valid;
