@@ -617,8 +617,8 @@ package sdr_pkg;
   // Unit register regions
   // ===========================================================================
 
-  // sdr_regs forwards accesses to the port gate, stream gate and timestamp
-  // regions to their owners, one at a time, and waits for the response
+  // sdr_regs forwards accesses to the port gate and stream gate regions to
+  // their owners, one at a time, and waits for the response
   typedef enum logic [1:0] {
     SDR_UREG_OK         = 2'd0,
     SDR_UREG_LATCHED    = 2'd1,
