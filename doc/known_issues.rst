@@ -255,7 +255,7 @@ The items below are specified or required but not complete.
 4 Weaknesses
 ============
 
-The weaknesses below were found by the unit designers' probes, by reviews
+The weaknesses below were found by probes of the units, by reviews
 or by reasoning. None of them fails a test today.
 
 .. list-table::
