@@ -55,9 +55,10 @@ table says.
      - Gate changes on gate_o were seen 5 to 6 cycles after the programmed
        time, against the one-cycle target. The testbench placed the start of
        the times 5 cycles early. Section 9.1 now states the cycle in which
-       the times start counting, and the testbench follows it. These tests
-       were not run to completion after that change, so they stay listed as
-       known failures.
+       the times start counting, and the testbench follows it. With that
+       change the tests still fail on gate_o around change times (for
+       example gate_past_base, zone: gate_o reads 0xFF at 71,107 ns where the
+       list gives 0xB4), which is not traced yet.
    * - gcl lists (unit, 2)
      - A time to close of 836 ns with the close 211 ns ahead (port 0,
        class 1), so the reported value is not a lower bound in that case.
