@@ -81,7 +81,7 @@ module sdr_buf_rd
 
   for (genvar c = 0; c < NCTX; c++) begin : g_eng
     // 1 GbE contexts have the smaller egress FIFO and as many credits
-    localparam bit SLOW = (c != NCTX - 1) && !CFG.port_10g[c/2];
+    localparam bit SLOW = sdr_port_slow(CFG.port_10g, CFG.cpu_port, c / 2);
     localparam int unsigned DEPTH = SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats;
 
     logic pos_valid_q;

@@ -55,7 +55,7 @@ module sdr_egress
 
   for (genvar x = 0; x < NCTX; x++) begin : g_ctx
     localparam int unsigned PORT = x / 2;
-    localparam bit SLOW = (x != NCTX - 1) && !CFG.port_10g[PORT];
+    localparam bit SLOW = sdr_port_slow(CFG.port_10g, CFG.cpu_port, PORT);
 
     sdr_egress_ctx #(
         .FIFO_BEATS(SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats),

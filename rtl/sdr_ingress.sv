@@ -148,7 +148,7 @@ module sdr_ingress
     localparam bit IS_CPU = (c == NCTX - 1);
     localparam logic [SDR_PORT_W-1:0] PORT = IS_CPU ? SDR_PORT_W'(CFG.cpu_port) : SDR_PORT_W'(c / 2);
     localparam bit PREEMPTABLE = !IS_CPU && (c % 2 == 1);
-    localparam bit SLOW = !IS_CPU && !CFG.port_10g[PORT];
+    localparam bit SLOW = sdr_port_slow(CFG.port_10g, CFG.cpu_port, int'(PORT));
 
     logic directed;
     logic [SDR_MAX_PORTS-1:0] dst_mask;

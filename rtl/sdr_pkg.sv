@@ -202,6 +202,12 @@ package sdr_pkg;
     return SDR_QUEUE_W'({port, cls});
   endfunction
 
+  // a 1 GbE MAC port, whose receive and egress queues are sized for its rate
+  function automatic bit sdr_port_slow(input logic [SDR_MAX_PORTS-1:0] port_10g,
+                                       input int unsigned cpu_port, input int unsigned port);
+    return (port != cpu_port) && !port_10g[port];
+  endfunction
+
   // ===========================================================================
   // Hash shared by the FDB and stream identification
   // ===========================================================================
