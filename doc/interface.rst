@@ -630,6 +630,15 @@ limit may go either way. While pmac_active_i is high and the preemptable side
 is transmitting and not held, the express check also adds T(124), the
 longest part of a preemptable frame that cannot be preempted.
 
+An express frame that would preempt a preemptable frame in flight delays that
+frame's end. While pmac_active_i is high and a preemptable frame is in flight
+and not held, an express frame is therefore dispatched only when the
+preemptable frame still fits its own class close after the delay:
+E_p + T(L_e) + T(0) <= close_p, where E_p is the end of the preemptable frame
+on the wire without preemption and T(0) covers the mCRC, preamble and
+interframe gap that a preemption adds. Otherwise the express frame waits
+until the preemptable frame has ended.
+
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
 stops the rest. ADMIN_HOLD_ADVANCE must then be at least T(124) + TX_LATENCY,
@@ -680,7 +689,9 @@ When the new list takes over, the oper registers take the admin values,
 IRQ_STATUS.GATE_CHANGE is set, and the admin bank is refilled from the new
 oper list within 1,024 cycles. GATE_STATUS.PENDING stays high from the commit
 request until then, and writes to the bank return SLVERR (BANK_LATCHED) while
-it is high. GATE_CMD.CANCEL clears PENDING and the latch at once, and the old
+it is high. This covers every word in the bank's address range, the list
+words 0 and 1 and the admin parameters. A word 1 write that is refused leaves
+the holding register unchanged. GATE_CMD.CANCEL clears PENDING and the latch at once, and the old
 list runs on. A cancel with no change pending has no effect.
 
 A stream gate knows its change time at most 2,048 cycles after COMMIT_TIME.
