@@ -256,10 +256,11 @@ module sdr_time
   ));
   assign mono_lo_sum = {1'b0, mono_lo_q} + 33'(incr_ns_dly_q) + 33'(frac_carry_q);
 
-  // fraction, one instant ahead of the ns
+  // Fraction, one instant ahead of the ns. It leaves reset with the first
+  // increment already added, so the carry of instant k reaches the ns in k.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frac_q       <= '0;
+      frac_q       <= SDR_INCR_DEFAULT[SDR_FRAC_W-1:0];
       frac_carry_q <= 1'b0;
     end else begin
       frac_q       <= frac_sum[31:0];
