@@ -7,6 +7,7 @@ rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
 rtl/sdr_frer_lane.sv
 rtl/sdr_frer_scan.sv
+rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv
 rtl/sdr_frer_host.sv
 rtl/sdr_frer.sv

@@ -55,17 +55,21 @@ module sdr_frer
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
-  localparam int unsigned AGES = 8;
+  localparam int unsigned STAT_DEPTH = 16;
+
+  // One scan visit every 8 cycles walks 256 functions in 2,048 cycles
+  // (3.56 us), inside the reset timeout bound of 3.6 us.
+  localparam int unsigned SCAN_PERIOD = 8;
+  localparam int unsigned SCAN_TICK_W = $clog2(SCAN_PERIOD);
 
   if (FUNC_W != FRER_FUNC_W || GEN_W != FRER_FUNC_W) begin : g_bad_size
     $error("sdr_frer: 256 generators and recovery functions expected");
   end
 
-  // RAM slots by phase of the four-cycle descriptor interval
-  localparam logic [1:0] PH_ISSUE = 2'd0;
-  localparam logic [1:0] PH_GEN_HOST = 2'd1;
-  localparam logic [1:0] PH_READ = 2'd2;
-  localparam logic [1:0] PH_SCAN = 2'd3;
+  // cycles after the descriptor was taken, while it sits in stage a
+  localparam logic [1:0] AT_MAP = 2'd0;
+  localparam logic [1:0] AT_USE = 2'd1;
+  localparam logic [1:0] AT_LAST = 2'd3;
 
   typedef enum logic [1:0] {
     MODE_INIT,
@@ -77,15 +81,13 @@ module sdr_frer
   typedef struct packed {
     logic valid;
     logic [FUNC_W-1:0] func;
-    logic cancel;
   } op_t;
 
   // ===========================================================================
-  // Mode and phase
+  // Mode
   // ===========================================================================
 
   mode_e mode_q;
-  logic [1:0] phase_q;
   logic [HANDLE_W-1:0] init_index_q;
   logic pipe_busy;
   logic commit_end;
@@ -94,10 +96,8 @@ module sdr_frer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q       <= MODE_INIT;
-      phase_q      <= '0;
       init_index_q <= '0;
     end else begin
-      phase_q <= phase_q + 2'd1;
       unique case (mode_q)
         MODE_INIT: begin
           init_index_q <= init_index_q + HANDLE_W'(1);
@@ -128,99 +128,143 @@ module sdr_frer
   assign init_done_o = (mode_q != MODE_INIT);
 
   // ===========================================================================
-  // Input and issue
+  // Input
   // ===========================================================================
 
-  logic in_valid_q;
-  cdesc_t in_q;
-  logic issue;
+  // A descriptor is taken at most every fourth cycle, in any phase, and its
+  // map entry is read in the cycle it is taken.
+  logic a_valid_q;
+  logic a_active_q;
+  logic [1:0] a_stage_q;
+  logic a_last;
+  logic b_valid_q;
   logic credit_ok;
-  logic [1:0] inflight_q;
   logic [OUT_CNT_W-1:0] out_count;
+  logic accept;
+  logic frame_take;
   logic in_active;
 
-  assign in_ready_o = init_done_o && !in_valid_q;
-  assign credit_ok = (32'(out_count) + 32'(inflight_q)) < OUT_DEPTH;
-  assign issue = (mode_q == MODE_RUN) && (phase_q == PH_ISSUE) && in_valid_q && !in_q.desc.token &&
-      credit_ok;
-  assign token_take = (mode_q == MODE_RUN) && (phase_q == PH_ISSUE) && in_valid_q &&
-      in_q.desc.token;
-  assign in_active = in_q.stream.handle_valid && !in_q.stream.drop && !in_q.desc.cpu_directed &&
-      (32'(in_q.stream.handle) < HANDLES);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else if (in_valid_i && in_ready_o) begin
-      in_valid_q <= 1'b1;
-    end else if (issue || token_take) begin
-      in_valid_q <= 1'b0;
-    end
-  end
+  assign a_last = a_valid_q && (a_stage_q == AT_LAST);
+  assign credit_ok = (32'(out_count) + 32'(a_valid_q) + 32'(b_valid_q)) < OUT_DEPTH;
+  assign in_ready_o = (mode_q == MODE_RUN) && (!a_valid_q || a_last) && credit_ok;
+  assign accept = in_valid_i && in_ready_o;
+  assign token_take = accept && in_i.desc.token;
+  assign frame_take = accept && !in_i.desc.token;
+  assign in_active = in_i.stream.handle_valid && !in_i.stream.drop &&
+      !in_i.desc.cpu_directed && (32'(in_i.stream.handle) < HANDLES);
 
   // the token leaves unchanged when the commit is done
   cdesc_t token_q;
 
   always_ff @(posedge clk) begin
-    if (in_valid_i && in_ready_o) begin
-      in_q <= in_i;
-    end
     if (token_take) begin
-      token_q <= in_q;
+      token_q <= in_i;
     end
   end
 
   // ===========================================================================
-  // Descriptor registers, moved once per interval
+  // Stage a: map, state reads and the recovery lanes
   // ===========================================================================
 
-  // Stage a holds a descriptor from its issue to its recovery use, stage b
-  // from there to its output, so every frame is stored once per stage.
-  logic a_valid_q;
-  logic a_active_q;
   cdesc_t a_desc_q;
   frer_map_t a_map_q;
-  logic b_valid_q;
-  logic b_active_q;
-  cdesc_t b_desc_q;
-  // the recovery fields of stage b are not read again
-  /* verilator lint_off UNUSEDSIGNAL */
-  frer_map_t b_map_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SDR_SEQ_W-1:0] a_gen_q;
   logic [MAP_W-1:0] map_rdata;
   logic [SDR_SEQ_W-1:0] gen_rdata;
   logic [1:0][WORD_W-1:0] bank_rdata;
-  logic a_merged;
-
-  // A tagged frame whose two steps name one function runs as one operation.
-  // A tagless frame changes no state, so both lanes run and count it.
-  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy) &&
-      a_desc_q.desc.rtag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid_q  <= 1'b0;
       a_active_q <= 1'b0;
-      b_valid_q  <= 1'b0;
-      b_active_q <= 1'b0;
-    end else if (phase_q == PH_ISSUE) begin
-      a_valid_q  <= issue;
-      a_active_q <= issue && in_active;
-      b_valid_q  <= a_valid_q;
-      b_active_q <= a_active_q;
+      a_stage_q  <= AT_MAP;
+    end else if (frame_take) begin
+      a_valid_q  <= 1'b1;
+      a_active_q <= in_active;
+      a_stage_q  <= AT_MAP;
+    end else if (a_last) begin
+      a_valid_q <= 1'b0;
+    end else if (a_valid_q) begin
+      a_stage_q <= a_stage_q + 2'd1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ISSUE) begin
-      if (issue) begin
-        a_desc_q <= in_q;
-      end
-      b_desc_q <= a_desc_q;
-      b_map_q  <= a_map_q;
+    if (frame_take) begin
+      a_desc_q <= in_i;
     end
-    if (phase_q == PH_GEN_HOST) begin
-      a_map_q <= a_active_q ? frer_map_t'(map_rdata) : '0;
+  end
+
+  // map entry, in the cycle after the read
+  logic map_cycle;
+  frer_map_t map_word;
+  logic map_merged;
+  logic read_ind;
+  logic read_rcvy;
+  logic read_gen;
+  logic frame_read;
+
+  assign map_cycle = a_valid_q && a_active_q && (a_stage_q == AT_MAP);
+  assign map_word = map_cycle ? frer_map_t'(map_rdata) : '0;
+
+  // A tagged frame whose two steps name one function runs as one operation.
+  // A tagless frame changes no state, so both lanes run and count it.
+  assign map_merged = map_word.ind_en && map_word.rcvy_en && (map_word.ind == map_word.rcvy) &&
+      a_desc_q.desc.rtag;
+  assign read_ind = map_word.ind_en;
+  assign read_rcvy = map_word.rcvy_en && !map_merged;
+  assign read_gen = map_word.gen_en;
+  assign frame_read = read_ind || read_rcvy;
+
+  logic a_merged;
+  logic a_ind;
+  logic a_rcvy;
+
+  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy) &&
+      a_desc_q.desc.rtag;
+  assign a_ind = a_active_q && a_map_q.ind_en;
+  assign a_rcvy = a_active_q && a_map_q.rcvy_en && !a_merged;
+
+  // ===========================================================================
+  // Forwarding from the previous descriptor
+  // ===========================================================================
+
+  // The operations of the descriptor before may still have to write when
+  // this one reads, so its lane results replace the RAM words. Every older
+  // write is done by then. The sequence step of a frame discarded by
+  // individual recovery writes nothing and forwards nothing.
+  op_t  prev_ind_q;
+  op_t  prev_rcvy_q;
+  logic prev_rcvy_ok;
+  logic ind_pass;
+  logic rcvy_pass;
+  logic fwd_ind_ind_q;
+  logic fwd_ind_rcvy_q;
+  logic fwd_rcvy_ind_q;
+  logic fwd_rcvy_rcvy_q;
+
+  assign prev_rcvy_ok = prev_rcvy_q.valid && !(prev_ind_q.valid && !ind_pass);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_ind_q  <= '0;
+      prev_rcvy_q <= '0;
+    end else if (mode_q == MODE_COMMIT) begin
+      prev_ind_q  <= '0;
+      prev_rcvy_q <= '0;
+    end else if (a_valid_q && (a_stage_q == AT_USE)) begin
+      prev_ind_q  <= '{valid: a_ind, func: a_map_q.ind};
+      prev_rcvy_q <= '{valid: a_rcvy, func: a_map_q.rcvy};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q && (a_stage_q == AT_MAP)) begin
+      a_map_q         <= map_word;
+      fwd_ind_ind_q   <= prev_ind_q.valid && (prev_ind_q.func == map_word.ind);
+      fwd_ind_rcvy_q  <= prev_rcvy_ok && (prev_rcvy_q.func == map_word.ind);
+      fwd_rcvy_ind_q  <= prev_ind_q.valid && (prev_ind_q.func == map_word.rcvy);
+      fwd_rcvy_rcvy_q <= prev_rcvy_ok && (prev_rcvy_q.func == map_word.rcvy);
     end
   end
 
@@ -259,6 +303,10 @@ module sdr_frer
   logic hrd_func;
   logic [HANDLE_W-1:0] hrd_index;
   logic [FUNC_W-1:0] hrd_func_index;
+  logic map_take;
+  logic bank_free;
+
+  assign map_take = frame_take && in_active;
 
   sdr_frer_host #(
       .CFG     (CFG),
@@ -269,7 +317,9 @@ module sdr_frer
       .rst_n          (rst_n),
       .init_done_i    (init_done_o),
       .open_i         ((mode_q == MODE_RUN) || (mode_q == MODE_DRAIN)),
-      .phase_i        (phase_q),
+      .map_free_i     (!map_take),
+      .gen_free_i     (!read_gen),
+      .func_free_i    (bank_free),
       .hrd_valid_i    (hrd_valid_i),
       .hrd_ready_o    (hrd_ready_o),
       .hrd_i          (hrd_i),
@@ -343,13 +393,13 @@ module sdr_frer
   always_comb begin
     map_req   = 1'b0;
     map_we    = 1'b0;
-    map_addr  = in_q.stream.handle[HANDLE_W-1:0];
+    map_addr  = in_i.stream.handle[HANDLE_W-1:0];
     map_wdata = '0;
     if (mode_q == MODE_INIT) begin
       map_req  = 1'b1;
       map_we   = 1'b1;
       map_addr = init_index_q;
-    end else if (issue && in_active) begin
+    end else if (map_take) begin
       map_req = 1'b1;
     end else if (hrd_map) begin
       map_req  = 1'b1;
@@ -379,23 +429,30 @@ module sdr_frer
   // Sequence generators
   // ===========================================================================
 
+  // A number given in the cycle of the next descriptor's read is forwarded
+  // from the write.
   logic gen_re;
   logic [GEN_W-1:0] gen_raddr;
   logic gen_we;
   logic [GEN_W-1:0] gen_waddr;
   logic [SDR_SEQ_W-1:0] gen_wdata;
-  logic b_gen;
-  logic b_discard_q;
-  sdr_drop_e b_reason_q;
+  logic gen_fwd_q;
+  logic [SDR_SEQ_W-1:0] gen_fwd_data_q;
+  logic b_active_q;
+  // the enables of stage b are carried in b_ind_q and b_rcvy_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  frer_map_t b_map_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SDR_SEQ_W-1:0] b_gen_q;
+  logic b_discard;
 
-  assign b_gen = b_active_q && b_map_q.gen_en;
-  assign gen_re = (b_gen && (phase_q == PH_SCAN)) || hrd_gen;
-  assign gen_raddr = hrd_gen ? hrd_index[GEN_W-1:0] : b_map_q.gen;
+  assign gen_re = read_gen || hrd_gen;
+  assign gen_raddr = read_gen ? map_word.gen : hrd_index[GEN_W-1:0];
 
   always_comb begin
     gen_we    = 1'b0;
     gen_waddr = b_map_q.gen;
-    gen_wdata = gen_rdata + SDR_SEQ_W'(1);
+    gen_wdata = b_gen_q + SDR_SEQ_W'(1);
     if (mode_q == MODE_INIT) begin
       gen_we    = 1'b1;
       gen_waddr = init_index_q[GEN_W-1:0];
@@ -404,7 +461,7 @@ module sdr_frer
       gen_we    = 1'b1;
       gen_waddr = stage_head.index[GEN_W-1:0];
       gen_wdata = stage_head.data[SDR_SEQ_W-1:0];
-    end else if (b_gen && (phase_q == PH_ISSUE) && !b_discard_q) begin
+    end else if (b_valid_q && b_active_q && b_map_q.gen_en && !b_discard) begin
       gen_we = 1'b1;
     end
   end
@@ -422,13 +479,29 @@ module sdr_frer
       .rdata_o(gen_rdata)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_fwd_q <= 1'b0;
+    end else begin
+      gen_fwd_q <= read_gen && gen_we && (gen_waddr == gen_raddr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gen_fwd_data_q <= gen_wdata;
+    if (a_valid_q && (a_stage_q == AT_USE)) begin
+      a_gen_q <= gen_fwd_q ? gen_fwd_data_q : gen_rdata;
+    end
+  end
+
   // ===========================================================================
   // Recovery function banks
   // ===========================================================================
 
   // Both banks hold every function and take every write. Individual recovery
-  // and the scan read bank A, sequence recovery and host reads bank B, so two
-  // read-modify-writes per descriptor and the scan fit one-port RAMs.
+  // and the scan read bank A, sequence recovery and host reads bank B. A
+  // frame's reads come first, then the writes still owed, then the scan and
+  // the host, so each bank takes one access a cycle.
   logic [1:0] bank_req;
   logic bank_we;
   logic [1:0][FUNC_W-1:0] bank_addr;
@@ -436,11 +509,10 @@ module sdr_frer
   frer_func_t init_word;
   logic [FUNC_W-1:0] scan_ptr_q;
   logic scan_go;
-  // ages 0, 1 and the last are placeholders that keep indices equal to ages
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t [AGES-1:0] ind_op;
-  op_t [AGES-1:0] rcvy_op;
-  /* verilator lint_on UNUSEDSIGNAL */
+  op_t ind_write_q;
+  op_t rcvy_write_q;
+  logic write_ind;
+  logic write_rcvy;
   frer_func_t ind_result;
   frer_func_t rcvy_result;
 
@@ -450,7 +522,9 @@ module sdr_frer
     init_word.seen = '1;
   end
 
-  assign scan_go = (mode_q == MODE_RUN) && (phase_q == PH_SCAN);
+  assign write_ind  = ind_write_q.valid && !frame_read;
+  assign write_rcvy = rcvy_write_q.valid && !frame_read && !ind_write_q.valid;
+  assign bank_free  = !frame_read && !ind_write_q.valid && !rcvy_write_q.valid;
 
   always_comb begin
     bank_req   = '0;
@@ -470,33 +544,26 @@ module sdr_frer
       bank_we    = 1'b1;
       bank_addr  = {2{stage_head.index[FUNC_W-1:0]}};
       bank_wdata = cm_word;
+    end else if (frame_read) begin
+      bank_req[0]  = read_ind;
+      bank_addr[0] = map_word.ind;
+      bank_req[1]  = read_rcvy;
+      bank_addr[1] = map_word.rcvy;
+    end else if (write_ind) begin
+      bank_req   = 2'b11;
+      bank_we    = 1'b1;
+      bank_addr  = {2{ind_write_q.func}};
+      bank_wdata = ind_result;
+    end else if (write_rcvy) begin
+      bank_req   = 2'b11;
+      bank_we    = 1'b1;
+      bank_addr  = {2{rcvy_write_q.func}};
+      bank_wdata = rcvy_result;
     end else begin
-      unique case (phase_q)
-        PH_ISSUE: begin
-          bank_req   = {2{ind_op[6].valid}};
-          bank_we    = 1'b1;
-          bank_addr  = {2{ind_op[6].func}};
-          bank_wdata = ind_result;
-        end
-        PH_GEN_HOST: begin
-          bank_req   = {2{rcvy_op[7].valid && !rcvy_op[7].cancel}};
-          bank_we    = 1'b1;
-          bank_addr  = {2{rcvy_op[7].func}};
-          bank_wdata = rcvy_result;
-        end
-        PH_READ: begin
-          bank_req[0]  = a_active_q && a_map_q.ind_en;
-          bank_addr[0] = a_map_q.ind;
-          bank_req[1]  = a_active_q && a_map_q.rcvy_en && !a_merged;
-          bank_addr[1] = a_map_q.rcvy;
-        end
-        default: begin
-          bank_req[0]  = scan_go;
-          bank_addr[0] = scan_ptr_q;
-          bank_req[1]  = hrd_func;
-          bank_addr[1] = hrd_index[FUNC_W-1:0];
-        end
-      endcase
+      bank_req[0]  = scan_go;
+      bank_addr[0] = scan_ptr_q;
+      bank_req[1]  = hrd_func;
+      bank_addr[1] = hrd_index[FUNC_W-1:0];
     end
   end
 
@@ -525,7 +592,6 @@ module sdr_frer
   logic [SCAN_W-1:0] scan_wdata;
   logic [SCAN_W-1:0] scan_rdata;
   logic latent_valid;
-  logic latent_error;
   logic [FUNC_W-1:0] latent_func;
   frer_scan_t latent_word;
 
@@ -570,16 +636,12 @@ module sdr_frer
   // Recovery lanes
   // ===========================================================================
 
-  frer_func_t ind_ram_q;
-  frer_func_t rcvy_ram_q;
   frer_func_t ind_word;
   frer_func_t rcvy_word;
   logic ind_use;
   logic rcvy_use;
-  logic ind_pass;
   logic ind_rogue;
   logic ind_consumed;
-  logic rcvy_pass;
   logic rcvy_rogue;
   logic rcvy_consumed;
   logic [7:0] ind_incr;
@@ -587,31 +649,23 @@ module sdr_frer
   logic [FRER_LOST_W-1:0] ind_lost;
   logic [FRER_LOST_W-1:0] rcvy_lost;
 
-  always_ff @(posedge clk) begin
-    if (phase_q == PH_SCAN) begin
-      ind_ram_q  <= frer_func_t'(bank_rdata[0]);
-      rcvy_ram_q <= frer_func_t'(bank_rdata[1]);
-    end
-  end
+  assign ind_use  = a_valid_q && (a_stage_q == AT_USE) && a_ind;
+  assign rcvy_use = a_valid_q && (a_stage_q == AT_USE) && a_rcvy;
 
-  assign ind_use  = (phase_q == PH_ISSUE) && a_active_q && a_map_q.ind_en;
-  assign rcvy_use = (phase_q == PH_ISSUE) && a_active_q && a_map_q.rcvy_en && !a_merged;
-
-  // Forward the results of the descriptor one interval ahead, which writes
-  // in this cycle and the next, after these words were read.
+  // the sequence step writes after the individual one, so its result wins
   always_comb begin
-    ind_word  = ind_ram_q;
-    rcvy_word = rcvy_ram_q;
-    if (ind_op[6].valid && ind_op[6].func == a_map_q.ind) begin
+    ind_word  = frer_func_t'(bank_rdata[0]);
+    rcvy_word = frer_func_t'(bank_rdata[1]);
+    if (fwd_ind_ind_q) begin
       ind_word = ind_result;
     end
-    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.ind) begin
+    if (fwd_ind_rcvy_q) begin
       ind_word = rcvy_result;
     end
-    if (ind_op[6].valid && ind_op[6].func == a_map_q.rcvy) begin
+    if (fwd_rcvy_ind_q) begin
       rcvy_word = ind_result;
     end
-    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.rcvy) begin
+    if (fwd_rcvy_rcvy_q) begin
       rcvy_word = rcvy_result;
     end
   end
@@ -656,32 +710,68 @@ module sdr_frer
       .lost_o     (rcvy_lost)
   );
 
-  // operations by age, counted from the state read
+  // ===========================================================================
+  // Stage b: verdict and the writes owed
+  // ===========================================================================
+
+  cdesc_t b_desc_q;
+  logic b_ind_q;
+  logic b_rcvy_q;
   logic rcvy_cancel;
-
-  assign rcvy_cancel = ind_op[5].valid && !ind_pass;
-
-  // age 2 is the use cycle itself, older ages are registers
-  op_t [AGES-1:3] ind_age_q;
-  op_t [AGES-1:3] rcvy_age_q;
-
-  localparam op_t NO_OP = '0;
-
-  assign ind_op = {
-    ind_age_q, op_t'{valid: ind_use, func: a_map_q.ind, cancel: 1'b0}, NO_OP, NO_OP
-  };
-  assign rcvy_op = {
-    rcvy_age_q, op_t'{valid: rcvy_use, func: a_map_q.rcvy, cancel: 1'b0}, NO_OP, NO_OP
-  };
+  sdr_drop_e b_reason;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ind_age_q  <= '0;
-      rcvy_age_q <= '0;
+      b_valid_q  <= 1'b0;
+      b_active_q <= 1'b0;
+      b_ind_q    <= 1'b0;
+      b_rcvy_q   <= 1'b0;
     end else begin
-      ind_age_q <= ind_op[AGES-2:2];
-      rcvy_age_q <= rcvy_op[AGES-2:2];
-      rcvy_age_q[6].cancel <= rcvy_op[5].cancel || rcvy_cancel;
+      b_valid_q <= a_last;
+      if (a_last) begin
+        b_active_q <= a_active_q;
+        b_ind_q    <= a_ind;
+        b_rcvy_q   <= a_rcvy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_last) begin
+      b_desc_q <= a_desc_q;
+      b_map_q  <= a_map_q;
+      b_gen_q  <= a_gen_q;
+    end
+  end
+
+  assign rcvy_cancel = b_ind_q && !ind_pass;
+  assign b_discard   = (b_ind_q && !ind_pass) || (b_rcvy_q && !rcvy_pass);
+
+  always_comb begin
+    if (b_ind_q && !ind_pass) begin
+      b_reason = ind_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
+    end else begin
+      b_reason = rcvy_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
+    end
+  end
+
+  // results are written to both banks behind the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ind_write_q  <= '0;
+      rcvy_write_q <= '0;
+    end else begin
+      if (a_last) begin
+        ind_write_q <= '{valid: a_ind, func: a_map_q.ind};
+      end else if (write_ind) begin
+        ind_write_q.valid <= 1'b0;
+      end
+
+      if (a_last) begin
+        rcvy_write_q <= '{valid: a_rcvy, func: a_map_q.rcvy};
+      end else if (write_rcvy || (b_valid_q && rcvy_cancel)) begin
+        rcvy_write_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -689,36 +779,62 @@ module sdr_frer
   // Scan
   // ===========================================================================
 
+  // A visit is due every SCAN_PERIOD cycles and waits for a free cycle of
+  // bank A, so the walk does not slip. It also waits for room in the event
+  // queue and pauses during a commit.
+  logic [SCAN_TICK_W-1:0] scan_tick_q;
+  logic scan_due_q;
   logic scan_data_q;
+  logic scan_room;
   logic scan_busy;
-  logic scan_busy_q;
   logic [FUNC_W-1:0] scan_func_q;
+  logic scan_touched_q;
+  logic scan_touch;
+  logic [FUNC_W-1:0] scan_watch;
   logic [FUNC_W-1:0] decide_func;
   logic expire;
-  logic scan_busy_out;
+  sdr_stat_evt_t scan_stat;
 
-  // frame operations that read before the scan and write after it
-  assign scan_busy = (a_active_q && a_map_q.ind_en && a_map_q.ind == scan_ptr_q) ||
-      (a_active_q && a_map_q.rcvy_en && a_map_q.rcvy == scan_ptr_q) ||
-      (ind_op[5].valid && ind_op[5].func == scan_ptr_q) ||
-      (rcvy_op[5].valid && rcvy_op[5].func == scan_ptr_q);
+  assign scan_go = (mode_q == MODE_RUN) && scan_due_q && bank_free && !latent_valid &&
+      !scan_data_q && !scan_busy && scan_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      scan_tick_q <= '0;
+      scan_due_q  <= 1'b0;
       scan_data_q <= 1'b0;
       scan_ptr_q  <= '0;
     end else begin
+      scan_tick_q <= scan_tick_q + SCAN_TICK_W'(1);
       scan_data_q <= scan_go;
+      if (scan_tick_q == '1) begin
+        scan_due_q <= 1'b1;
+      end else if (scan_go) begin
+        scan_due_q <= 1'b0;
+      end
       if (scan_go) begin
         scan_ptr_q <= scan_ptr_q + FUNC_W'(1);
       end
     end
   end
 
+  // Frame operations on the visited function between the scan read and its
+  // decision, from a map read to the last write, make the visit leave the
+  // function alone.
+  assign scan_watch = scan_go ? scan_ptr_q : scan_func_q;
+  assign scan_touch = (read_ind && map_word.ind == scan_watch) ||
+      (read_rcvy && map_word.rcvy == scan_watch) ||
+      (a_valid_q && (a_stage_q != AT_MAP) && a_ind && a_map_q.ind == scan_watch) ||
+      (a_valid_q && (a_stage_q != AT_MAP) && a_rcvy && a_map_q.rcvy == scan_watch) ||
+      (ind_write_q.valid && ind_write_q.func == scan_watch) ||
+      (rcvy_write_q.valid && rcvy_write_q.func == scan_watch);
+
   always_ff @(posedge clk) begin
     if (scan_go) begin
-      scan_busy_q <= scan_busy;
-      scan_func_q <= scan_ptr_q;
+      scan_func_q    <= scan_ptr_q;
+      scan_touched_q <= scan_touch;
+    end else begin
+      scan_touched_q <= scan_touched_q || scan_touch;
     end
   end
 
@@ -727,26 +843,26 @@ module sdr_frer
       .rst_n         (rst_n),
       .data_valid_i  (scan_data_q),
       .func_i        (scan_func_q),
-      .busy_i        (scan_busy_q),
       .word_i        (frer_func_t'(bank_rdata[0])),
       .scan_word_i   (frer_scan_t'(scan_rdata)),
       .mono_i        (now_i.mono),
       .ms_o          (ms_q),
       .decide_func_o (decide_func),
       .decide_take_i (fresh_q[decide_func] || expired_q[decide_func]),
+      .decide_busy_i (scan_touched_q || scan_touch),
       .expire_o      (expire),
       .latent_valid_o(latent_valid),
-      .latent_error_o(latent_error),
       .latent_func_o (latent_func),
       .latent_word_o (latent_word),
-      .busy_o        (scan_busy_out)
+      .stat_o        (scan_stat),
+      .busy_o        (scan_busy)
   );
 
   // ===========================================================================
   // Take-any flags
   // ===========================================================================
 
-  // A frame that took any number clears the flags one cycle after its
+  // A frame that took any number clears the flags in the cycle after its
   // result, still ahead of the next descriptor's use.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -756,13 +872,13 @@ module sdr_frer
       if (cm_fresh) begin
         fresh_q <= fresh_q | ~mapped;
       end
-      if (ind_op[5].valid && ind_consumed) begin
-        fresh_q[ind_op[5].func]   <= 1'b0;
-        expired_q[ind_op[5].func] <= 1'b0;
+      if (b_valid_q && b_ind_q && ind_consumed) begin
+        fresh_q[b_map_q.ind]   <= 1'b0;
+        expired_q[b_map_q.ind] <= 1'b0;
       end
-      if (rcvy_op[5].valid && !rcvy_cancel && rcvy_consumed) begin
-        fresh_q[rcvy_op[5].func]   <= 1'b0;
-        expired_q[rcvy_op[5].func] <= 1'b0;
+      if (b_valid_q && b_rcvy_q && !rcvy_cancel && rcvy_consumed) begin
+        fresh_q[b_map_q.rcvy]   <= 1'b0;
+        expired_q[b_map_q.rcvy] <= 1'b0;
       end
       if (expire) begin
         expired_q[decide_func] <= 1'b1;
@@ -771,39 +887,24 @@ module sdr_frer
   end
 
   // ===========================================================================
-  // Verdict, tag action and output
+  // Output
   // ===========================================================================
 
   logic   out_push;
   logic   out_ready;
   cdesc_t out_data;
 
-  // verdict of the descriptor in stage b, when its lanes finish
-  always_ff @(posedge clk) begin
-    if (phase_q == PH_SCAN) begin
-      b_discard_q <= 1'b0;
-      b_reason_q  <= SDR_DROP_NONE;
-      if (ind_op[5].valid && !ind_pass) begin
-        b_discard_q <= 1'b1;
-        b_reason_q  <= ind_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-      end else if (rcvy_op[5].valid && !rcvy_pass) begin
-        b_discard_q <= 1'b1;
-        b_reason_q  <= rcvy_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-      end
-    end
-  end
-
   always_comb begin
     out_data = b_desc_q;
     if (commit_end) begin
       out_data = token_q;
     end else if (b_active_q) begin
-      if (b_discard_q) begin
+      if (b_discard) begin
         out_data.stream.drop = 1'b1;
-        out_data.stream.drop_reason = b_reason_q;
+        out_data.stream.drop_reason = b_reason;
       end else begin
         if (b_map_q.gen_en) begin
-          out_data.stream.seq = gen_rdata;
+          out_data.stream.seq = b_gen_q;
           out_data.stream.rtag_push = !b_desc_q.desc.rtag;
           out_data.stream.rtag_rewrite = b_desc_q.desc.rtag;
         end else if (b_map_q.pop && b_desc_q.desc.rtag) begin
@@ -817,15 +918,7 @@ module sdr_frer
     end
   end
 
-  assign out_push = (b_valid_q && (phase_q == PH_ISSUE)) || commit_end;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + 2'(issue) - 2'(b_valid_q && (phase_q == PH_ISSUE));
-    end
-  end
+  assign out_push = b_valid_q || commit_end;
 
   sdr_fifo #(
       .T    (cdesc_t),
@@ -849,73 +942,49 @@ module sdr_frer
       cnt_o <= '0;
     end else begin
       cnt_o <= '{
-          valid: b_valid_q && b_active_q && b_discard_q && (phase_q == PH_ISSUE),
+          valid: b_valid_q && b_active_q && b_discard,
           kind: SDR_EVT_DROP,
-          drop: b_reason_q,
+          drop: b_reason,
           port: b_desc_q.desc.src_port,
           bytes: b_desc_q.desc.len
       };
     end
   end
 
-  assign pipe_busy = a_valid_q || b_valid_q || (ind_age_q != '0) || (rcvy_age_q != '0) ||
-      scan_data_q || scan_busy_out;
+  assign pipe_busy = a_valid_q || b_valid_q || ind_write_q.valid || rcvy_write_q.valid ||
+      scan_data_q || scan_busy;
 
   // ===========================================================================
   // Recovery statistics
   // ===========================================================================
 
-  // Each source makes at most one event per interval and has its own phase
-  // on the output, so no event waits longer than four cycles.
-  sdr_stat_evt_t ev_ind_q;
-  sdr_stat_evt_t ev_rcvy_q;
-  sdr_stat_evt_t ev_reset_q;
-  sdr_stat_evt_t ev_latent_q;
+  sdr_stat_evt_t ind_stat;
+  sdr_stat_evt_t rcvy_stat;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_ind_q    <= '0;
-      ev_rcvy_q   <= '0;
-      ev_reset_q  <= '0;
-      ev_latent_q <= '0;
-      rf_stat_o   <= '0;
-    end else begin
-      if (phase_q == PH_SCAN) begin
-        ev_ind_q <= '{
-            valid: ind_op[5].valid && (ind_incr != '0),
-            index: SDR_HANDLE_W'(ind_op[5].func),
-            incr: ind_incr,
-            lost: ind_lost
-        };
-        ev_rcvy_q <= '{
-            valid: rcvy_op[5].valid && !rcvy_cancel && (rcvy_incr != '0),
-            index: SDR_HANDLE_W'(rcvy_op[5].func),
-            incr: rcvy_incr,
-            lost: rcvy_lost
-        };
-        ev_reset_q <= '{
-            valid: expire,
-            index: SDR_HANDLE_W'(decide_func),
-            incr: 8'(1 << SDR_RF_RESETS),
-            lost: '0
-        };
-      end
-      if (phase_q == PH_ISSUE) begin
-        ev_latent_q <= '{
-            valid: latent_valid && latent_error,
-            index: SDR_HANDLE_W'(latent_func),
-            incr: 8'(1 << SDR_RF_LATENT_ERRORS),
-            lost: '0
-        };
-      end
-      unique case (phase_q)
-        PH_ISSUE:    rf_stat_o <= ev_ind_q;
-        PH_GEN_HOST: rf_stat_o <= ev_rcvy_q;
-        PH_READ:     rf_stat_o <= ev_reset_q;
-        default:     rf_stat_o <= ev_latent_q;
-      endcase
-    end
-  end
+  assign ind_stat = '{
+          valid: b_valid_q && b_ind_q && (ind_incr != '0),
+          index: SDR_HANDLE_W'(b_map_q.ind),
+          incr: ind_incr,
+          lost: ind_lost
+      };
+  assign rcvy_stat = '{
+          valid: b_valid_q && b_rcvy_q && !rcvy_cancel && (rcvy_incr != '0),
+          index: SDR_HANDLE_W'(b_map_q.rcvy),
+          incr: rcvy_incr,
+          lost: rcvy_lost
+      };
+
+  sdr_frer_stat #(
+      .DEPTH(STAT_DEPTH)
+  ) u_stat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ind_i      (ind_stat),
+      .rcvy_i     (rcvy_stat),
+      .scan_i     (scan_stat),
+      .scan_room_o(scan_room),
+      .stat_o     (rf_stat_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -926,9 +995,13 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
   else $error("sdr_frer: output FIFO overflow");
 
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= 2'd2)
-  else $error("sdr_frer: more than two descriptors in flight");
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> ##5 b_valid_q)
+  else $error("sdr_frer: descriptor not at the output five cycles after it was taken");
+
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_take |=> !accept [* 3])
+  else $error("sdr_frer: descriptors closer than four cycles");
 
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -941,18 +1014,29 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_COMMIT) |-> !pipe_busy)
   else $error("sdr_frer: frame or scan in flight during a commit");
 
+  a_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_end |-> !b_valid_q)
+  else $error("sdr_frer: token and frame at the output together");
+
   a_no_stage_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
   else $error("sdr_frer: staged entry applied outside a commit");
 
+  a_writes_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_last |-> !ind_write_q.valid && !rcvy_write_q.valid)
+  else $error("sdr_frer: a recovery write still owed when the next result is due");
+
   a_gen_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_we && (mode_q == MODE_RUN || mode_q == MODE_DRAIN) |-> phase_q == PH_ISSUE)
-  else $error("sdr_frer: generator written outside its slot");
+      cm_gen_write |-> !(b_valid_q && b_active_q && b_map_q.gen_en))
+  else $error("sdr_frer: generator written by a commit and a frame together");
 
-  a_stat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) expire |-> phase_q == PH_SCAN)
-  else $error("sdr_frer: scan decision out of its phase");
+  a_expire_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expire |-> !(b_valid_q && ((b_ind_q && b_map_q.ind == decide_func) ||
+      (b_rcvy_q && b_map_q.rcvy == decide_func))))
+  else $error("sdr_frer: scan expiry met a frame of the same function");
 
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -15,9 +15,12 @@ module sdr_frer_host
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       init_done_i,
-    // no reads while a commit applies its entries
+    // no reads while a commit applies its entries, and each table only
+    // where no frame uses its port
     input  logic                       open_i,
-    input  logic       [          1:0] phase_i,
+    input  logic                       map_free_i,
+    input  logic                       gen_free_i,
+    input  logic                       func_free_i,
     input  logic                       hrd_valid_i,
     output logic                       hrd_ready_o,
     input  rd_req_t                    hrd_i,
@@ -38,11 +41,6 @@ module sdr_frer_host
     output rd_rsp_t                    hrd_rsp_o
 );
 
-  // read slots, by phase of the descriptor interval
-  localparam logic [1:0] PH_GEN = 2'd1;
-  localparam logic [1:0] PH_MAP = 2'd2;
-  localparam logic [1:0] PH_FUNC = 2'd3;
-
   // ===========================================================================
   // Request
   // ===========================================================================
@@ -54,10 +52,10 @@ module sdr_frer_host
 
   assign hrd_ready_o = init_done_i && !hrd_valid_q;
   assign slot = hrd_valid_q && open_i;
-  assign map_o = slot && (hrd_q.tbl == SDR_TBL_FRER_MAP) && (phase_i == PH_MAP);
-  assign gen_o = slot && (hrd_q.tbl == SDR_TBL_SEQGEN) && (phase_i == PH_GEN);
-  assign func_o = slot && (hrd_q.tbl == SDR_TBL_RECOVERY) && (phase_i == PH_FUNC);
-  assign none = slot && (hrd_q.tbl == 2'd3) && (phase_i == PH_MAP);
+  assign map_o = slot && (hrd_q.tbl == SDR_TBL_FRER_MAP) && map_free_i;
+  assign gen_o = slot && (hrd_q.tbl == SDR_TBL_SEQGEN) && gen_free_i;
+  assign func_o = slot && (hrd_q.tbl == SDR_TBL_RECOVERY) && func_free_i;
+  assign none = slot && (hrd_q.tbl == 2'd3);
   assign index_o = hrd_q.index[HANDLE_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin

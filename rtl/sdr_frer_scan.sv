@@ -6,27 +6,29 @@ module sdr_frer_scan
   import sdr_pkg::*;
   import sdr_frer_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // read issued last cycle, its words arrive now
-    input  logic                         data_valid_i,
-    input  logic       [FRER_FUNC_W-1:0] func_i,
-    input  logic                         busy_i,
-    input  frer_func_t                   word_i,
-    input  frer_scan_t                   scan_word_i,
-    input  logic       [ SDR_TIME_W-1:0] mono_i,
-    output logic       [  FRER_MS_W-1:0] ms_o,
-    // take-any flags of the function at the decision
-    output logic       [FRER_FUNC_W-1:0] decide_func_o,
-    input  logic                         decide_take_i,
+    input  logic                            data_valid_i,
+    input  logic          [FRER_FUNC_W-1:0] func_i,
+    input  frer_func_t                      word_i,
+    input  frer_scan_t                      scan_word_i,
+    input  logic          [ SDR_TIME_W-1:0] mono_i,
+    output logic          [  FRER_MS_W-1:0] ms_o,
+    // take-any flags of the function at the decision, and whether a frame
+    // has had it in flight since the read
+    output logic          [FRER_FUNC_W-1:0] decide_func_o,
+    input  logic                            decide_take_i,
+    input  logic                            decide_busy_i,
     // expiry, visible to frames from the next cycle
-    output logic                         expire_o,
+    output logic                            expire_o,
     // latent test result and the new baselines
-    output logic                         latent_valid_o,
-    output logic                         latent_error_o,
-    output logic       [FRER_FUNC_W-1:0] latent_func_o,
-    output frer_scan_t                   latent_word_o,
-    output logic                         busy_o
+    output logic                            latent_valid_o,
+    output logic          [FRER_FUNC_W-1:0] latent_func_o,
+    output frer_scan_t                      latent_word_o,
+    // RESETS and LATENT_ERRORS of one visit, as one event
+    output sdr_stat_evt_t                   stat_o,
+    output logic                            busy_o
 );
 
   // ===========================================================================
@@ -83,7 +85,6 @@ module sdr_frer_scan
 
   logic s0_valid_q;
   logic [FRER_FUNC_W-1:0] s0_func_q;
-  logic s0_busy_q;
   // the scan reads the timeout, the latent fields and the counts
   /* verilator lint_off UNUSEDSIGNAL */
   frer_func_t s0_word_q;
@@ -102,7 +103,6 @@ module sdr_frer_scan
   always_ff @(posedge clk) begin
     if (data_valid_i) begin
       s0_func_q <= func_i;
-      s0_busy_q <= busy_i;
       s0_word_q <= word_i;
       s0_scan_q <= scan_word_i;
       s0_mono_q <= mono_i;
@@ -115,7 +115,6 @@ module sdr_frer_scan
 
   logic s1_valid_q;
   logic [FRER_FUNC_W-1:0] s1_func_q;
-  logic s1_busy_q;
   logic s1_timeout_on_q;
   logic s1_take_q;
   logic [32:0] s1_diff_lo_q;
@@ -145,7 +144,6 @@ module sdr_frer_scan
   always_ff @(posedge clk) begin
     if (s0_valid_q) begin
       s1_func_q <= s0_func_q;
-      s1_busy_q <= s0_busy_q;
       s1_timeout_on_q <= s0_word_q.valid && (s0_word_q.reset_timeout != '0);
       s1_take_q <= s0_word_q.take_any;
       s1_diff_lo_q <= {1'b0, s0_mono_q[31:0]} - {1'b0, s0_word_q.last_pass[31:0]};
@@ -170,7 +168,6 @@ module sdr_frer_scan
 
   logic s2_valid_q;
   logic [FRER_FUNC_W-1:0] s2_func_q;
-  logic s2_busy_q;
   logic s2_timeout_on_q;
   logic s2_take_q;
   logic [31:0] s2_diff_hi_q;
@@ -204,7 +201,6 @@ module sdr_frer_scan
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_func_q <= s1_func_q;
-      s2_busy_q <= s1_busy_q;
       s2_timeout_on_q <= s1_timeout_on_q;
       s2_take_q <= s1_take_q;
       s2_diff_hi_q <= s1_mono_hi_q - s1_last_hi_q - 32'(s1_diff_lo_q[32]);
@@ -233,12 +229,14 @@ module sdr_frer_scan
   assign elapsed = !s2_diff_hi_q[31] && ((s2_diff_hi_q > 32'(s2_timeout_hi_q)) ||
                    ((s2_diff_hi_q == 32'(s2_timeout_hi_q)) && s2_lo_ge_q));
   assign decide_func_o = s2_func_q;
-  assign expire_o = s2_valid_q && !s2_busy_q && s2_timeout_on_q && !s2_take_q && !decide_take_i &&
-      elapsed;
+  assign expire_o = s2_valid_q && !decide_busy_i && s2_timeout_on_q && !s2_take_q &&
+      !decide_take_i && elapsed;
 
   localparam int unsigned D_W = FRER_COUNT_W + FRER_PATHS_W + 1;
 
   logic s3_valid_q;
+  logic s3_test_q;
+  logic s3_expire_q;
   logic [FRER_FUNC_W-1:0] s3_func_q;
   logic signed [D_W-1:0] s3_d_q;
   logic [15:0] s3_latent_diff_q;
@@ -246,9 +244,13 @@ module sdr_frer_scan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s3_test_q   <= 1'b0;
+      s3_expire_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q && s2_test_q;
+      s3_valid_q  <= s2_valid_q;
+      s3_test_q   <= s2_valid_q && s2_test_q;
+      s3_expire_q <= expire_o;
     end
   end
 
@@ -266,14 +268,24 @@ module sdr_frer_scan
   // ===========================================================================
 
   logic [D_W-1:0] magnitude;
+  logic latent_error;
 
   assign magnitude = s3_d_q[D_W-1] ? D_W'(-s3_d_q) : D_W'(s3_d_q);
 
-  assign latent_valid_o = s3_valid_q;
-  assign latent_error_o = magnitude > D_W'(s3_latent_diff_q);
+  assign latent_valid_o = s3_test_q;
+  assign latent_error = s3_test_q && (magnitude > D_W'(s3_latent_diff_q));
   assign latent_func_o = s3_func_q;
   assign latent_word_o = s3_latent_q;
   assign busy_o = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
+
+  // one event per visit
+  always_comb begin
+    stat_o = '0;
+    stat_o.valid = s3_expire_q || latent_error;
+    stat_o.index = SDR_HANDLE_W'(s3_func_q);
+    stat_o.incr[SDR_RF_RESETS] = s3_expire_q;
+    stat_o.incr[SDR_RF_LATENT_ERRORS] = latent_error;
+  end
 
   // ===========================================================================
   // Assertions
@@ -281,8 +293,12 @@ module sdr_frer_scan
 
 `ifndef SYNTHESIS
   a_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !s0_valid_q)
-  else $error("sdr_frer_scan: scan reads in consecutive cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !busy_o)
+  else $error("sdr_frer_scan: visit started while the last one runs");
+
+  a_expire_visit :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_expire_q |-> s3_valid_q)
+  else $error("sdr_frer_scan: expiry outside a visit");
 `endif
 
 endmodule
