@@ -5,35 +5,35 @@
 -- Two recovery functions and two sequence numbers are enough for frames of
 -- one function to meet in every stage. Individual recovery names function 0
 -- only and a commit rewrites function 0 only, which still lets every step
--- meet every other on one function and keeps the run near five minutes. The recovery rule is cut to its
--- dependence on the previous state (take any, duplicate of the last number,
--- otherwise pass), and a parity of operations and of passes shows any
--- update lost between a read and its write. Each rule is one clock cycle.
+-- meet every other on one function and keeps the run short. The scan
+-- visits function 0 only, for the same reason. The recovery
+-- rule is cut to its dependence on the previous state (take any, duplicate
+-- of the last number, otherwise pass), and a parity of operations and of
+-- passes shows any update lost between a read and its write. Each rule is
+-- one clock cycle. A scan visit may start in any cycle the RTL could start
+-- one, so the model also covers every pacing of the scan.
 
 -- =============================================================================
--- Sizes and slots
+-- Sizes
 -- =============================================================================
 
 const
   FUNCS     : 2;
   SEQS      : 2;
-  AGES      : 8;
-  -- ages of a descriptor's operations, counted from its state read at phase 2
-  AGE_USE   : 2;
-  AGE_CLEAR : 5;
-  AGE_WR_IND  : 6;
-  AGE_WR_RCVY : 7;
-  -- the scan reads at phase 3 and decides four cycles later
+  -- cycles a descriptor spends in stage a: map read, use, two lane stages
+  A_STAGES  : 4;
+  -- the scan reads, then decides four cycles later
   SCAN_AGES : 5;
   DRAIN_MAX : 12;
+  -- the one function the scan visits, where both recovery steps meet
+  SCAN_FUNC : 0;
 
 type
   func_t  : 0..FUNCS-1;
   seq_t   : 0..SEQS-1;
   mod_t   : 0..1;
-  age_t   : 0..AGES-1;
+  astage_t : 0..A_STAGES-1;
   sage_t  : 0..SCAN_AGES-1;
-  phase_t : 0..3;
   pick_t  : 0..FUNCS;          -- FUNCS means the step is not enabled
   mode_e  : enum { RUN, DRAIN, COMMIT_READ, COMMIT_WAIT, COMMIT_WRITE };
 
@@ -47,23 +47,35 @@ type
   op_t : record
     valid    : boolean;
     func     : func_t;
-    seq      : seq_t;
-    -- individual and sequence recovery name the same function
-    merged   : boolean;
-    -- RAM word read at age 0
+    -- RAM word read in the map cycle, result computed at the use
     word     : state_t;
-    -- result, forwarded and written from age 5 on
     result   : state_t;
     passed   : boolean;
     consumed : boolean;
-    cancel   : boolean;
+  endrecord;
+
+  desc_t : record
+    valid    : boolean;
+    stage    : astage_t;
+    seq      : seq_t;
+    ind      : op_t;
+    rcvy     : op_t;
+    -- forwarding chosen in the map cycle from the descriptor before
+    fwd_ii   : boolean;
+    fwd_ir   : boolean;
+    fwd_ri   : boolean;
+    fwd_rr   : boolean;
+  endrecord;
+
+  owed_t : record
+    valid : boolean;
+    func  : func_t;
   endrecord;
 
   scan_t : record
     valid  : boolean;
     func   : func_t;
     word   : state_t;
-    busy   : boolean;
   endrecord;
 
 -- =============================================================================
@@ -71,17 +83,26 @@ type
 -- =============================================================================
 
 var
-  phase   : phase_t;
   mode    : mode_e;
   drain   : 0..DRAIN_MAX;
   bank_a  : array [func_t] of state_t;
   bank_b  : array [func_t] of state_t;
   fresh   : array [func_t] of boolean;
   expired : array [func_t] of boolean;
-  ind     : array [age_t] of op_t;
-  rcvy    : array [age_t] of op_t;
+  a       : desc_t;
+  b       : desc_t;
+  -- lane result registers, loaded as a descriptor enters stage b
+  ind_res  : state_t;
+  ind_pass : boolean;
+  rcvy_res : state_t;
+  -- lane operations of the descriptor before, for forwarding
+  prev_ind  : owed_t;
+  prev_rcvy : owed_t;
+  -- writes owed to both banks
+  ind_wr  : owed_t;
+  rcvy_wr : owed_t;
   scan    : array [sage_t] of scan_t;
-  scan_ptr : func_t;
+  touched : boolean;
   -- latent baselines in the scan RAM
   base    : array [func_t] of mod_t;
   commit_func : func_t;
@@ -109,22 +130,38 @@ begin
   st.ops := (st.ops + 1) % 2;
 end;
 
-function same(a : state_t; b : state_t) : boolean;
+function same(x : state_t; y : state_t) : boolean;
 begin
-  return a.seq = b.seq & a.take_any = b.take_any & a.ops = b.ops & a.passes = b.passes;
+  return x.seq = y.seq & x.take_any = y.take_any & x.ops = y.ops & x.passes = y.passes;
 end;
 
 procedure clear_op(var op : op_t);
 begin
   op.valid := false;
   undefine op.func;
-  undefine op.seq;
-  op.merged := false;
   undefine op.word;
   undefine op.result;
   op.passed := false;
   op.consumed := false;
-  op.cancel := false;
+end;
+
+procedure clear_desc(var d : desc_t);
+begin
+  d.valid := false;
+  d.stage := 0;
+  undefine d.seq;
+  clear_op(d.ind);
+  clear_op(d.rcvy);
+  d.fwd_ii := false;
+  d.fwd_ir := false;
+  d.fwd_ri := false;
+  d.fwd_rr := false;
+end;
+
+procedure clear_owed(var o : owed_t);
+begin
+  o.valid := false;
+  undefine o.func;
 end;
 
 procedure clear_scan(var sc : scan_t);
@@ -132,41 +169,45 @@ begin
   sc.valid := false;
   undefine sc.func;
   undefine sc.word;
-  sc.busy := false;
+end;
+
+function scan_running() : boolean;
+begin
+  for g : sage_t do
+    if scan[g].valid then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
 function pipe_empty() : boolean;
 begin
-  for a : age_t do
-    if ind[a].valid | rcvy[a].valid then
-      return false;
-    endif;
-  endfor;
-  for a : sage_t do
-    if scan[a].valid then
-      return false;
-    endif;
-  endfor;
-  return true;
+  return !a.valid & !b.valid & !ind_wr.valid & !rcvy_wr.valid & !scan_running();
 end;
 
--- a frame operation that has read f and not yet written it
-function touches(a : age_t; f : func_t) : boolean;
+function map_cycle() : boolean;
 begin
-  return (ind[a].valid & ind[a].func = f) | (rcvy[a].valid & rcvy[a].func = f);
+  return a.valid & a.stage = 0 & (a.ind.valid | a.rcvy.valid);
 end;
 
--- The word an operation works on: the RAM word, replaced by the result of the
--- descriptor one interval ahead when it named the same function. That
--- descriptor writes at this cycle and the next, after this one read.
-procedure forward(var op : op_t);
+function a_take() : boolean;
 begin
-  if ind[AGE_WR_IND].valid & ind[AGE_WR_IND].func = op.func then
-    op.word := ind[AGE_WR_IND].result;
+  return mode = RUN & (!a.valid | a.stage = A_STAGES - 1);
+end;
+
+function bank_free() : boolean;
+begin
+  return !map_cycle() & !ind_wr.valid & !rcvy_wr.valid;
+end;
+
+-- a frame operation on f from its map read to its last write
+function touches(f : func_t) : boolean;
+begin
+  if a.valid & ((a.ind.valid & a.ind.func = f) | (a.rcvy.valid & a.rcvy.func = f)) then
+    return true;
   endif;
-  if rcvy[AGE_WR_IND].valid & !rcvy[AGE_WR_IND].cancel & rcvy[AGE_WR_IND].func = op.func then
-    op.word := rcvy[AGE_WR_IND].result;
-  endif;
+  return (ind_wr.valid & ind_wr.func = f) | (rcvy_wr.valid & rcvy_wr.func = f);
 end;
 
 -- =============================================================================
@@ -175,10 +216,8 @@ end;
 
 startstate
 begin
-  phase := 0;
   mode := RUN;
   drain := 0;
-  scan_ptr := 0;
   for f : func_t do
     bank_a[f].seq := 0;
     bank_a[f].take_any := true;
@@ -191,13 +230,19 @@ begin
     base[f] := 0;
     counted[f] := 0;
   endfor;
-  for a : age_t do
-    clear_op(ind[a]);
-    clear_op(rcvy[a]);
+  clear_desc(a);
+  clear_desc(b);
+  undefine ind_res;
+  undefine rcvy_res;
+  ind_pass := false;
+  clear_owed(prev_ind);
+  clear_owed(prev_rcvy);
+  clear_owed(ind_wr);
+  clear_owed(rcvy_wr);
+  for g : sage_t do
+    clear_scan(scan[g]);
   endfor;
-  for a : sage_t do
-    clear_scan(scan[a]);
-  endfor;
+  touched := false;
   undefine commit_func;
   undefine commit_word;
 end;
@@ -206,127 +251,154 @@ end;
 -- One clock cycle
 -- =============================================================================
 
--- At phase 2 a descriptor may enter with its individual and sequence
--- functions (FUNCS for none) and its number, or a commit token may arrive.
--- timeout chooses whether the reset timeout has run out when the scan
--- decides, and every scan makes a latent test. At a commit, write names the
--- function rewritten and unmapped says whether it had no mapped handle.
-procedure cycle(pi : pick_t; pr : pick_t; s : seq_t; token : boolean;
-                timeout : boolean; unmapped : boolean; write : func_t);
-var a_use : 0..2;
-    b_use : 0..2;
-    pass  : boolean;
+-- A descriptor may be taken with its individual and sequence functions
+-- (FUNCS for none) and its number, or a commit token may be taken. go
+-- starts a scan visit, timeout chooses whether the reset timeout has run out
+-- when the scan decides, and every visit makes a latent test. At a commit,
+-- write names the function rewritten and unmapped says whether it had no
+-- mapped handle.
+procedure cycle(take : boolean; pi : pick_t; pr : pick_t; s : seq_t; token : boolean;
+                go : boolean; timeout : boolean; unmapped : boolean; write : func_t);
+var pass  : boolean;
     st    : state_t;
-    take  : boolean;
+    tk    : boolean;
     sc    : scan_t;
+    busy  : boolean;
+    cancel : boolean;
+    prev_rcvy_ok : boolean;
+    touch_now : boolean;
+    new_a : desc_t;
     set_expired : array [func_t] of boolean;
     clear_flags : array [func_t] of boolean;
 begin
-  a_use := 0;
-  b_use := 0;
   for f : func_t do
     set_expired[f] := false;
     clear_flags[f] := false;
   endfor;
+  clear_desc(new_a);
 
-  -- issue into age 0, state reads at phase 2
-  if pi != FUNCS then
-    ind[0].valid := true;
-    ind[0].func := pi;
-    ind[0].seq := s;
-    ind[0].merged := (pi = pr);
-  endif;
-  if pr != FUNCS & pr != pi then
-    rcvy[0].valid := true;
-    rcvy[0].func := pr;
-    rcvy[0].seq := s;
-  endif;
-  if token then
-    mode := DRAIN;
-    drain := 0;
-  endif;
-
-  -- RAM reads
-  if ind[0].valid then
-    ind[0].word := bank_a[ind[0].func];
-    a_use := a_use + 1;
-  endif;
-  if rcvy[0].valid then
-    rcvy[0].word := bank_b[rcvy[0].func];
-    b_use := b_use + 1;
-  endif;
-
-  -- compute at the use stage, in program order: individual, then sequence
-  if ind[AGE_USE].valid then
-    forward(ind[AGE_USE]);
-    if !same(ind[AGE_USE].word, golden[ind[AGE_USE].func]) then
-      error "individual recovery read a stale word";
-    endif;
-    st := ind[AGE_USE].word;
-    take := st.take_any | fresh[ind[AGE_USE].func] | expired[ind[AGE_USE].func];
-    recover(st, ind[AGE_USE].seq, take, pass);
-    ind[AGE_USE].consumed := take;
-    ind[AGE_USE].passed := pass;
-    -- a merged sequence step finds the number just passed
-    if ind[AGE_USE].merged & pass then
-      recover(st, ind[AGE_USE].seq, false, pass);
-      if pass then
-        error "merged sequence step passed a number individual recovery just passed";
-      endif;
-      ind[AGE_USE].passed := false;
-    endif;
-    ind[AGE_USE].result := st;
-    golden[ind[AGE_USE].func] := st;
-  endif;
-  if rcvy[AGE_USE].valid then
-    forward(rcvy[AGE_USE]);
-    if ind[AGE_USE].valid & !ind[AGE_USE].passed then
-      rcvy[AGE_USE].cancel := true;
-      rcvy[AGE_USE].result := rcvy[AGE_USE].word;
-    else
-      if !same(rcvy[AGE_USE].word, golden[rcvy[AGE_USE].func]) then
-        error "sequence recovery read a stale word";
-      endif;
-      st := rcvy[AGE_USE].word;
-      take := st.take_any | fresh[rcvy[AGE_USE].func] | expired[rcvy[AGE_USE].func];
-      recover(st, rcvy[AGE_USE].seq, take, pass);
-      rcvy[AGE_USE].consumed := take;
-      rcvy[AGE_USE].passed := pass;
-      rcvy[AGE_USE].result := st;
-      golden[rcvy[AGE_USE].func] := st;
-    endif;
-  endif;
-
-  -- take-any flags clear one cycle after the result
-  if ind[AGE_CLEAR].valid & ind[AGE_CLEAR].consumed then
-    clear_flags[ind[AGE_CLEAR].func] := true;
-  endif;
-  if rcvy[AGE_CLEAR].valid & !rcvy[AGE_CLEAR].cancel & rcvy[AGE_CLEAR].consumed then
-    clear_flags[rcvy[AGE_CLEAR].func] := true;
-  endif;
-
-  -- scan read at phase 3, with the frame operations still to write
-  if phase = 3 & mode = RUN then
-    scan[0].valid := true;
-    scan[0].func := scan_ptr;
-    scan[0].word := bank_a[scan_ptr];
-    scan[0].busy := false;
-    for a : age_t do
-      if a >= 1 & a <= 5 & touches(a, scan_ptr) then
-        scan[0].busy := true;
+  -- frames on the visited function, as the cycle starts
+  touch_now := false;
+  if go then
+    touch_now := touches(SCAN_FUNC);
+  else
+    for g : sage_t do
+      if scan[g].valid & touches(scan[g].func) then
+        touch_now := true;
       endif;
     endfor;
-    a_use := a_use + 1;
-    scan_ptr := (scan_ptr + 1) % FUNCS;
   endif;
 
-  -- scan decision
+  -- bank port: the map cycle's reads, else a write owed, else the scan
+  if map_cycle() then
+    if a.ind.valid then
+      a.ind.word := bank_a[a.ind.func];
+    endif;
+    if a.rcvy.valid then
+      a.rcvy.word := bank_b[a.rcvy.func];
+    endif;
+    prev_rcvy_ok := prev_rcvy.valid & !(prev_ind.valid & !ind_pass);
+    a.fwd_ii := a.ind.valid & prev_ind.valid & prev_ind.func = a.ind.func;
+    a.fwd_ir := a.ind.valid & prev_rcvy_ok & prev_rcvy.func = a.ind.func;
+    a.fwd_ri := a.rcvy.valid & prev_ind.valid & prev_ind.func = a.rcvy.func;
+    a.fwd_rr := a.rcvy.valid & prev_rcvy_ok & prev_rcvy.func = a.rcvy.func;
+    if go then
+      error "scan started in a map cycle";
+    endif;
+  elsif ind_wr.valid then
+    bank_a[ind_wr.func] := ind_res;
+    bank_b[ind_wr.func] := ind_res;
+    clear_owed(ind_wr);
+  elsif rcvy_wr.valid then
+    bank_a[rcvy_wr.func] := rcvy_res;
+    bank_b[rcvy_wr.func] := rcvy_res;
+    clear_owed(rcvy_wr);
+  elsif go then
+    scan[0].valid := true;
+    scan[0].func := SCAN_FUNC;
+    scan[0].word := bank_a[SCAN_FUNC];
+  endif;
+
+  -- use, in program order: individual, then sequence recovery
+  if a.valid & a.stage = 1 then
+    if a.ind.valid then
+      if a.fwd_ii then
+        a.ind.word := ind_res;
+      endif;
+      if a.fwd_ir then
+        a.ind.word := rcvy_res;
+      endif;
+      if !same(a.ind.word, golden[a.ind.func]) then
+        error "individual recovery read a stale word";
+      endif;
+      st := a.ind.word;
+      tk := st.take_any | fresh[a.ind.func] | expired[a.ind.func];
+      recover(st, a.seq, tk, pass);
+      a.ind.consumed := tk;
+      a.ind.passed := pass;
+      a.ind.result := st;
+      golden[a.ind.func] := st;
+    endif;
+    if a.rcvy.valid then
+      if a.fwd_ri then
+        a.rcvy.word := ind_res;
+      endif;
+      if a.fwd_rr then
+        a.rcvy.word := rcvy_res;
+      endif;
+      st := a.rcvy.word;
+      tk := st.take_any | fresh[a.rcvy.func] | expired[a.rcvy.func];
+      recover(st, a.seq, tk, pass);
+      a.rcvy.consumed := tk;
+      a.rcvy.passed := pass;
+      a.rcvy.result := st;
+      if !a.ind.valid | a.ind.passed then
+        if !same(a.rcvy.word, golden[a.rcvy.func]) then
+          error "sequence recovery read a stale word";
+        endif;
+        golden[a.rcvy.func] := st;
+      endif;
+    endif;
+    undefine a.ind.word;
+    undefine a.rcvy.word;
+    a.fwd_ii := false;
+    a.fwd_ir := false;
+    a.fwd_ri := false;
+    a.fwd_rr := false;
+    clear_owed(prev_ind);
+    clear_owed(prev_rcvy);
+    if a.ind.valid then
+      prev_ind.valid := true;
+      prev_ind.func := a.ind.func;
+    endif;
+    if a.rcvy.valid then
+      prev_rcvy.valid := true;
+      prev_rcvy.func := a.rcvy.func;
+    endif;
+  endif;
+
+  -- stage b: verdict, take-any clears, a cancelled sequence write
+  if b.valid then
+    cancel := b.ind.valid & !ind_pass;
+    if b.ind.valid & b.ind.consumed then
+      clear_flags[b.ind.func] := true;
+    endif;
+    if b.rcvy.valid & !cancel & b.rcvy.consumed then
+      clear_flags[b.rcvy.func] := true;
+    endif;
+    if cancel then
+      clear_owed(rcvy_wr);
+    endif;
+  endif;
+
+  -- scan decision, with the frames that touched the function since its read
   sc := scan[SCAN_AGES-1];
   if sc.valid then
+    busy := touched | touch_now;
     -- latent test on a snapshot, which frames in flight only move forward
     counted[sc.func] := (counted[sc.func] + sc.word.passes - base[sc.func] + 2) % 2;
     base[sc.func] := sc.word.passes;
-    if !sc.busy then
+    if !busy then
       if !same(sc.word, golden[sc.func]) then
         error "scan read a stale word of an idle function";
       endif;
@@ -335,19 +407,30 @@ begin
       endif;
     endif;
   endif;
-
-  -- RAM writes, to both banks
-  if ind[AGE_WR_IND].valid then
-    bank_a[ind[AGE_WR_IND].func] := ind[AGE_WR_IND].result;
-    bank_b[ind[AGE_WR_IND].func] := ind[AGE_WR_IND].result;
-    a_use := a_use + 1;
-    b_use := b_use + 1;
+  if go then
+    touched := touch_now;
+  else
+    touched := touched | touch_now;
   endif;
-  if rcvy[AGE_WR_RCVY].valid & !rcvy[AGE_WR_RCVY].cancel then
-    bank_a[rcvy[AGE_WR_RCVY].func] := rcvy[AGE_WR_RCVY].result;
-    bank_b[rcvy[AGE_WR_RCVY].func] := rcvy[AGE_WR_RCVY].result;
-    a_use := a_use + 1;
-    b_use := b_use + 1;
+
+  -- the descriptor taken in this cycle, its map read now
+  if take then
+    new_a.valid := true;
+    new_a.stage := 0;
+    new_a.seq := s;
+    if pi != FUNCS then
+      new_a.ind.valid := true;
+      new_a.ind.func := pi;
+    endif;
+    -- a tagged frame whose two steps name one function runs as one operation
+    if pr != FUNCS & pr != pi then
+      new_a.rcvy.valid := true;
+      new_a.rcvy.func := pr;
+    endif;
+  endif;
+  if token then
+    mode := DRAIN;
+    drain := 0;
   endif;
 
   -- commit: drain, mark functions with no mapped handle, one rewrite
@@ -355,7 +438,7 @@ begin
   case DRAIN:
     if pipe_empty() then
       mode := COMMIT_READ;
-    else
+    elsif !token then
       if drain = DRAIN_MAX then
         error "commit drain did not finish";
       endif;
@@ -370,7 +453,8 @@ begin
     endif;
     commit_func := write;
     commit_word := bank_a[write];
-    a_use := a_use + 1;
+    clear_owed(prev_ind);
+    clear_owed(prev_rcvy);
     mode := COMMIT_WAIT;
   case COMMIT_WAIT:
     mode := COMMIT_WRITE;
@@ -382,17 +466,11 @@ begin
     golden[commit_func] := commit_word;
     base[commit_func] := 0;
     counted[commit_func] := 0;
-    a_use := a_use + 1;
-    b_use := b_use + 1;
     undefine commit_func;
     undefine commit_word;
     mode := RUN;
   else
   endswitch;
-
-  if a_use > 1 | b_use > 1 then
-    error "two accesses to one state bank in a cycle";
-  endif;
 
   -- flag updates become visible next cycle
   for f : func_t do
@@ -408,71 +486,98 @@ begin
     endif;
   endfor;
 
-  -- advance every stage
-  for a := AGES-1 to 1 by -1 do
-    ind[a] := ind[a-1];
-    rcvy[a] := rcvy[a-1];
-  endfor;
-  clear_op(ind[0]);
-  clear_op(rcvy[0]);
-  for a := SCAN_AGES-1 to 1 by -1 do
-    scan[a] := scan[a-1];
+  -- advance: a to b with its results in the lane registers, b leaves
+  clear_desc(b);
+  if a.valid & a.stage = A_STAGES - 1 then
+    if ind_wr.valid | rcvy_wr.valid then
+      error "a write still owed when the next result is due";
+    endif;
+    b := a;
+    undefine b.seq;
+    undefine b.ind.result;
+    undefine b.rcvy.result;
+    b.ind.passed := false;
+    b.rcvy.passed := false;
+    if a.ind.valid then
+      ind_res := a.ind.result;
+      ind_pass := a.ind.passed;
+      ind_wr.valid := true;
+      ind_wr.func := a.ind.func;
+    endif;
+    if a.rcvy.valid then
+      rcvy_res := a.rcvy.result;
+      rcvy_wr.valid := true;
+      rcvy_wr.func := a.rcvy.func;
+    endif;
+    clear_desc(a);
+  elsif a.valid then
+    a.stage := a.stage + 1;
+  endif;
+  if take then
+    a := new_a;
+  endif;
+  for g := SCAN_AGES-1 to 1 by -1 do
+    scan[g] := scan[g-1];
   endfor;
   clear_scan(scan[0]);
-  phase := (phase + 1) % 4;
+  if !scan_running() then
+    touched := false;
+  endif;
+
+  -- lane results nobody can read any more
+  if !prev_ind.valid & !ind_wr.valid & !b.valid then
+    undefine ind_res;
+    ind_pass := false;
+  endif;
+  if !prev_rcvy.valid & !rcvy_wr.valid then
+    undefine rcvy_res;
+  endif;
 end;
 
-function issue_slot() : boolean;
-begin
-  return phase = 2 & mode = RUN;
-end;
-
-function decide_slot() : boolean;
+function deciding() : boolean;
 begin
   return scan[SCAN_AGES-1].valid;
 end;
 
-rule "clock"
-  !issue_slot() & !decide_slot() & mode != COMMIT_READ
-==>
+function may_go() : boolean;
 begin
-  cycle(FUNCS, FUNCS, 0, false, false, false, 0);
+  return mode = RUN & bank_free() & !scan_running();
 end;
 
-ruleset pi : pick_t; pr : pick_t; s : seq_t; timeout : boolean do
+ruleset go : boolean; timeout : boolean do
+  rule "clock"
+    mode != COMMIT_READ & (may_go() | !go) & (deciding() | !timeout)
+  ==>
+  begin
+    cycle(false, FUNCS, FUNCS, 0, false, go, timeout, false, 0);
+  end;
+endruleset;
+
+ruleset pi : pick_t; pr : pick_t; s : seq_t; go : boolean; timeout : boolean do
   rule "clock with a descriptor"
-    issue_slot() & (decide_slot() | !timeout) & (pi != FUNCS | pr != FUNCS | s = 0)
-    & (pi = 0 | pi = FUNCS)
+    a_take() & (pi = 0 | pi = FUNCS) & (pi != FUNCS | pr != FUNCS | s = 0)
+    & (may_go() | !go) & (deciding() | !timeout)
   ==>
   begin
-    cycle(pi, pr, s, false, timeout, false, 0);
+    cycle(true, pi, pr, s, false, go, timeout, false, 0);
   end;
 endruleset;
 
-ruleset timeout : boolean do
+ruleset go : boolean; timeout : boolean do
   rule "clock with a commit token"
-    issue_slot() & (decide_slot() | !timeout)
+    a_take() & (may_go() | !go) & (deciding() | !timeout)
   ==>
   begin
-    cycle(FUNCS, FUNCS, 0, true, timeout, false, 0);
+    cycle(false, FUNCS, FUNCS, 0, true, go, timeout, false, 0);
   end;
 endruleset;
 
-ruleset timeout : boolean do
-  rule "clock with a scan decision"
-    decide_slot() & !issue_slot() & mode != COMMIT_READ
-  ==>
-  begin
-    cycle(FUNCS, FUNCS, 0, false, timeout, false, 0);
-  end;
-endruleset;
-
-ruleset unmapped : boolean; write : func_t do
+ruleset unmapped : boolean do
   rule "clock with a commit write"
-    mode = COMMIT_READ & write = 0
+    mode = COMMIT_READ
   ==>
   begin
-    cycle(FUNCS, FUNCS, 0, false, false, unmapped, write);
+    cycle(false, FUNCS, FUNCS, 0, false, false, false, unmapped, 0);
   end;
 endruleset;
 
