@@ -493,8 +493,13 @@ were set, and RESETS counts one. A frame with an rx_mono before the last-pass
 time never does. A background scan also resets idle functions and counts
 RESETS, within 3.6 us after the timeout, measured against the monotonic time
 of its visit. A commit pauses the scan, so the bound grows by the time the
-commit holds the pipeline. A function that already takes any number is not
-reset again, so each expiry is counted once.
+commit holds the pipeline. The scan also pauses while more than eight
+recovery counter events wait in sdr_frer, which happens only when
+descriptors come faster than the line rates give on average (as in the
+catch-up after a commit hold), and the bound grows by that pause as well. A function
+that already takes any number is not reset again, so each expiry is counted
+once. The RESETS and LATENT_ERRORS that one visit finds for a function reach
+the counters together.
 
 Latent error detection runs on functions with VALID, LATENT_EN and
 LATENT_PERIOD > 0. Tests fall on millisecond boundaries of the monotonic
@@ -519,12 +524,18 @@ frer_recovery   sequence space of 8, history 1 to   vector recovery never passes
                 frame in flight each trailing by    recovery never passes its last number
                 up to 2 numbers, one replay, one    again, and every run ends
                 commit or timeout per run
-frer_pipeline   2 functions, 2 numbers, every       no state is lost between a read and
-                stage and RAM slot of the unit,     its write, each bank takes one access
-                individual recovery on function 0   a cycle, the scan never resets a
-                only                                function in use, latent counts are
-                                                    conserved, and a commit drains
+frer_pipeline   2 functions, 2 numbers,             no state is lost between a read and
+                descriptors taken in any cycle at   its write, every write is made before
+                least four apart, every stage and   the next result, the scan never
+                bank slot of the unit, a scan       resets a function in use, latent
+                visit started in any free cycle,    counts are conserved, and a commit
+                individual recovery, scan and       drains
+                commit on function 0 only
 ==============  ==================================  ======================================
+
+The pipeline model leaves out the FRER map, the generators, host reads and
+the queue of counter events, and it starts a scan visit in any free cycle
+rather than every eighth.
 
 The recovery model found that a commit switching a function from vector to
 match recovery passes again a number that vector recovery had passed out of
