@@ -137,6 +137,26 @@ module sdr_frer_stat
   assert property (@(posedge clk) disable iff (!rst_n) scan_i.valid |-> !scan_q.valid)
   else $error("sdr_frer_stat: scan event overwritten");
 
+  // every event taken is sent, queued or held
+  longint unsigned taken_q;
+  longint unsigned sent_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q      <= 0;
+      sent_total_q <= 0;
+    end else begin
+      taken_q <= taken_q + longint'(ind_i.valid) + longint'(rcvy_i.valid) + longint'(scan_i.valid);
+      sent_total_q <= sent_total_q + longint'(stat_o.valid);
+    end
+  end
+
+  a_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_q == sent_total_q + longint'(stat_o.valid) + longint'(count) +
+      longint'(ind_q.valid) + longint'(rcvy_q.valid) + longint'(scan_q.valid))
+  else $error("sdr_frer_stat: events taken and sent do not balance");
+
   a_bank_rate :
   assert property (@(posedge clk) disable iff (!rst_n) stat_o.valid |=> !stat_o.valid)
   else $error("sdr_frer_stat: events sent faster than the bank takes them");
