@@ -26,6 +26,7 @@ rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
 rtl/sdr_frer_lane.sv
+rtl/sdr_frer_state.sv
 rtl/sdr_frer_scan.sv
 rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv

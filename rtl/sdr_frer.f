@@ -6,6 +6,7 @@ rtl/sdr_ram_1r1w.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
 rtl/sdr_frer_lane.sv
+rtl/sdr_frer_state.sv
 rtl/sdr_frer_scan.sv
 rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv

@@ -50,17 +50,10 @@ module sdr_frer
   localparam int unsigned FUNC_W = $clog2(FUNCS);
   localparam int unsigned GEN_W = $clog2(GENS);
   localparam int unsigned MAP_W = $bits(frer_map_t);
-  localparam int unsigned WORD_W = $bits(frer_func_t);
-  localparam int unsigned SCAN_W = $bits(frer_scan_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
   localparam int unsigned STAT_DEPTH = 16;
-
-  // One scan visit every 8 cycles walks 256 functions in 2,048 cycles
-  // (3.56 us), inside the reset timeout bound of 3.6 us.
-  localparam int unsigned SCAN_PERIOD = 8;
-  localparam int unsigned SCAN_TICK_W = $clog2(SCAN_PERIOD);
 
   if (FUNC_W != FRER_FUNC_W || GEN_W != FRER_FUNC_W) begin : g_bad_size
     $error("sdr_frer: 256 generators and recovery functions expected");
@@ -77,11 +70,6 @@ module sdr_frer
     MODE_DRAIN,
     MODE_COMMIT
   } mode_e;
-
-  typedef struct packed {
-    logic valid;
-    logic [FUNC_W-1:0] func;
-  } op_t;
 
   // ===========================================================================
   // Mode
@@ -171,7 +159,8 @@ module sdr_frer
   logic [SDR_SEQ_W-1:0] a_gen_q;
   logic [MAP_W-1:0] map_rdata;
   logic [SDR_SEQ_W-1:0] gen_rdata;
-  logic [1:0][WORD_W-1:0] bank_rdata;
+  frer_func_t bank_a;
+  frer_func_t bank_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +191,6 @@ module sdr_frer
   logic read_ind;
   logic read_rcvy;
   logic read_gen;
-  logic frame_read;
 
   assign map_cycle = a_valid_q && a_active_q && (a_stage_q == AT_MAP);
   assign map_word = map_cycle ? frer_map_t'(map_rdata) : '0;
@@ -214,7 +202,12 @@ module sdr_frer
   assign read_ind = map_word.ind_en;
   assign read_rcvy = map_word.rcvy_en && !map_merged;
   assign read_gen = map_word.gen_en;
-  assign frame_read = read_ind || read_rcvy;
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q && (a_stage_q == AT_MAP)) begin
+      a_map_q <= map_word;
+    end
+  end
 
   logic a_merged;
   logic a_ind;
@@ -224,49 +217,6 @@ module sdr_frer
       a_desc_q.desc.rtag;
   assign a_ind = a_active_q && a_map_q.ind_en;
   assign a_rcvy = a_active_q && a_map_q.rcvy_en && !a_merged;
-
-  // ===========================================================================
-  // Forwarding from the previous descriptor
-  // ===========================================================================
-
-  // The operations of the descriptor before may still have to write when
-  // this one reads, so its lane results replace the RAM words. Every older
-  // write is done by then. The sequence step of a frame discarded by
-  // individual recovery writes nothing and forwards nothing.
-  op_t  prev_ind_q;
-  op_t  prev_rcvy_q;
-  logic prev_rcvy_ok;
-  logic ind_pass;
-  logic rcvy_pass;
-  logic fwd_ind_ind_q;
-  logic fwd_ind_rcvy_q;
-  logic fwd_rcvy_ind_q;
-  logic fwd_rcvy_rcvy_q;
-
-  assign prev_rcvy_ok = prev_rcvy_q.valid && !(prev_ind_q.valid && !ind_pass);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_ind_q  <= '0;
-      prev_rcvy_q <= '0;
-    end else if (mode_q == MODE_COMMIT) begin
-      prev_ind_q  <= '0;
-      prev_rcvy_q <= '0;
-    end else if (a_valid_q && (a_stage_q == AT_USE)) begin
-      prev_ind_q  <= '{valid: a_ind, func: a_map_q.ind};
-      prev_rcvy_q <= '{valid: a_rcvy, func: a_map_q.rcvy};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_valid_q && (a_stage_q == AT_MAP)) begin
-      a_map_q         <= map_word;
-      fwd_ind_ind_q   <= prev_ind_q.valid && (prev_ind_q.func == map_word.ind);
-      fwd_ind_rcvy_q  <= prev_rcvy_ok && (prev_rcvy_q.func == map_word.ind);
-      fwd_rcvy_ind_q  <= prev_ind_q.valid && (prev_ind_q.func == map_word.rcvy);
-      fwd_rcvy_rcvy_q <= prev_rcvy_ok && (prev_rcvy_q.func == map_word.rcvy);
-    end
-  end
 
   // ===========================================================================
   // Staging FIFO
@@ -296,8 +246,6 @@ module sdr_frer
   // Host reads
   // ===========================================================================
 
-  logic [FUNCS-1:0] fresh_q;
-  logic [FUNCS-1:0] expired_q;
   logic hrd_map;
   logic hrd_gen;
   logic hrd_func;
@@ -305,6 +253,7 @@ module sdr_frer
   logic [FUNC_W-1:0] hrd_func_index;
   logic map_take;
   logic bank_free;
+  logic hrd_take;
 
   assign map_take = frame_take && in_active;
 
@@ -329,9 +278,9 @@ module sdr_frer
       .index_o        (hrd_index),
       .map_rdata_i    (frer_map_t'(map_rdata)),
       .gen_rdata_i    (gen_rdata),
-      .func_rdata_i   (frer_func_t'(bank_rdata[1])),
+      .func_rdata_i   (bank_b),
       .func_index_o   (hrd_func_index),
-      .func_take_i    (fresh_q[hrd_func_index] || expired_q[hrd_func_index]),
+      .func_take_i    (hrd_take),
       .hrd_rsp_valid_o(hrd_rsp_valid_o),
       .hrd_rsp_o      (hrd_rsp_o)
   );
@@ -375,7 +324,7 @@ module sdr_frer
       .gen_write_o  (cm_gen_write),
       .func_read_o  (cm_func_read),
       .func_write_o (cm_func_write),
-      .func_rdata_i (frer_func_t'(bank_rdata[0])),
+      .func_rdata_i (bank_a),
       .func_o       (cm_word),
       .ms_i         (ms_q),
       .scan_o       (cm_scan)
@@ -495,229 +444,12 @@ module sdr_frer
   end
 
   // ===========================================================================
-  // Recovery function banks
-  // ===========================================================================
-
-  // Both banks hold every function and take every write. Individual recovery
-  // and the scan read bank A, sequence recovery and host reads bank B. A
-  // frame's reads come first, then the writes still owed, then the scan and
-  // the host, so each bank takes one access a cycle.
-  logic [1:0] bank_req;
-  logic bank_we;
-  logic [1:0][FUNC_W-1:0] bank_addr;
-  logic [WORD_W-1:0] bank_wdata;
-  frer_func_t init_word;
-  logic [FUNC_W-1:0] scan_ptr_q;
-  logic scan_go;
-  op_t ind_write_q;
-  op_t rcvy_write_q;
-  logic write_ind;
-  logic write_rcvy;
-  frer_func_t ind_result;
-  frer_func_t rcvy_result;
-
-  always_comb begin
-    init_word = '0;
-    init_word.take_any = 1'b1;
-    init_word.seen = '1;
-  end
-
-  assign write_ind  = ind_write_q.valid && !frame_read;
-  assign write_rcvy = rcvy_write_q.valid && !frame_read && !ind_write_q.valid;
-  assign bank_free  = !frame_read && !ind_write_q.valid && !rcvy_write_q.valid;
-
-  always_comb begin
-    bank_req   = '0;
-    bank_we    = 1'b0;
-    bank_addr  = '0;
-    bank_wdata = '0;
-    if (mode_q == MODE_INIT) begin
-      bank_req   = {2{!init_index_q[HANDLE_W-1]}};
-      bank_we    = 1'b1;
-      bank_addr  = {2{init_index_q[FUNC_W-1:0]}};
-      bank_wdata = init_word;
-    end else if (cm_func_read) begin
-      bank_req[0]  = 1'b1;
-      bank_addr[0] = stage_head.index[FUNC_W-1:0];
-    end else if (cm_func_write) begin
-      bank_req   = 2'b11;
-      bank_we    = 1'b1;
-      bank_addr  = {2{stage_head.index[FUNC_W-1:0]}};
-      bank_wdata = cm_word;
-    end else if (frame_read) begin
-      bank_req[0]  = read_ind;
-      bank_addr[0] = map_word.ind;
-      bank_req[1]  = read_rcvy;
-      bank_addr[1] = map_word.rcvy;
-    end else if (write_ind) begin
-      bank_req   = 2'b11;
-      bank_we    = 1'b1;
-      bank_addr  = {2{ind_write_q.func}};
-      bank_wdata = ind_result;
-    end else if (write_rcvy) begin
-      bank_req   = 2'b11;
-      bank_we    = 1'b1;
-      bank_addr  = {2{rcvy_write_q.func}};
-      bank_wdata = rcvy_result;
-    end else begin
-      bank_req[0]  = scan_go;
-      bank_addr[0] = scan_ptr_q;
-      bank_req[1]  = hrd_func;
-      bank_addr[1] = hrd_index[FUNC_W-1:0];
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    sdr_ram_sp #(
-        .WIDTH       (WORD_W),
-        .DEPTH       (FUNCS),
-        .READ_LATENCY(1)
-    ) u_bank (
-        .clk    (clk),
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // ===========================================================================
-  // Scan RAM
-  // ===========================================================================
-
-  logic scan_req;
-  logic scan_we;
-  logic [FUNC_W-1:0] scan_addr;
-  logic [SCAN_W-1:0] scan_wdata;
-  logic [SCAN_W-1:0] scan_rdata;
-  logic latent_valid;
-  logic [FUNC_W-1:0] latent_func;
-  frer_scan_t latent_word;
-
-  always_comb begin
-    scan_req   = 1'b0;
-    scan_we    = 1'b0;
-    scan_addr  = scan_ptr_q;
-    scan_wdata = '0;
-    if (mode_q == MODE_INIT) begin
-      scan_req  = !init_index_q[HANDLE_W-1];
-      scan_we   = 1'b1;
-      scan_addr = init_index_q[FUNC_W-1:0];
-    end else if (cm_func_write) begin
-      scan_req   = 1'b1;
-      scan_we    = 1'b1;
-      scan_addr  = stage_head.index[FUNC_W-1:0];
-      scan_wdata = cm_scan;
-    end else if (latent_valid) begin
-      scan_req   = 1'b1;
-      scan_we    = 1'b1;
-      scan_addr  = latent_func;
-      scan_wdata = latent_word;
-    end else if (scan_go) begin
-      scan_req = 1'b1;
-    end
-  end
-
-  sdr_ram_sp #(
-      .WIDTH       (SCAN_W),
-      .DEPTH       (FUNCS),
-      .READ_LATENCY(1)
-  ) u_scan_ram (
-      .clk    (clk),
-      .req_i  (scan_req),
-      .we_i   (scan_we),
-      .addr_i (scan_addr),
-      .wdata_i(scan_wdata),
-      .rdata_o(scan_rdata)
-  );
-
-  // ===========================================================================
-  // Recovery lanes
-  // ===========================================================================
-
-  frer_func_t ind_word;
-  frer_func_t rcvy_word;
-  logic ind_use;
-  logic rcvy_use;
-  logic ind_rogue;
-  logic ind_consumed;
-  logic rcvy_rogue;
-  logic rcvy_consumed;
-  logic [7:0] ind_incr;
-  logic [7:0] rcvy_incr;
-  logic [FRER_LOST_W-1:0] ind_lost;
-  logic [FRER_LOST_W-1:0] rcvy_lost;
-
-  assign ind_use  = a_valid_q && (a_stage_q == AT_USE) && a_ind;
-  assign rcvy_use = a_valid_q && (a_stage_q == AT_USE) && a_rcvy;
-
-  // the sequence step writes after the individual one, so its result wins
-  always_comb begin
-    ind_word  = frer_func_t'(bank_rdata[0]);
-    rcvy_word = frer_func_t'(bank_rdata[1]);
-    if (fwd_ind_ind_q) begin
-      ind_word = ind_result;
-    end
-    if (fwd_ind_rcvy_q) begin
-      ind_word = rcvy_result;
-    end
-    if (fwd_rcvy_ind_q) begin
-      rcvy_word = ind_result;
-    end
-    if (fwd_rcvy_rcvy_q) begin
-      rcvy_word = rcvy_result;
-    end
-  end
-
-  sdr_frer_lane u_ind (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .use_i      (ind_use),
-      .word_i     (ind_word),
-      .tagged_i   (a_desc_q.desc.rtag),
-      .seq_i      (a_desc_q.desc.rtag_seq),
-      .mono_i     (a_desc_q.desc.rx_mono),
-      .take_flag_i(fresh_q[a_map_q.ind] || expired_q[a_map_q.ind]),
-      .merged_i   (a_merged),
-      .done_o     (),
-      .result_o   (ind_result),
-      .pass_o     (ind_pass),
-      .dup_o      (),
-      .rogue_o    (ind_rogue),
-      .consumed_o (ind_consumed),
-      .incr_o     (ind_incr),
-      .lost_o     (ind_lost)
-  );
-
-  sdr_frer_lane u_rcvy (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .use_i      (rcvy_use),
-      .word_i     (rcvy_word),
-      .tagged_i   (a_desc_q.desc.rtag),
-      .seq_i      (a_desc_q.desc.rtag_seq),
-      .mono_i     (a_desc_q.desc.rx_mono),
-      .take_flag_i(fresh_q[a_map_q.rcvy] || expired_q[a_map_q.rcvy]),
-      .merged_i   (1'b0),
-      .done_o     (),
-      .result_o   (rcvy_result),
-      .pass_o     (rcvy_pass),
-      .dup_o      (),
-      .rogue_o    (rcvy_rogue),
-      .consumed_o (rcvy_consumed),
-      .incr_o     (rcvy_incr),
-      .lost_o     (rcvy_lost)
-  );
-
-  // ===========================================================================
   // Stage b: verdict and the writes owed
   // ===========================================================================
 
   cdesc_t b_desc_q;
   logic b_ind_q;
   logic b_rcvy_q;
-  logic rcvy_cancel;
   sdr_drop_e b_reason;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -744,147 +476,120 @@ module sdr_frer
     end
   end
 
-  assign rcvy_cancel = b_ind_q && !ind_pass;
-  assign b_discard   = (b_ind_q && !ind_pass) || (b_rcvy_q && !rcvy_pass);
+  // ===========================================================================
+  // Recovery state
+  // ===========================================================================
 
-  always_comb begin
-    if (b_ind_q && !ind_pass) begin
-      b_reason = ind_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-    end else begin
-      b_reason = rcvy_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-    end
-  end
+  logic [FUNC_W-1:0] scan_func;
+  logic [FUNC_W-1:0] scan_watch;
+  logic scan_read;
+  logic scan_touch;
+  logic ind_owed;
+  logic rcvy_owed;
+  logic [FUNC_W-1:0] ind_owed_func;
+  logic [FUNC_W-1:0] rcvy_owed_func;
+  logic [FUNC_W-1:0] decide_func;
+  logic decide_take;
+  logic expire;
+  sdr_stat_evt_t ind_stat;
+  sdr_stat_evt_t rcvy_stat;
 
-  // results are written to both banks behind the output
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ind_write_q  <= '0;
-      rcvy_write_q <= '0;
-    end else begin
-      if (a_last) begin
-        ind_write_q <= '{valid: a_ind, func: a_map_q.ind};
-      end else if (write_ind) begin
-        ind_write_q.valid <= 1'b0;
-      end
-
-      if (a_last) begin
-        rcvy_write_q <= '{valid: a_rcvy, func: a_map_q.rcvy};
-      end else if (write_rcvy || (b_valid_q && rcvy_cancel)) begin
-        rcvy_write_q.valid <= 1'b0;
-      end
-    end
-  end
+  sdr_frer_state #(
+      .CFG(CFG)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_i          ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
+      .init_index_i    (init_index_q[FUNC_W-1:0]),
+      .cm_read_i       (cm_func_read),
+      .cm_write_i      (cm_func_write),
+      .cm_index_i      (stage_head.index[FUNC_W-1:0]),
+      .cm_word_i       (cm_word),
+      .cm_fresh_i      (cm_fresh),
+      .mapped_i        (mapped),
+      .commit_i        (mode_q == MODE_COMMIT),
+      .read_ind_i      (read_ind),
+      .read_rcvy_i     (read_rcvy),
+      .read_ind_func_i (map_word.ind),
+      .read_rcvy_func_i(map_word.rcvy),
+      .use_i           (a_valid_q && (a_stage_q == AT_USE)),
+      .last_i          (a_last),
+      .ind_i           (a_ind),
+      .rcvy_i          (a_rcvy),
+      .ind_func_i      (a_map_q.ind),
+      .rcvy_func_i     (a_map_q.rcvy),
+      .merged_i        (a_merged),
+      .tagged_i        (a_desc_q.desc.rtag),
+      .seq_i           (a_desc_q.desc.rtag_seq),
+      .mono_i          (a_desc_q.desc.rx_mono),
+      .b_valid_i       (b_valid_q),
+      .b_ind_i         (b_ind_q),
+      .b_rcvy_i        (b_rcvy_q),
+      .b_ind_func_i    (b_map_q.ind),
+      .b_rcvy_func_i   (b_map_q.rcvy),
+      .discard_o       (b_discard),
+      .reason_o        (b_reason),
+      .ind_stat_o      (ind_stat),
+      .rcvy_stat_o     (rcvy_stat),
+      .free_o          (bank_free),
+      .scan_read_i     (scan_read),
+      .scan_func_i     (scan_func),
+      .host_read_i     (hrd_func),
+      .host_func_i     (hrd_index[FUNC_W-1:0]),
+      .bank_a_o        (bank_a),
+      .bank_b_o        (bank_b),
+      .ind_owed_o      (ind_owed),
+      .ind_owed_func_o (ind_owed_func),
+      .rcvy_owed_o     (rcvy_owed),
+      .rcvy_owed_func_o(rcvy_owed_func),
+      .expire_i        (expire),
+      .expire_func_i   (decide_func),
+      .take_a_func_i   (decide_func),
+      .take_a_o        (decide_take),
+      .take_b_func_i   (hrd_func_index),
+      .take_b_o        (hrd_take)
+  );
 
   // ===========================================================================
   // Scan
   // ===========================================================================
 
-  // A visit is due every SCAN_PERIOD cycles and waits for a free cycle of
-  // bank A, so the walk does not slip. It also waits for room in the event
-  // queue and pauses during a commit.
-  logic [SCAN_TICK_W-1:0] scan_tick_q;
-  logic scan_due_q;
-  logic scan_data_q;
   logic scan_room;
   logic scan_busy;
-  logic [FUNC_W-1:0] scan_func_q;
-  logic scan_touched_q;
-  logic scan_touch;
-  logic [FUNC_W-1:0] scan_watch;
-  logic [FUNC_W-1:0] decide_func;
-  logic expire;
   sdr_stat_evt_t scan_stat;
 
-  assign scan_go = (mode_q == MODE_RUN) && scan_due_q && bank_free && !latent_valid &&
-      !scan_data_q && !scan_busy && scan_room;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_tick_q <= '0;
-      scan_due_q  <= 1'b0;
-      scan_data_q <= 1'b0;
-      scan_ptr_q  <= '0;
-    end else begin
-      scan_tick_q <= scan_tick_q + SCAN_TICK_W'(1);
-      scan_data_q <= scan_go;
-      if (scan_tick_q == '1) begin
-        scan_due_q <= 1'b1;
-      end else if (scan_go) begin
-        scan_due_q <= 1'b0;
-      end
-      if (scan_go) begin
-        scan_ptr_q <= scan_ptr_q + FUNC_W'(1);
-      end
-    end
-  end
-
-  // Frame operations on the visited function between the scan read and its
-  // decision, from a map read to the last write, make the visit leave the
-  // function alone.
-  assign scan_watch = scan_go ? scan_ptr_q : scan_func_q;
+  // frame operations on the watched function, from a map read to the last
+  // write
   assign scan_touch = (read_ind && map_word.ind == scan_watch) ||
       (read_rcvy && map_word.rcvy == scan_watch) ||
       (a_valid_q && (a_stage_q != AT_MAP) && a_ind && a_map_q.ind == scan_watch) ||
       (a_valid_q && (a_stage_q != AT_MAP) && a_rcvy && a_map_q.rcvy == scan_watch) ||
-      (ind_write_q.valid && ind_write_q.func == scan_watch) ||
-      (rcvy_write_q.valid && rcvy_write_q.func == scan_watch);
-
-  always_ff @(posedge clk) begin
-    if (scan_go) begin
-      scan_func_q    <= scan_ptr_q;
-      scan_touched_q <= scan_touch;
-    end else begin
-      scan_touched_q <= scan_touched_q || scan_touch;
-    end
-  end
+      (ind_owed && ind_owed_func == scan_watch) || (rcvy_owed && rcvy_owed_func == scan_watch);
 
   sdr_frer_scan u_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .data_valid_i  (scan_data_q),
-      .func_i        (scan_func_q),
-      .word_i        (frer_func_t'(bank_rdata[0])),
-      .scan_word_i   (frer_scan_t'(scan_rdata)),
-      .mono_i        (now_i.mono),
-      .ms_o          (ms_q),
-      .decide_func_o (decide_func),
-      .decide_take_i (fresh_q[decide_func] || expired_q[decide_func]),
-      .decide_busy_i (scan_touched_q || scan_touch),
-      .expire_o      (expire),
-      .latent_valid_o(latent_valid),
-      .latent_func_o (latent_func),
-      .latent_word_o (latent_word),
-      .stat_o        (scan_stat),
-      .busy_o        (scan_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_i        (mode_q == MODE_RUN),
+      .init_i       ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
+      .init_index_i (init_index_q[FUNC_W-1:0]),
+      .cm_write_i   (cm_func_write),
+      .cm_index_i   (stage_head.index[FUNC_W-1:0]),
+      .cm_scan_i    (cm_scan),
+      .free_i       (bank_free),
+      .room_i       (scan_room),
+      .read_o       (scan_read),
+      .func_o       (scan_func),
+      .word_i       (bank_a),
+      .watch_o      (scan_watch),
+      .touch_i      (scan_touch),
+      .mono_i       (now_i.mono),
+      .ms_o         (ms_q),
+      .decide_func_o(decide_func),
+      .decide_take_i(decide_take),
+      .expire_o     (expire),
+      .stat_o       (scan_stat),
+      .busy_o       (scan_busy)
   );
-
-  // ===========================================================================
-  // Take-any flags
-  // ===========================================================================
-
-  // A frame that took any number clears the flags in the cycle after its
-  // result, still ahead of the next descriptor's use.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q   <= '1;
-      expired_q <= '0;
-    end else begin
-      if (cm_fresh) begin
-        fresh_q <= fresh_q | ~mapped;
-      end
-      if (b_valid_q && b_ind_q && ind_consumed) begin
-        fresh_q[b_map_q.ind]   <= 1'b0;
-        expired_q[b_map_q.ind] <= 1'b0;
-      end
-      if (b_valid_q && b_rcvy_q && !rcvy_cancel && rcvy_consumed) begin
-        fresh_q[b_map_q.rcvy]   <= 1'b0;
-        expired_q[b_map_q.rcvy] <= 1'b0;
-      end
-      if (expire) begin
-        expired_q[decide_func] <= 1'b1;
-      end
-    end
-  end
 
   // ===========================================================================
   // Output
@@ -951,28 +656,11 @@ module sdr_frer
     end
   end
 
-  assign pipe_busy = a_valid_q || b_valid_q || ind_write_q.valid || rcvy_write_q.valid ||
-      scan_data_q || scan_busy;
+  assign pipe_busy = a_valid_q || b_valid_q || ind_owed || rcvy_owed || scan_read || scan_busy;
 
   // ===========================================================================
   // Recovery statistics
   // ===========================================================================
-
-  sdr_stat_evt_t ind_stat;
-  sdr_stat_evt_t rcvy_stat;
-
-  assign ind_stat = '{
-          valid: b_valid_q && b_ind_q && (ind_incr != '0),
-          index: SDR_HANDLE_W'(b_map_q.ind),
-          incr: ind_incr,
-          lost: ind_lost
-      };
-  assign rcvy_stat = '{
-          valid: b_valid_q && b_rcvy_q && !rcvy_cancel && (rcvy_incr != '0),
-          index: SDR_HANDLE_W'(b_map_q.rcvy),
-          incr: rcvy_incr,
-          lost: rcvy_lost
-      };
 
   sdr_frer_stat #(
       .DEPTH(STAT_DEPTH)
@@ -1022,21 +710,10 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
   else $error("sdr_frer: staged entry applied outside a commit");
 
-  a_writes_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a_last |-> !ind_write_q.valid && !rcvy_write_q.valid)
-  else $error("sdr_frer: a recovery write still owed when the next result is due");
-
   a_gen_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       cm_gen_write |-> !(b_valid_q && b_active_q && b_map_q.gen_en))
   else $error("sdr_frer: generator written by a commit and a frame together");
-
-  a_expire_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      expire |-> !(b_valid_q && ((b_ind_q && b_map_q.ind == decide_func) ||
-      (b_rcvy_q && b_map_q.rcvy == decide_func))))
-  else $error("sdr_frer: scan expiry met a frame of the same function");
 
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -8,24 +8,29 @@ module sdr_frer_scan
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    // read issued last cycle, its words arrive now
-    input  logic                            data_valid_i,
-    input  logic          [FRER_FUNC_W-1:0] func_i,
+    input  logic                            run_i,
+    // scan RAM writes of the init sweep and of a commit
+    input  logic                            init_i,
+    input  logic          [FRER_FUNC_W-1:0] init_index_i,
+    input  logic                            cm_write_i,
+    input  logic          [FRER_FUNC_W-1:0] cm_index_i,
+    input  frer_scan_t                      cm_scan_i,
+    // a visit reads bank A in a free cycle, with room for its event
+    input  logic                            free_i,
+    input  logic                            room_i,
+    output logic                            read_o,
+    output logic          [FRER_FUNC_W-1:0] func_o,
     input  frer_func_t                      word_i,
-    input  frer_scan_t                      scan_word_i,
+    // frames on the visited function, from the read to the decision
+    output logic          [FRER_FUNC_W-1:0] watch_o,
+    input  logic                            touch_i,
     input  logic          [ SDR_TIME_W-1:0] mono_i,
     output logic          [  FRER_MS_W-1:0] ms_o,
-    // take-any flags of the function at the decision, and whether a frame
-    // has had it in flight since the read
+    // take-any flags of the function at the decision
     output logic          [FRER_FUNC_W-1:0] decide_func_o,
     input  logic                            decide_take_i,
-    input  logic                            decide_busy_i,
     // expiry, visible to frames from the next cycle
     output logic                            expire_o,
-    // latent test result and the new baselines
-    output logic                            latent_valid_o,
-    output logic          [FRER_FUNC_W-1:0] latent_func_o,
-    output frer_scan_t                      latent_word_o,
     // RESETS and LATENT_ERRORS of one visit, as one event
     output sdr_stat_evt_t                   stat_o,
     output logic                            busy_o
@@ -80,6 +85,115 @@ module sdr_frer_scan
   assign ms_o = ms_q;
 
   // ===========================================================================
+  // Visits
+  // ===========================================================================
+
+  // One visit every 8 cycles walks 256 functions in 2,048 cycles (3.56 us),
+  // inside the reset timeout bound of 3.6 us. A visit is due every
+  // SCAN_PERIOD cycles and waits for a free cycle of bank A, so the walk
+  // does not slip. It also waits for room in the event queue and pauses
+  // during a commit.
+  localparam int unsigned SCAN_PERIOD = 8;
+  localparam int unsigned VISIT_TICK_W = $clog2(SCAN_PERIOD);
+  localparam int unsigned SCAN_W = $bits(frer_scan_t);
+
+  logic [VISIT_TICK_W-1:0] visit_tick_q;
+  logic due_q;
+  logic go;
+  logic data_valid_q;
+  logic [FRER_FUNC_W-1:0] ptr_q;
+  logic [FRER_FUNC_W-1:0] func_q;
+  logic touched_q;
+  logic latent_valid;
+  logic [FRER_FUNC_W-1:0] latent_func;
+  frer_scan_t latent_word;
+
+  assign go = run_i && due_q && free_i && !latent_valid && !busy_o && room_i;
+  assign read_o = go;
+  assign func_o = ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_tick_q <= '0;
+      due_q        <= 1'b0;
+      data_valid_q <= 1'b0;
+      ptr_q        <= '0;
+    end else begin
+      visit_tick_q <= visit_tick_q + VISIT_TICK_W'(1);
+      data_valid_q <= go;
+      if (visit_tick_q == '1) begin
+        due_q <= 1'b1;
+      end else if (go) begin
+        due_q <= 1'b0;
+      end
+      if (go) begin
+        ptr_q <= ptr_q + FRER_FUNC_W'(1);
+      end
+    end
+  end
+
+  // Frame operations on the visited function between the read and the
+  // decision, from a map read to the last write, make the visit leave the
+  // function alone.
+  assign watch_o = go ? ptr_q : func_q;
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      func_q    <= ptr_q;
+      touched_q <= touch_i;
+    end else begin
+      touched_q <= touched_q || touch_i;
+    end
+  end
+
+  // ===========================================================================
+  // Scan RAM
+  // ===========================================================================
+
+  logic scan_req;
+  logic scan_we;
+  logic [FRER_FUNC_W-1:0] scan_addr;
+  logic [SCAN_W-1:0] scan_wdata;
+  logic [SCAN_W-1:0] scan_rdata;
+
+  always_comb begin
+    scan_req   = 1'b0;
+    scan_we    = 1'b0;
+    scan_addr  = ptr_q;
+    scan_wdata = '0;
+    if (init_i) begin
+      scan_req  = 1'b1;
+      scan_we   = 1'b1;
+      scan_addr = init_index_i;
+    end else if (cm_write_i) begin
+      scan_req   = 1'b1;
+      scan_we    = 1'b1;
+      scan_addr  = cm_index_i;
+      scan_wdata = cm_scan_i;
+    end else if (latent_valid) begin
+      scan_req   = 1'b1;
+      scan_we    = 1'b1;
+      scan_addr  = latent_func;
+      scan_wdata = latent_word;
+    end else if (go) begin
+      scan_req = 1'b1;
+    end
+  end
+
+  sdr_ram_sp #(
+      .WIDTH       (SCAN_W),
+      .DEPTH       (1 << FRER_FUNC_W),
+      .READ_LATENCY(1)
+  ) u_scan_ram (
+      .clk    (clk),
+      .req_i  (scan_req),
+      .we_i   (scan_we),
+      .addr_i (scan_addr),
+      .wdata_i(scan_wdata),
+      .rdata_o(scan_rdata)
+  );
+
+  // ===========================================================================
   // Stage 0: words
   // ===========================================================================
 
@@ -96,15 +210,15 @@ module sdr_frer_scan
     if (!rst_n) begin
       s0_valid_q <= 1'b0;
     end else begin
-      s0_valid_q <= data_valid_i;
+      s0_valid_q <= data_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_valid_i) begin
-      s0_func_q <= func_i;
+    if (data_valid_q) begin
+      s0_func_q <= func_q;
       s0_word_q <= word_i;
-      s0_scan_q <= scan_word_i;
+      s0_scan_q <= frer_scan_t'(scan_rdata);
       s0_mono_q <= mono_i;
     end
   end
@@ -229,7 +343,7 @@ module sdr_frer_scan
   assign elapsed = !s2_diff_hi_q[31] && ((s2_diff_hi_q > 32'(s2_timeout_hi_q)) ||
                    ((s2_diff_hi_q == 32'(s2_timeout_hi_q)) && s2_lo_ge_q));
   assign decide_func_o = s2_func_q;
-  assign expire_o = s2_valid_q && !decide_busy_i && s2_timeout_on_q && !s2_take_q &&
+  assign expire_o = s2_valid_q && !(touched_q || touch_i) && s2_timeout_on_q && !s2_take_q &&
       !decide_take_i && elapsed;
 
   localparam int unsigned D_W = FRER_COUNT_W + FRER_PATHS_W + 1;
@@ -272,11 +386,11 @@ module sdr_frer_scan
 
   assign magnitude = s3_d_q[D_W-1] ? D_W'(-s3_d_q) : D_W'(s3_d_q);
 
-  assign latent_valid_o = s3_test_q;
+  assign latent_valid = s3_test_q;
   assign latent_error = s3_test_q && (magnitude > D_W'(s3_latent_diff_q));
-  assign latent_func_o = s3_func_q;
-  assign latent_word_o = s3_latent_q;
-  assign busy_o = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
+  assign latent_func = s3_func_q;
+  assign latent_word = s3_latent_q;
+  assign busy_o = data_valid_q || s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
 
   // one event per visit
   always_comb begin
@@ -293,7 +407,8 @@ module sdr_frer_scan
 
 `ifndef SYNTHESIS
   a_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid_i |-> !busy_o)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_valid_q |-> !(s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q))
   else $error("sdr_frer_scan: visit started while the last one runs");
 
   a_expire_visit :
