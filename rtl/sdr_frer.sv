@@ -50,22 +50,19 @@ module sdr_frer
   localparam int unsigned FUNC_W = $clog2(FUNCS);
   localparam int unsigned GEN_W = $clog2(GENS);
   localparam int unsigned MAP_W = $bits(frer_map_t);
-  localparam int unsigned WORD_W = $bits(frer_func_t);
-  localparam int unsigned SCAN_W = $bits(frer_scan_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
-  localparam int unsigned AGES = 8;
+  localparam int unsigned STAT_DEPTH = 16;
 
   if (FUNC_W != FRER_FUNC_W || GEN_W != FRER_FUNC_W) begin : g_bad_size
     $error("sdr_frer: 256 generators and recovery functions expected");
   end
 
-  // RAM slots by phase of the four-cycle descriptor interval
-  localparam logic [1:0] PH_ISSUE = 2'd0;
-  localparam logic [1:0] PH_GEN_HOST = 2'd1;
-  localparam logic [1:0] PH_READ = 2'd2;
-  localparam logic [1:0] PH_SCAN = 2'd3;
+  // cycles after the descriptor was taken, while it sits in stage a
+  localparam logic [1:0] AT_MAP = 2'd0;
+  localparam logic [1:0] AT_USE = 2'd1;
+  localparam logic [1:0] AT_LAST = 2'd3;
 
   typedef enum logic [1:0] {
     MODE_INIT,
@@ -74,18 +71,11 @@ module sdr_frer
     MODE_COMMIT
   } mode_e;
 
-  typedef struct packed {
-    logic valid;
-    logic [FUNC_W-1:0] func;
-    logic cancel;
-  } op_t;
-
   // ===========================================================================
-  // Mode and phase
+  // Mode
   // ===========================================================================
 
   mode_e mode_q;
-  logic [1:0] phase_q;
   logic [HANDLE_W-1:0] init_index_q;
   logic pipe_busy;
   logic commit_end;
@@ -94,10 +84,8 @@ module sdr_frer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q       <= MODE_INIT;
-      phase_q      <= '0;
       init_index_q <= '0;
     end else begin
-      phase_q <= phase_q + 2'd1;
       unique case (mode_q)
         MODE_INIT: begin
           init_index_q <= init_index_q + HANDLE_W'(1);
@@ -128,101 +116,107 @@ module sdr_frer
   assign init_done_o = (mode_q != MODE_INIT);
 
   // ===========================================================================
-  // Input and issue
+  // Input
   // ===========================================================================
 
-  logic in_valid_q;
-  cdesc_t in_q;
-  logic issue;
+  // A descriptor is taken at most every fourth cycle, in any phase, and its
+  // map entry is read in the cycle it is taken.
+  logic a_valid_q;
+  logic a_active_q;
+  logic [1:0] a_stage_q;
+  logic a_last;
+  logic b_valid_q;
   logic credit_ok;
-  logic [1:0] inflight_q;
   logic [OUT_CNT_W-1:0] out_count;
+  logic accept;
+  logic frame_take;
   logic in_active;
 
-  assign in_ready_o = init_done_o && !in_valid_q;
-  assign credit_ok = (32'(out_count) + 32'(inflight_q)) < OUT_DEPTH;
-  assign issue = (mode_q == MODE_RUN) && (phase_q == PH_ISSUE) && in_valid_q && !in_q.desc.token &&
-      credit_ok;
-  assign token_take = (mode_q == MODE_RUN) && (phase_q == PH_ISSUE) && in_valid_q &&
-      in_q.desc.token;
-  assign in_active = in_q.stream.handle_valid && !in_q.stream.drop && !in_q.desc.cpu_directed &&
-      (32'(in_q.stream.handle) < HANDLES);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else if (in_valid_i && in_ready_o) begin
-      in_valid_q <= 1'b1;
-    end else if (issue || token_take) begin
-      in_valid_q <= 1'b0;
-    end
-  end
+  assign a_last = a_valid_q && (a_stage_q == AT_LAST);
+  assign credit_ok = (32'(out_count) + 32'(a_valid_q) + 32'(b_valid_q)) < OUT_DEPTH;
+  assign in_ready_o = (mode_q == MODE_RUN) && (!a_valid_q || a_last) && credit_ok;
+  assign accept = in_valid_i && in_ready_o;
+  assign token_take = accept && in_i.desc.token;
+  assign frame_take = accept && !in_i.desc.token;
+  assign in_active = in_i.stream.handle_valid && !in_i.stream.drop &&
+      !in_i.desc.cpu_directed && (32'(in_i.stream.handle) < HANDLES);
 
   // the token leaves unchanged when the commit is done
   cdesc_t token_q;
 
   always_ff @(posedge clk) begin
-    if (in_valid_i && in_ready_o) begin
-      in_q <= in_i;
-    end
     if (token_take) begin
-      token_q <= in_q;
+      token_q <= in_i;
     end
   end
 
   // ===========================================================================
-  // Descriptor registers, moved once per interval
+  // Stage a: map, state reads and the recovery lanes
   // ===========================================================================
 
-  // Stage a holds a descriptor from its issue to its recovery use, stage b
-  // from there to its output, so every frame is stored once per stage.
-  logic a_valid_q;
-  logic a_active_q;
   cdesc_t a_desc_q;
   frer_map_t a_map_q;
-  logic b_valid_q;
-  logic b_active_q;
-  cdesc_t b_desc_q;
-  // the recovery fields of stage b are not read again
-  /* verilator lint_off UNUSEDSIGNAL */
-  frer_map_t b_map_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SDR_SEQ_W-1:0] a_gen_q;
   logic [MAP_W-1:0] map_rdata;
   logic [SDR_SEQ_W-1:0] gen_rdata;
-  logic [1:0][WORD_W-1:0] bank_rdata;
-  logic a_merged;
-
-  // A tagged frame whose two steps name one function runs as one operation.
-  // A tagless frame changes no state, so both lanes run and count it.
-  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy) &&
-      a_desc_q.desc.rtag;
+  frer_func_t bank_a;
+  frer_func_t bank_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid_q  <= 1'b0;
       a_active_q <= 1'b0;
-      b_valid_q  <= 1'b0;
-      b_active_q <= 1'b0;
-    end else if (phase_q == PH_ISSUE) begin
-      a_valid_q  <= issue;
-      a_active_q <= issue && in_active;
-      b_valid_q  <= a_valid_q;
-      b_active_q <= a_active_q;
+      a_stage_q  <= AT_MAP;
+    end else if (frame_take) begin
+      a_valid_q  <= 1'b1;
+      a_active_q <= in_active;
+      a_stage_q  <= AT_MAP;
+    end else if (a_last) begin
+      a_valid_q <= 1'b0;
+    end else if (a_valid_q) begin
+      a_stage_q <= a_stage_q + 2'd1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ISSUE) begin
-      if (issue) begin
-        a_desc_q <= in_q;
-      end
-      b_desc_q <= a_desc_q;
-      b_map_q  <= a_map_q;
-    end
-    if (phase_q == PH_GEN_HOST) begin
-      a_map_q <= a_active_q ? frer_map_t'(map_rdata) : '0;
+    if (frame_take) begin
+      a_desc_q <= in_i;
     end
   end
+
+  // map entry, in the cycle after the read
+  logic map_cycle;
+  frer_map_t map_word;
+  logic map_merged;
+  logic read_ind;
+  logic read_rcvy;
+  logic read_gen;
+
+  assign map_cycle = a_valid_q && a_active_q && (a_stage_q == AT_MAP);
+  assign map_word = map_cycle ? frer_map_t'(map_rdata) : '0;
+
+  // A tagged frame whose two steps name one function runs as one operation.
+  // A tagless frame changes no state, so both lanes run and count it.
+  assign map_merged = map_word.ind_en && map_word.rcvy_en && (map_word.ind == map_word.rcvy) &&
+      a_desc_q.desc.rtag;
+  assign read_ind = map_word.ind_en;
+  assign read_rcvy = map_word.rcvy_en && !map_merged;
+  assign read_gen = map_word.gen_en;
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q && (a_stage_q == AT_MAP)) begin
+      a_map_q <= map_word;
+    end
+  end
+
+  logic a_merged;
+  logic a_ind;
+  logic a_rcvy;
+
+  assign a_merged = a_map_q.ind_en && a_map_q.rcvy_en && (a_map_q.ind == a_map_q.rcvy) &&
+      a_desc_q.desc.rtag;
+  assign a_ind = a_active_q && a_map_q.ind_en;
+  assign a_rcvy = a_active_q && a_map_q.rcvy_en && !a_merged;
 
   // ===========================================================================
   // Staging FIFO
@@ -252,13 +246,16 @@ module sdr_frer
   // Host reads
   // ===========================================================================
 
-  logic [FUNCS-1:0] fresh_q;
-  logic [FUNCS-1:0] expired_q;
   logic hrd_map;
   logic hrd_gen;
   logic hrd_func;
   logic [HANDLE_W-1:0] hrd_index;
   logic [FUNC_W-1:0] hrd_func_index;
+  logic map_take;
+  logic bank_free;
+  logic hrd_take;
+
+  assign map_take = frame_take && in_active;
 
   sdr_frer_host #(
       .CFG     (CFG),
@@ -269,7 +266,9 @@ module sdr_frer
       .rst_n          (rst_n),
       .init_done_i    (init_done_o),
       .open_i         ((mode_q == MODE_RUN) || (mode_q == MODE_DRAIN)),
-      .phase_i        (phase_q),
+      .map_free_i     (!map_take),
+      .gen_free_i     (!read_gen),
+      .func_free_i    (bank_free),
       .hrd_valid_i    (hrd_valid_i),
       .hrd_ready_o    (hrd_ready_o),
       .hrd_i          (hrd_i),
@@ -279,9 +278,9 @@ module sdr_frer
       .index_o        (hrd_index),
       .map_rdata_i    (frer_map_t'(map_rdata)),
       .gen_rdata_i    (gen_rdata),
-      .func_rdata_i   (frer_func_t'(bank_rdata[1])),
+      .func_rdata_i   (bank_b),
       .func_index_o   (hrd_func_index),
-      .func_take_i    (fresh_q[hrd_func_index] || expired_q[hrd_func_index]),
+      .func_take_i    (hrd_take),
       .hrd_rsp_valid_o(hrd_rsp_valid_o),
       .hrd_rsp_o      (hrd_rsp_o)
   );
@@ -325,7 +324,7 @@ module sdr_frer
       .gen_write_o  (cm_gen_write),
       .func_read_o  (cm_func_read),
       .func_write_o (cm_func_write),
-      .func_rdata_i (frer_func_t'(bank_rdata[0])),
+      .func_rdata_i (bank_a),
       .func_o       (cm_word),
       .ms_i         (ms_q),
       .scan_o       (cm_scan)
@@ -343,13 +342,13 @@ module sdr_frer
   always_comb begin
     map_req   = 1'b0;
     map_we    = 1'b0;
-    map_addr  = in_q.stream.handle[HANDLE_W-1:0];
+    map_addr  = in_i.stream.handle[HANDLE_W-1:0];
     map_wdata = '0;
     if (mode_q == MODE_INIT) begin
       map_req  = 1'b1;
       map_we   = 1'b1;
       map_addr = init_index_q;
-    end else if (issue && in_active) begin
+    end else if (map_take) begin
       map_req = 1'b1;
     end else if (hrd_map) begin
       map_req  = 1'b1;
@@ -379,23 +378,30 @@ module sdr_frer
   // Sequence generators
   // ===========================================================================
 
+  // A number given in the cycle of the next descriptor's read is forwarded
+  // from the write.
   logic gen_re;
   logic [GEN_W-1:0] gen_raddr;
   logic gen_we;
   logic [GEN_W-1:0] gen_waddr;
   logic [SDR_SEQ_W-1:0] gen_wdata;
-  logic b_gen;
-  logic b_discard_q;
-  sdr_drop_e b_reason_q;
+  logic gen_fwd_q;
+  logic [SDR_SEQ_W-1:0] gen_fwd_data_q;
+  logic b_active_q;
+  // the enables of stage b are carried in b_ind_q and b_rcvy_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  frer_map_t b_map_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SDR_SEQ_W-1:0] b_gen_q;
+  logic b_discard;
 
-  assign b_gen = b_active_q && b_map_q.gen_en;
-  assign gen_re = (b_gen && (phase_q == PH_SCAN)) || hrd_gen;
-  assign gen_raddr = hrd_gen ? hrd_index[GEN_W-1:0] : b_map_q.gen;
+  assign gen_re = read_gen || hrd_gen;
+  assign gen_raddr = read_gen ? map_word.gen : hrd_index[GEN_W-1:0];
 
   always_comb begin
     gen_we    = 1'b0;
     gen_waddr = b_map_q.gen;
-    gen_wdata = gen_rdata + SDR_SEQ_W'(1);
+    gen_wdata = b_gen_q + SDR_SEQ_W'(1);
     if (mode_q == MODE_INIT) begin
       gen_we    = 1'b1;
       gen_waddr = init_index_q[GEN_W-1:0];
@@ -404,7 +410,7 @@ module sdr_frer
       gen_we    = 1'b1;
       gen_waddr = stage_head.index[GEN_W-1:0];
       gen_wdata = stage_head.data[SDR_SEQ_W-1:0];
-    end else if (b_gen && (phase_q == PH_ISSUE) && !b_discard_q) begin
+    end else if (b_valid_q && b_active_q && b_map_q.gen_en && !b_discard) begin
       gen_we = 1'b1;
     end
   end
@@ -422,388 +428,188 @@ module sdr_frer
       .rdata_o(gen_rdata)
   );
 
-  // ===========================================================================
-  // Recovery function banks
-  // ===========================================================================
-
-  // Both banks hold every function and take every write. Individual recovery
-  // and the scan read bank A, sequence recovery and host reads bank B, so two
-  // read-modify-writes per descriptor and the scan fit one-port RAMs.
-  logic [1:0] bank_req;
-  logic bank_we;
-  logic [1:0][FUNC_W-1:0] bank_addr;
-  logic [WORD_W-1:0] bank_wdata;
-  frer_func_t init_word;
-  logic [FUNC_W-1:0] scan_ptr_q;
-  logic scan_go;
-  // ages 0, 1 and the last are placeholders that keep indices equal to ages
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t [AGES-1:0] ind_op;
-  op_t [AGES-1:0] rcvy_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  frer_func_t ind_result;
-  frer_func_t rcvy_result;
-
-  always_comb begin
-    init_word = '0;
-    init_word.take_any = 1'b1;
-    init_word.seen = '1;
-  end
-
-  assign scan_go = (mode_q == MODE_RUN) && (phase_q == PH_SCAN);
-
-  always_comb begin
-    bank_req   = '0;
-    bank_we    = 1'b0;
-    bank_addr  = '0;
-    bank_wdata = '0;
-    if (mode_q == MODE_INIT) begin
-      bank_req   = {2{!init_index_q[HANDLE_W-1]}};
-      bank_we    = 1'b1;
-      bank_addr  = {2{init_index_q[FUNC_W-1:0]}};
-      bank_wdata = init_word;
-    end else if (cm_func_read) begin
-      bank_req[0]  = 1'b1;
-      bank_addr[0] = stage_head.index[FUNC_W-1:0];
-    end else if (cm_func_write) begin
-      bank_req   = 2'b11;
-      bank_we    = 1'b1;
-      bank_addr  = {2{stage_head.index[FUNC_W-1:0]}};
-      bank_wdata = cm_word;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_fwd_q <= 1'b0;
     end else begin
-      unique case (phase_q)
-        PH_ISSUE: begin
-          bank_req   = {2{ind_op[6].valid}};
-          bank_we    = 1'b1;
-          bank_addr  = {2{ind_op[6].func}};
-          bank_wdata = ind_result;
-        end
-        PH_GEN_HOST: begin
-          bank_req   = {2{rcvy_op[7].valid && !rcvy_op[7].cancel}};
-          bank_we    = 1'b1;
-          bank_addr  = {2{rcvy_op[7].func}};
-          bank_wdata = rcvy_result;
-        end
-        PH_READ: begin
-          bank_req[0]  = a_active_q && a_map_q.ind_en;
-          bank_addr[0] = a_map_q.ind;
-          bank_req[1]  = a_active_q && a_map_q.rcvy_en && !a_merged;
-          bank_addr[1] = a_map_q.rcvy;
-        end
-        default: begin
-          bank_req[0]  = scan_go;
-          bank_addr[0] = scan_ptr_q;
-          bank_req[1]  = hrd_func;
-          bank_addr[1] = hrd_index[FUNC_W-1:0];
-        end
-      endcase
+      gen_fwd_q <= read_gen && gen_we && (gen_waddr == gen_raddr);
     end
   end
-
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    sdr_ram_sp #(
-        .WIDTH       (WORD_W),
-        .DEPTH       (FUNCS),
-        .READ_LATENCY(1)
-    ) u_bank (
-        .clk    (clk),
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // ===========================================================================
-  // Scan RAM
-  // ===========================================================================
-
-  logic scan_req;
-  logic scan_we;
-  logic [FUNC_W-1:0] scan_addr;
-  logic [SCAN_W-1:0] scan_wdata;
-  logic [SCAN_W-1:0] scan_rdata;
-  logic latent_valid;
-  logic latent_error;
-  logic [FUNC_W-1:0] latent_func;
-  frer_scan_t latent_word;
-
-  always_comb begin
-    scan_req   = 1'b0;
-    scan_we    = 1'b0;
-    scan_addr  = scan_ptr_q;
-    scan_wdata = '0;
-    if (mode_q == MODE_INIT) begin
-      scan_req  = !init_index_q[HANDLE_W-1];
-      scan_we   = 1'b1;
-      scan_addr = init_index_q[FUNC_W-1:0];
-    end else if (cm_func_write) begin
-      scan_req   = 1'b1;
-      scan_we    = 1'b1;
-      scan_addr  = stage_head.index[FUNC_W-1:0];
-      scan_wdata = cm_scan;
-    end else if (latent_valid) begin
-      scan_req   = 1'b1;
-      scan_we    = 1'b1;
-      scan_addr  = latent_func;
-      scan_wdata = latent_word;
-    end else if (scan_go) begin
-      scan_req = 1'b1;
-    end
-  end
-
-  sdr_ram_sp #(
-      .WIDTH       (SCAN_W),
-      .DEPTH       (FUNCS),
-      .READ_LATENCY(1)
-  ) u_scan_ram (
-      .clk    (clk),
-      .req_i  (scan_req),
-      .we_i   (scan_we),
-      .addr_i (scan_addr),
-      .wdata_i(scan_wdata),
-      .rdata_o(scan_rdata)
-  );
-
-  // ===========================================================================
-  // Recovery lanes
-  // ===========================================================================
-
-  frer_func_t ind_ram_q;
-  frer_func_t rcvy_ram_q;
-  frer_func_t ind_word;
-  frer_func_t rcvy_word;
-  logic ind_use;
-  logic rcvy_use;
-  logic ind_pass;
-  logic ind_rogue;
-  logic ind_consumed;
-  logic rcvy_pass;
-  logic rcvy_rogue;
-  logic rcvy_consumed;
-  logic [7:0] ind_incr;
-  logic [7:0] rcvy_incr;
-  logic [FRER_LOST_W-1:0] ind_lost;
-  logic [FRER_LOST_W-1:0] rcvy_lost;
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_SCAN) begin
-      ind_ram_q  <= frer_func_t'(bank_rdata[0]);
-      rcvy_ram_q <= frer_func_t'(bank_rdata[1]);
+    gen_fwd_data_q <= gen_wdata;
+    if (a_valid_q && (a_stage_q == AT_USE)) begin
+      a_gen_q <= gen_fwd_q ? gen_fwd_data_q : gen_rdata;
     end
   end
 
-  assign ind_use  = (phase_q == PH_ISSUE) && a_active_q && a_map_q.ind_en;
-  assign rcvy_use = (phase_q == PH_ISSUE) && a_active_q && a_map_q.rcvy_en && !a_merged;
+  // ===========================================================================
+  // Stage b: verdict and the writes owed
+  // ===========================================================================
 
-  // Forward the results of the descriptor one interval ahead, which writes
-  // in this cycle and the next, after these words were read.
-  always_comb begin
-    ind_word  = ind_ram_q;
-    rcvy_word = rcvy_ram_q;
-    if (ind_op[6].valid && ind_op[6].func == a_map_q.ind) begin
-      ind_word = ind_result;
-    end
-    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.ind) begin
-      ind_word = rcvy_result;
-    end
-    if (ind_op[6].valid && ind_op[6].func == a_map_q.rcvy) begin
-      rcvy_word = ind_result;
-    end
-    if (rcvy_op[6].valid && !rcvy_op[6].cancel && rcvy_op[6].func == a_map_q.rcvy) begin
-      rcvy_word = rcvy_result;
-    end
-  end
-
-  sdr_frer_lane u_ind (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .use_i      (ind_use),
-      .word_i     (ind_word),
-      .tagged_i   (a_desc_q.desc.rtag),
-      .seq_i      (a_desc_q.desc.rtag_seq),
-      .mono_i     (a_desc_q.desc.rx_mono),
-      .take_flag_i(fresh_q[a_map_q.ind] || expired_q[a_map_q.ind]),
-      .merged_i   (a_merged),
-      .done_o     (),
-      .result_o   (ind_result),
-      .pass_o     (ind_pass),
-      .dup_o      (),
-      .rogue_o    (ind_rogue),
-      .consumed_o (ind_consumed),
-      .incr_o     (ind_incr),
-      .lost_o     (ind_lost)
-  );
-
-  sdr_frer_lane u_rcvy (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .use_i      (rcvy_use),
-      .word_i     (rcvy_word),
-      .tagged_i   (a_desc_q.desc.rtag),
-      .seq_i      (a_desc_q.desc.rtag_seq),
-      .mono_i     (a_desc_q.desc.rx_mono),
-      .take_flag_i(fresh_q[a_map_q.rcvy] || expired_q[a_map_q.rcvy]),
-      .merged_i   (1'b0),
-      .done_o     (),
-      .result_o   (rcvy_result),
-      .pass_o     (rcvy_pass),
-      .dup_o      (),
-      .rogue_o    (rcvy_rogue),
-      .consumed_o (rcvy_consumed),
-      .incr_o     (rcvy_incr),
-      .lost_o     (rcvy_lost)
-  );
-
-  // operations by age, counted from the state read
-  logic rcvy_cancel;
-
-  assign rcvy_cancel = ind_op[5].valid && !ind_pass;
-
-  // age 2 is the use cycle itself, older ages are registers
-  op_t [AGES-1:3] ind_age_q;
-  op_t [AGES-1:3] rcvy_age_q;
-
-  localparam op_t NO_OP = '0;
-
-  assign ind_op = {
-    ind_age_q, op_t'{valid: ind_use, func: a_map_q.ind, cancel: 1'b0}, NO_OP, NO_OP
-  };
-  assign rcvy_op = {
-    rcvy_age_q, op_t'{valid: rcvy_use, func: a_map_q.rcvy, cancel: 1'b0}, NO_OP, NO_OP
-  };
+  cdesc_t b_desc_q;
+  logic b_ind_q;
+  logic b_rcvy_q;
+  sdr_drop_e b_reason;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ind_age_q  <= '0;
-      rcvy_age_q <= '0;
+      b_valid_q  <= 1'b0;
+      b_active_q <= 1'b0;
+      b_ind_q    <= 1'b0;
+      b_rcvy_q   <= 1'b0;
     end else begin
-      ind_age_q <= ind_op[AGES-2:2];
-      rcvy_age_q <= rcvy_op[AGES-2:2];
-      rcvy_age_q[6].cancel <= rcvy_op[5].cancel || rcvy_cancel;
+      b_valid_q <= a_last;
+      if (a_last) begin
+        b_active_q <= a_active_q;
+        b_ind_q    <= a_ind;
+        b_rcvy_q   <= a_rcvy;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (a_last) begin
+      b_desc_q <= a_desc_q;
+      b_map_q  <= a_map_q;
+      b_gen_q  <= a_gen_q;
+    end
+  end
+
+  // ===========================================================================
+  // Recovery state
+  // ===========================================================================
+
+  logic [FUNC_W-1:0] scan_func;
+  logic [FUNC_W-1:0] scan_watch;
+  logic scan_read;
+  logic scan_touch;
+  logic ind_owed;
+  logic rcvy_owed;
+  logic [FUNC_W-1:0] ind_owed_func;
+  logic [FUNC_W-1:0] rcvy_owed_func;
+  logic [FUNC_W-1:0] decide_func;
+  logic decide_take;
+  logic expire;
+  sdr_stat_evt_t ind_stat;
+  sdr_stat_evt_t rcvy_stat;
+
+  sdr_frer_state #(
+      .CFG(CFG)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_i          ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
+      .init_index_i    (init_index_q[FUNC_W-1:0]),
+      .cm_read_i       (cm_func_read),
+      .cm_write_i      (cm_func_write),
+      .cm_index_i      (stage_head.index[FUNC_W-1:0]),
+      .cm_word_i       (cm_word),
+      .cm_fresh_i      (cm_fresh),
+      .mapped_i        (mapped),
+      .commit_i        (mode_q == MODE_COMMIT),
+      .read_ind_i      (read_ind),
+      .read_rcvy_i     (read_rcvy),
+      .read_ind_func_i (map_word.ind),
+      .read_rcvy_func_i(map_word.rcvy),
+      .use_i           (a_valid_q && (a_stage_q == AT_USE)),
+      .last_i          (a_last),
+      .ind_i           (a_ind),
+      .rcvy_i          (a_rcvy),
+      .ind_func_i      (a_map_q.ind),
+      .rcvy_func_i     (a_map_q.rcvy),
+      .merged_i        (a_merged),
+      .tagged_i        (a_desc_q.desc.rtag),
+      .seq_i           (a_desc_q.desc.rtag_seq),
+      .mono_i          (a_desc_q.desc.rx_mono),
+      .b_valid_i       (b_valid_q),
+      .b_ind_i         (b_ind_q),
+      .b_rcvy_i        (b_rcvy_q),
+      .b_ind_func_i    (b_map_q.ind),
+      .b_rcvy_func_i   (b_map_q.rcvy),
+      .discard_o       (b_discard),
+      .reason_o        (b_reason),
+      .ind_stat_o      (ind_stat),
+      .rcvy_stat_o     (rcvy_stat),
+      .free_o          (bank_free),
+      .scan_read_i     (scan_read),
+      .scan_func_i     (scan_func),
+      .host_read_i     (hrd_func),
+      .host_func_i     (hrd_index[FUNC_W-1:0]),
+      .bank_a_o        (bank_a),
+      .bank_b_o        (bank_b),
+      .ind_owed_o      (ind_owed),
+      .ind_owed_func_o (ind_owed_func),
+      .rcvy_owed_o     (rcvy_owed),
+      .rcvy_owed_func_o(rcvy_owed_func),
+      .expire_i        (expire),
+      .expire_func_i   (decide_func),
+      .take_a_func_i   (decide_func),
+      .take_a_o        (decide_take),
+      .take_b_func_i   (hrd_func_index),
+      .take_b_o        (hrd_take)
+  );
 
   // ===========================================================================
   // Scan
   // ===========================================================================
 
-  logic scan_data_q;
+  logic scan_room;
   logic scan_busy;
-  logic scan_busy_q;
-  logic [FUNC_W-1:0] scan_func_q;
-  logic [FUNC_W-1:0] decide_func;
-  logic expire;
-  logic scan_busy_out;
+  sdr_stat_evt_t scan_stat;
 
-  // frame operations that read before the scan and write after it
-  assign scan_busy = (a_active_q && a_map_q.ind_en && a_map_q.ind == scan_ptr_q) ||
-      (a_active_q && a_map_q.rcvy_en && a_map_q.rcvy == scan_ptr_q) ||
-      (ind_op[5].valid && ind_op[5].func == scan_ptr_q) ||
-      (rcvy_op[5].valid && rcvy_op[5].func == scan_ptr_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_data_q <= 1'b0;
-      scan_ptr_q  <= '0;
-    end else begin
-      scan_data_q <= scan_go;
-      if (scan_go) begin
-        scan_ptr_q <= scan_ptr_q + FUNC_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_go) begin
-      scan_busy_q <= scan_busy;
-      scan_func_q <= scan_ptr_q;
-    end
-  end
+  // frame operations on the watched function, from a map read to the last
+  // write
+  assign scan_touch = (read_ind && map_word.ind == scan_watch) ||
+      (read_rcvy && map_word.rcvy == scan_watch) ||
+      (a_valid_q && (a_stage_q != AT_MAP) && a_ind && a_map_q.ind == scan_watch) ||
+      (a_valid_q && (a_stage_q != AT_MAP) && a_rcvy && a_map_q.rcvy == scan_watch) ||
+      (ind_owed && ind_owed_func == scan_watch) || (rcvy_owed && rcvy_owed_func == scan_watch);
 
   sdr_frer_scan u_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .data_valid_i  (scan_data_q),
-      .func_i        (scan_func_q),
-      .busy_i        (scan_busy_q),
-      .word_i        (frer_func_t'(bank_rdata[0])),
-      .scan_word_i   (frer_scan_t'(scan_rdata)),
-      .mono_i        (now_i.mono),
-      .ms_o          (ms_q),
-      .decide_func_o (decide_func),
-      .decide_take_i (fresh_q[decide_func] || expired_q[decide_func]),
-      .expire_o      (expire),
-      .latent_valid_o(latent_valid),
-      .latent_error_o(latent_error),
-      .latent_func_o (latent_func),
-      .latent_word_o (latent_word),
-      .busy_o        (scan_busy_out)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_i        (mode_q == MODE_RUN),
+      .init_i       ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
+      .init_index_i (init_index_q[FUNC_W-1:0]),
+      .cm_write_i   (cm_func_write),
+      .cm_index_i   (stage_head.index[FUNC_W-1:0]),
+      .cm_scan_i    (cm_scan),
+      .free_i       (bank_free),
+      .room_i       (scan_room),
+      .read_o       (scan_read),
+      .func_o       (scan_func),
+      .word_i       (bank_a),
+      .watch_o      (scan_watch),
+      .touch_i      (scan_touch),
+      .mono_i       (now_i.mono),
+      .ms_o         (ms_q),
+      .decide_func_o(decide_func),
+      .decide_take_i(decide_take),
+      .expire_o     (expire),
+      .stat_o       (scan_stat),
+      .busy_o       (scan_busy)
   );
 
   // ===========================================================================
-  // Take-any flags
-  // ===========================================================================
-
-  // A frame that took any number clears the flags one cycle after its
-  // result, still ahead of the next descriptor's use.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q   <= '1;
-      expired_q <= '0;
-    end else begin
-      if (cm_fresh) begin
-        fresh_q <= fresh_q | ~mapped;
-      end
-      if (ind_op[5].valid && ind_consumed) begin
-        fresh_q[ind_op[5].func]   <= 1'b0;
-        expired_q[ind_op[5].func] <= 1'b0;
-      end
-      if (rcvy_op[5].valid && !rcvy_cancel && rcvy_consumed) begin
-        fresh_q[rcvy_op[5].func]   <= 1'b0;
-        expired_q[rcvy_op[5].func] <= 1'b0;
-      end
-      if (expire) begin
-        expired_q[decide_func] <= 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Verdict, tag action and output
+  // Output
   // ===========================================================================
 
   logic   out_push;
   logic   out_ready;
   cdesc_t out_data;
 
-  // verdict of the descriptor in stage b, when its lanes finish
-  always_ff @(posedge clk) begin
-    if (phase_q == PH_SCAN) begin
-      b_discard_q <= 1'b0;
-      b_reason_q  <= SDR_DROP_NONE;
-      if (ind_op[5].valid && !ind_pass) begin
-        b_discard_q <= 1'b1;
-        b_reason_q  <= ind_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-      end else if (rcvy_op[5].valid && !rcvy_pass) begin
-        b_discard_q <= 1'b1;
-        b_reason_q  <= rcvy_rogue ? SDR_DROP_FRER_ROGUE : SDR_DROP_FRER_DUP;
-      end
-    end
-  end
-
   always_comb begin
     out_data = b_desc_q;
     if (commit_end) begin
       out_data = token_q;
     end else if (b_active_q) begin
-      if (b_discard_q) begin
+      if (b_discard) begin
         out_data.stream.drop = 1'b1;
-        out_data.stream.drop_reason = b_reason_q;
+        out_data.stream.drop_reason = b_reason;
       end else begin
         if (b_map_q.gen_en) begin
-          out_data.stream.seq = gen_rdata;
+          out_data.stream.seq = b_gen_q;
           out_data.stream.rtag_push = !b_desc_q.desc.rtag;
           out_data.stream.rtag_rewrite = b_desc_q.desc.rtag;
         end else if (b_map_q.pop && b_desc_q.desc.rtag) begin
@@ -817,15 +623,7 @@ module sdr_frer
     end
   end
 
-  assign out_push = (b_valid_q && (phase_q == PH_ISSUE)) || commit_end;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + 2'(issue) - 2'(b_valid_q && (phase_q == PH_ISSUE));
-    end
-  end
+  assign out_push = b_valid_q || commit_end;
 
   sdr_fifo #(
       .T    (cdesc_t),
@@ -849,73 +647,32 @@ module sdr_frer
       cnt_o <= '0;
     end else begin
       cnt_o <= '{
-          valid: b_valid_q && b_active_q && b_discard_q && (phase_q == PH_ISSUE),
+          valid: b_valid_q && b_active_q && b_discard,
           kind: SDR_EVT_DROP,
-          drop: b_reason_q,
+          drop: b_reason,
           port: b_desc_q.desc.src_port,
           bytes: b_desc_q.desc.len
       };
     end
   end
 
-  assign pipe_busy = a_valid_q || b_valid_q || (ind_age_q != '0) || (rcvy_age_q != '0) ||
-      scan_data_q || scan_busy_out;
+  assign pipe_busy = a_valid_q || b_valid_q || ind_owed || rcvy_owed || scan_read || scan_busy;
 
   // ===========================================================================
   // Recovery statistics
   // ===========================================================================
 
-  // Each source makes at most one event per interval and has its own phase
-  // on the output, so no event waits longer than four cycles.
-  sdr_stat_evt_t ev_ind_q;
-  sdr_stat_evt_t ev_rcvy_q;
-  sdr_stat_evt_t ev_reset_q;
-  sdr_stat_evt_t ev_latent_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_ind_q    <= '0;
-      ev_rcvy_q   <= '0;
-      ev_reset_q  <= '0;
-      ev_latent_q <= '0;
-      rf_stat_o   <= '0;
-    end else begin
-      if (phase_q == PH_SCAN) begin
-        ev_ind_q <= '{
-            valid: ind_op[5].valid && (ind_incr != '0),
-            index: SDR_HANDLE_W'(ind_op[5].func),
-            incr: ind_incr,
-            lost: ind_lost
-        };
-        ev_rcvy_q <= '{
-            valid: rcvy_op[5].valid && !rcvy_cancel && (rcvy_incr != '0),
-            index: SDR_HANDLE_W'(rcvy_op[5].func),
-            incr: rcvy_incr,
-            lost: rcvy_lost
-        };
-        ev_reset_q <= '{
-            valid: expire,
-            index: SDR_HANDLE_W'(decide_func),
-            incr: 8'(1 << SDR_RF_RESETS),
-            lost: '0
-        };
-      end
-      if (phase_q == PH_ISSUE) begin
-        ev_latent_q <= '{
-            valid: latent_valid && latent_error,
-            index: SDR_HANDLE_W'(latent_func),
-            incr: 8'(1 << SDR_RF_LATENT_ERRORS),
-            lost: '0
-        };
-      end
-      unique case (phase_q)
-        PH_ISSUE:    rf_stat_o <= ev_ind_q;
-        PH_GEN_HOST: rf_stat_o <= ev_rcvy_q;
-        PH_READ:     rf_stat_o <= ev_reset_q;
-        default:     rf_stat_o <= ev_latent_q;
-      endcase
-    end
-  end
+  sdr_frer_stat #(
+      .DEPTH(STAT_DEPTH)
+  ) u_stat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ind_i      (ind_stat),
+      .rcvy_i     (rcvy_stat),
+      .scan_i     (scan_stat),
+      .scan_room_o(scan_room),
+      .stat_o     (rf_stat_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -926,9 +683,13 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
   else $error("sdr_frer: output FIFO overflow");
 
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= 2'd2)
-  else $error("sdr_frer: more than two descriptors in flight");
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> ##5 b_valid_q)
+  else $error("sdr_frer: descriptor not at the output five cycles after it was taken");
+
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_take |=> !accept [* 3])
+  else $error("sdr_frer: descriptors closer than four cycles");
 
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -941,18 +702,18 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_COMMIT) |-> !pipe_busy)
   else $error("sdr_frer: frame or scan in flight during a commit");
 
+  a_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_end |-> !b_valid_q)
+  else $error("sdr_frer: token and frame at the output together");
+
   a_no_stage_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
   else $error("sdr_frer: staged entry applied outside a commit");
 
   a_gen_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_we && (mode_q == MODE_RUN || mode_q == MODE_DRAIN) |-> phase_q == PH_ISSUE)
-  else $error("sdr_frer: generator written outside its slot");
-
-  a_stat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) expire |-> phase_q == PH_SCAN)
-  else $error("sdr_frer: scan decision out of its phase");
+      cm_gen_write |-> !(b_valid_q && b_active_q && b_map_q.gen_en))
+  else $error("sdr_frer: generator written by a commit and a frame together");
 
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
