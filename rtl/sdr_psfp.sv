@@ -60,16 +60,12 @@ module sdr_psfp
   localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned STAGE_DEPTH = CFG.stage_psfp + 1;
 
-  // result stage and the stages that meet the gate and meter results
-  localparam int unsigned ST_CHECK = 2;
-  localparam int unsigned ST_GATE = 6;
-  localparam int unsigned ST_DONE = 14;
+  // A frame is issued in stage 0, where the filter is read. The gate and the
+  // meter are read in stage 1 and give their verdicts in stages 4 and 7.
+  localparam int unsigned ST_CHECK = 1;
+  localparam int unsigned ST_GATE = 4;
+  localparam int unsigned ST_DONE = 7;
   localparam int unsigned DEPTH = ST_DONE;
-
-  // RAM slots within each descriptor interval of four cycles
-  localparam logic [1:0] PH_FILTER = 2'd0;
-  localparam logic [1:0] PH_HOST_FILTER = 2'd2;
-  localparam logic [1:0] PH_HOST_METER = 2'd0;
 
   typedef enum logic [1:0] {
     MODE_INIT,
@@ -125,11 +121,10 @@ module sdr_psfp
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Mode and slot phase
+  // Mode
   // ===========================================================================
 
   mode_e mode_q;
-  logic [1:0] phase_q;
   logic [FILTER_W-1:0] init_index_q;
   logic init_sweep_q;
   logic meter_init_done;
@@ -142,11 +137,9 @@ module sdr_psfp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q       <= MODE_INIT;
-      phase_q      <= '0;
       init_index_q <= '0;
       init_sweep_q <= 1'b1;
     end else begin
-      phase_q <= phase_q + 2'd1;
       unique case (mode_q)
         MODE_INIT: begin
           if (init_sweep_q) begin
@@ -185,9 +178,11 @@ module sdr_psfp
   // ===========================================================================
 
   // The descriptor waits in the output FIFO while its verdict is formed, so
-  // only the verdict runs through the stages.
-  logic in_valid_q;
-  desc_t in_q;
+  // only the verdict runs through the stages. A frame is issued in the cycle
+  // it is accepted, and the filter RAM is read with its handle at once.
+  logic [DEPTH-1:0] stage_q;
+  logic hrd_filter_go;
+  desc_t token_q;
   logic issue;
   logic desc_push;
   desc_t desc_push_data;
@@ -200,31 +195,24 @@ module sdr_psfp
   logic verdict_valid;
   verdict_t verdict_head;
   logic out_pop;
+  logic in_take;
 
-  assign in_ready_o = init_done_o && !in_valid_q;
-  assign issue = (mode_q == MODE_RUN) && (phase_q == PH_FILTER) && in_valid_q && !in_q.desc.token &&
-      desc_ready;
-  assign token_go = (mode_q == MODE_RUN) && (phase_q == PH_FILTER) && in_valid_q && in_q.desc.token;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else if (in_valid_i && in_ready_o) begin
-      in_valid_q <= 1'b1;
-    end else if (issue || commit_end) begin
-      in_valid_q <= 1'b0;
-    end
-  end
+  // one descriptor every four cycles, and none while a host read takes the
+  // filter RAM
+  assign in_ready_o = (mode_q == MODE_RUN) && (stage_q[2:0] == '0) && desc_ready && !hrd_filter_go;
+  assign in_take = in_valid_i && in_ready_o;
+  assign issue = in_take && !in_i.desc.token;
+  assign token_go = in_take && in_i.desc.token;
 
   always_ff @(posedge clk) begin
-    if (in_valid_i && in_ready_o) begin
-      in_q <= in_i;
+    if (token_go) begin
+      token_q <= in_i;
     end
   end
 
-  // the token waits in in_q until the commit has been applied
+  // the token waits until the commit has been applied
   assign desc_push = issue || commit_end;
-  assign desc_push_data = in_q;
+  assign desc_push_data = commit_end ? token_q : in_i;
 
   sdr_fifo #(
       .T    (desc_t),
@@ -320,7 +308,6 @@ module sdr_psfp
   logic hrd_valid_q;
   logic hrd_meter_q;
   logic [FILTER_W-1:0] hrd_index_q;
-  logic hrd_filter_go;
   logic hrd_meter_go;
   logic hrd_filter_q;
   logic [SDR_TBL_DATA_W-1:0] hrd_meter_data;
@@ -329,9 +316,10 @@ module sdr_psfp
   rd_rsp_t rsp_q;
 
   assign hrd_ready_o = init_done_o && !hrd_valid_q;
-  assign hrd_filter_go = hrd_valid_q && !hrd_meter_q && (phase_q == PH_HOST_FILTER) &&
-      (mode_q == MODE_RUN || mode_q == MODE_DRAIN);
-  assign hrd_meter_go = hrd_valid_q && hrd_meter_q && (phase_q == PH_HOST_METER) &&
+  // a filter read holds the descriptor input for a cycle, a meter read waits
+  // while a frame reads the meter configuration
+  assign hrd_filter_go = hrd_valid_q && !hrd_meter_q && (mode_q == MODE_RUN || mode_q == MODE_DRAIN);
+  assign hrd_meter_go = hrd_valid_q && hrd_meter_q && !stage_q[0] &&
       (mode_q == MODE_RUN || mode_q == MODE_DRAIN);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,7 +366,7 @@ module sdr_psfp
   always_comb begin
     flt_req   = 1'b0;
     flt_we    = 1'b0;
-    flt_addr  = in_q.stream.handle[FILTER_W-1:0];
+    flt_addr  = in_i.stream.handle[FILTER_W-1:0];
     flt_wdata = filter_of(stage_head.data);
     if (mode_q == MODE_INIT) begin
       flt_req   = init_sweep_q;
@@ -393,7 +381,7 @@ module sdr_psfp
       flt_req  = 1'b1;
       flt_addr = hrd_index_q;
     end else if (issue) begin
-      flt_req = in_q.stream.handle_valid && !in_q.desc.cpu_directed && !in_q.stream.drop;
+      flt_req = in_i.stream.handle_valid && !in_i.desc.cpu_directed && !in_i.stream.drop;
     end
   end
 
@@ -450,17 +438,14 @@ module sdr_psfp
   // ===========================================================================
 
   // stage_q[s - 1] marks a frame in stage s, whose context is ctx_q[s]
-  logic [DEPTH-1:0] stage_q;
   ctx_t ctx_q[1:ST_DONE];
   ctx_t ctx_issue;
-  filter_t filter2_q;
-  logic blocked2_q;
 
   assign ctx_issue = '{
-          check: in_q.stream.handle_valid && !in_q.desc.cpu_directed && !in_q.stream.drop,
-          handle: in_q.stream.handle[FILTER_W-1:0],
-          src_port: in_q.desc.src_port,
-          len: in_q.desc.len,
+          check: in_i.stream.handle_valid && !in_i.desc.cpu_directed && !in_i.stream.drop,
+          handle: in_i.stream.handle[FILTER_W-1:0],
+          src_port: in_i.desc.src_port,
+          len: in_i.desc.len,
           metered: 1'b0,
           drop: 1'b0,
           reason: SDR_DROP_NONE,
@@ -478,47 +463,41 @@ module sdr_psfp
 
   logic [SDR_TIME_W-1:0] sched1_q;
   logic [SDR_TIME_W-1:0] mono1_q;
-  logic [SDR_TIME_W-1:0] sched2_q;
-  logic [SDR_TIME_W-1:0] mono2_q;
 
   always_ff @(posedge clk) begin
-    sched1_q   <= in_q.desc.rx_sched;
-    mono1_q    <= in_q.desc.rx_mono;
-    sched2_q   <= sched1_q;
-    mono2_q    <= mono1_q;
-    filter2_q  <= flt_rdata;
-    blocked2_q <= blocked_q[ctx_q[1].handle];
+    sched1_q <= in_i.desc.rx_sched;
+    mono1_q  <= in_i.desc.rx_mono;
   end
 
-  // filter checks at stage 2
+  // filter checks at stage 1, straight from the filter RAM
   ctx_t ctx_check;
   logic filter_on;
   logic gate_req;
   logic meter_req;
 
-  assign filter_on = stage_q[ST_CHECK-1] && ctx_q[ST_CHECK].check && filter2_q.valid;
+  assign filter_on = stage_q[ST_CHECK-1] && ctx_q[ST_CHECK].check && flt_rdata.valid;
 
   always_comb begin
     ctx_check   = ctx_q[ST_CHECK];
     block_set   = 1'b0;
     block_index = ctx_q[ST_CHECK].handle;
     if (filter_on) begin
-      if (blocked2_q) begin
+      if (blocked_q[ctx_q[ST_CHECK].handle]) begin
         ctx_check.drop   = 1'b1;
         ctx_check.reason = SDR_DROP_BLOCKED;
-      end else if (filter2_q.max_sdu != '0 && ctx_q[ST_CHECK].len > filter2_q.max_sdu) begin
+      end else if (flt_rdata.max_sdu != '0 && ctx_q[ST_CHECK].len > flt_rdata.max_sdu) begin
         ctx_check.drop   = 1'b1;
         ctx_check.reason = SDR_DROP_MAX_SDU;
-        block_set        = filter2_q.block_oversize;
+        block_set        = flt_rdata.block_oversize;
       end
-      ctx_check.metered = filter2_q.meter_en;
+      ctx_check.metered = flt_rdata.meter_en;
     end
   end
 
-  assign gate_req  = filter_on && filter2_q.gate_en;
-  assign meter_req = filter_on && filter2_q.meter_en;
+  assign gate_req  = filter_on && flt_rdata.gate_en;
+  assign meter_req = filter_on && flt_rdata.meter_en;
 
-  // gate verdict at stage 6, where the meter learns whether it may update
+  // gate verdict at stage 4, where the meter learns whether it may update
   logic gate_valid;
   logic gate_closed;
   logic gate_realign;
@@ -581,9 +560,10 @@ module sdr_psfp
       .rst_n           (rst_n),
       .init_done_o     (gate_init_done),
       .now_i           (now_i),
+      .lk_slot_i       (stage_q[ST_CHECK-1]),
       .lk_i            (gate_req),
-      .lk_index_i      (filter2_q.gate),
-      .lk_sched_i      (sched2_q),
+      .lk_index_i      (flt_rdata.gate),
+      .lk_sched_i      (sched1_q),
       .lk_valid_o      (gate_valid),
       .lk_closed_o     (gate_closed),
       .lk_realign_o    (gate_realign),
@@ -610,8 +590,8 @@ module sdr_psfp
       .rst_n       (rst_n),
       .init_done_o (meter_init_done),
       .req_i       (meter_req),
-      .req_index_i (filter2_q.meter),
-      .req_mono_i  (mono2_q),
+      .req_index_i (flt_rdata.meter),
+      .req_mono_i  (mono1_q),
       .req_len_i   (ctx_q[ST_CHECK].len),
       .go_i        (meter_go),
       .res_valid_o (meter_valid),
@@ -692,6 +672,10 @@ module sdr_psfp
   assert property (@(posedge clk) disable iff (!rst_n) gate_valid |-> stage_q[ST_GATE-1])
   else $error("sdr_psfp: gate verdict outside its stage");
 
+  a_issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (stage_q[2:0] == '0))
+  else $error("sdr_psfp: descriptors issued closer than four cycles");
+
   a_desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
@@ -707,9 +691,7 @@ module sdr_psfp
   else $error("sdr_psfp: output changed while held");
 
   a_one_filter_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {filter_cw, hrd_filter_go, issue && flt_req}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({filter_cw, hrd_filter_go, issue}))
   else $error("sdr_psfp: two filter RAM accesses in one cycle");
 
   a_token_in_order :

@@ -15,7 +15,8 @@ module sdr_psfp_gate
     input  logic                              rst_n,
     output logic                              init_done_o,
     input  sdr_now_t                          now_i,
-    // frame lookup
+    // frame lookup, in a slot that the walker and host keep free
+    input  logic                              lk_slot_i,
     input  logic                              lk_i,
     input  logic            [     GATE_W-1:0] lk_index_i,
     input  logic            [ SDR_TIME_W-1:0] lk_sched_i,
@@ -168,7 +169,14 @@ module sdr_psfp_gate
     end
   end
 
-  assign stat_o = '{bad_bank: |(bad_q & written_q), realign: |stale_q, gate_change: |takeover};
+  // registered, because the takeover comes from the walker's state decode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_o <= '0;
+    end else begin
+      stat_o <= '{bad_bank: |(bad_q & written_q), realign: |stale_q, gate_change: |takeover};
+    end
+  end
 
   // ===========================================================================
   // RAMs: admin and oper parameters, lists, change times
@@ -423,7 +431,7 @@ module sdr_psfp_gate
   assign wk_op_gnt  = !h_op_req && !init_q;
   assign wk_lr_gnt  = !h_lr_req && !init_q;
   assign wk_tc_gnt  = !h_tc_req && !init_q;
-  assign wk_rec_gnt = !h_rec_req && !lk_i && rec_init_done;
+  assign wk_rec_gnt = !h_rec_req && !lk_slot_i && rec_init_done;
 
   sdr_psfp_gwalk #(
       .CFG(CFG)
@@ -548,8 +556,8 @@ module sdr_psfp_gate
         K_CHANGE_LO, K_CHANGE_HI: h_tc_req = 1'b1;
         K_ADMIN_LIST, K_OPER_LIST: h_lr_req = 1'b1;
         K_STATUS: begin
-          h_rec_req   = !lk_i;
-          h_issue_gnt = !lk_i;
+          h_rec_req   = !lk_slot_i;
+          h_issue_gnt = !lk_slot_i;
         end
         default: begin
         end
@@ -747,6 +755,10 @@ module sdr_psfp_gate
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_lookup_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_i |-> lk_slot_i)
+  else $error("sdr_psfp_gate: lookup outside its slot");
+
   a_one_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) ureg_rsp_valid_o |=> !ureg_rsp_valid_o)
   else $error("sdr_psfp_gate: two responses to one access");

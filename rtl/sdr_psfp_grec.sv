@@ -11,7 +11,7 @@ module sdr_psfp_grec
     input  logic                                                clk,
     input  logic                                                rst_n,
     output logic                                                init_done_o,
-    // frame lookup, verdict four cycles later
+    // frame lookup, verdict three cycles later
     input  logic                                                lk_i,
     input  logic                     [              GATE_W-1:0] lk_index_i,
     input  logic                     [          SDR_TIME_W-1:0] lk_sched_i,
@@ -100,56 +100,50 @@ module sdr_psfp_grec
   // Lookup
   // ===========================================================================
 
-  logic [2:0] lk_q;
+  logic [1:0] lk_q;
   logic [SDR_TIME_W-1:0] sched1_q;
-  grec_t rec2_q;
-  logic [SDR_TIME_W-1:0] sched2_q;
-  logic [EDGES-1:0] high_lt3_q;
-  logic [EDGES-1:0] high_eq3_q;
-  logic [EDGES-1:0] low_lt3_q;
+  logic [EDGES-1:0] high_lt2_q;
+  logic [EDGES-1:0] high_eq2_q;
+  logic [EDGES-1:0] low_lt2_q;
   logic stale1_q;
   logic stale2_q;
-  logic stale3_q;
-  gstate_t [2:0] state3_q;
-  logic [SDR_TIME_W-1:0] edge2[EDGES];
+  gstate_t [2:0] state2_q;
+  logic [SDR_TIME_W-1:0] edge1[EDGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_q <= '0;
     end else begin
-      lk_q <= {lk_q[1:0], lk_i};
+      lk_q <= {lk_q[0], lk_i};
     end
   end
 
-  assign edge2[0] = rec2_q.t_prev;
-  assign edge2[1] = rec2_q.t_cur;
-  assign edge2[2] = rec2_q.t_next;
-  assign edge2[3] = rec2_q.t_after;
+  assign edge1[0] = ram_rdata.t_prev;
+  assign edge1[1] = ram_rdata.t_cur;
+  assign edge1[2] = ram_rdata.t_next;
+  assign edge1[3] = ram_rdata.t_after;
 
   // each 64-bit compare is split into halves and joined a cycle later
   always_ff @(posedge clk) begin
     sched1_q <= lk_sched_i;
     stale1_q <= stale_i[lk_index_i];
-    stale2_q <= stale1_q;
-    sched2_q <= sched1_q;
-    rec2_q   <= ram_rdata;
     for (int e = 0; e < EDGES; e++) begin
-      high_lt3_q[e] <= sched2_q[SDR_TIME_W-1:HALF_W] < edge2[e][SDR_TIME_W-1:HALF_W];
-      high_eq3_q[e] <= sched2_q[SDR_TIME_W-1:HALF_W] == edge2[e][SDR_TIME_W-1:HALF_W];
-      low_lt3_q[e]  <= sched2_q[HALF_W-1:0] < edge2[e][HALF_W-1:0];
+      high_lt2_q[e] <= sched1_q[SDR_TIME_W-1:HALF_W] < edge1[e][SDR_TIME_W-1:HALF_W];
+      high_eq2_q[e] <= sched1_q[SDR_TIME_W-1:HALF_W] == edge1[e][SDR_TIME_W-1:HALF_W];
+      low_lt2_q[e]  <= sched1_q[HALF_W-1:0] < edge1[e][HALF_W-1:0];
     end
-    stale3_q <= rec2_q.stale || stale2_q;
-    state3_q <= {rec2_q.s_next, rec2_q.s_cur, rec2_q.s_prev};
+    stale2_q <= ram_rdata.stale || stale1_q;
+    state2_q <= {ram_rdata.s_next, ram_rdata.s_cur, ram_rdata.s_prev};
   end
 
   // the list entry of a state is only shown in GATE_STATUS
-  logic [EDGES-1:0] before3;
+  logic [EDGES-1:0] before2;
   /* verilator lint_off UNUSEDSIGNAL */
-  gstate_t state3;
+  gstate_t state2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign before3 = high_lt3_q | (high_eq3_q & low_lt3_q);
-  assign state3  = before3[1] ? state3_q[0] : before3[2] ? state3_q[1] : state3_q[2];
+  assign before2 = high_lt2_q | (high_eq2_q & low_lt2_q);
+  assign state2  = before2[1] ? state2_q[0] : before2[2] ? state2_q[1] : state2_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,11 +153,11 @@ module sdr_psfp_grec
       lk_ipv_valid_o <= 1'b0;
       lk_ipv_o       <= '0;
     end else begin
-      lk_valid_o     <= lk_q[2];
-      lk_realign_o   <= lk_q[2] && (stale3_q || before3[0] || !before3[3]);
-      lk_closed_o    <= lk_q[2] && !state3.open;
-      lk_ipv_valid_o <= lk_q[2] && state3.ipv_valid;
-      lk_ipv_o       <= state3.ipv;
+      lk_valid_o     <= lk_q[1];
+      lk_realign_o   <= lk_q[1] && (stale2_q || before2[0] || !before2[3]);
+      lk_closed_o    <= lk_q[1] && !state2.open;
+      lk_ipv_valid_o <= lk_q[1] && state2.ipv_valid;
+      lk_ipv_o       <= state2.ipv;
     end
   end
 

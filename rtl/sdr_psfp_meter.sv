@@ -11,13 +11,13 @@ module sdr_psfp_meter
     input  logic                      clk,
     input  logic                      rst_n,
     output logic                      init_done_o,
-    // frame request, then the go decision four cycles later
+    // frame request, the go decision three cycles later and the verdict in
+    // the combinational result six cycles after the request
     input  logic                      req_i,
     input  logic [       INDEX_W-1:0] req_index_i,
     input  logic [    SDR_TIME_W-1:0] req_mono_i,
     input  logic [     SDR_LEN_W-1:0] req_len_i,
     input  logic                      go_i,
-    // verdict twelve cycles after the request
     output logic                      res_valid_o,
     output logic                      res_drop_o,
     output logic                      res_yellow_o,
@@ -42,11 +42,10 @@ module sdr_psfp_meter
   localparam int unsigned RATE_W = 24;
   localparam int unsigned BURST_W = 24;
   localparam int unsigned BUCKET_W = 48;
-  localparam int unsigned HIST = 4;
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_W = 2;
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
-  localparam int unsigned DEPTH = 14;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned SUM_W = BUCKET_W + 2;
+  localparam int unsigned DEPTH = 8;
 
   typedef struct packed {
     logic valid;
@@ -67,33 +66,18 @@ module sdr_psfp_meter
     logic [SDR_TIME_W-1:0] last;
   } meter_state_t;
 
-  typedef struct packed {
-    logic used;
-    logic [INDEX_W-1:0] index;
-    logic mark_red_en;
-    logic drop_yellow;
-    logic coupling;
-    logic [BUCKET_W-1:0] cap_c;
-    logic [BUCKET_W-1:0] cap_e;
-    logic [BUCKET_W-1:0] tc;
-    logic [BUCKET_W-1:0] te;
-    logic [BUCKET_W-1:0] bits;
-    logic [SDR_TIME_W-1:0] last;
-  } slot_t;
-
+  // the newest meter update, for a frame of the same meter right behind
   typedef struct packed {
     logic valid;
     logic [INDEX_W-1:0] index;
     logic [SDR_TIME_W-1:0] last;
-  } last_hist_t;
+  } meta_t;
 
   typedef struct packed {
-    logic valid;
-    logic [INDEX_W-1:0] index;
     logic red;
     logic [BUCKET_W-1:0] tc;
     logic [BUCKET_W-1:0] te;
-  } bucket_hist_t;
+  } bucket_t;
 
   // x 8 x 10^6 = x 15,625 x 2^9, as two shift-add halves
   function automatic logic [BUCKET_W-1:0] scale_high(input logic [BURST_W-1:0] value);
@@ -102,6 +86,10 @@ module sdr_psfp_meter
 
   function automatic logic [BUCKET_W-1:0] scale_low(input logic [BURST_W-1:0] value);
     return (BUCKET_W'(value) << 8) + (BUCKET_W'(value) << 3) + BUCKET_W'(value);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] wide(input logic [BUCKET_W-1:0] value);
+    return SUM_W'(value);
   endfunction
 
   // ===========================================================================
@@ -344,425 +332,427 @@ module sdr_psfp_meter
   end
 
   // ===========================================================================
-  // Stage valid and slot pipeline
+  // Stage valid
   // ===========================================================================
 
-  logic [DEPTH-1:0] stage_q;
-  logic [DEPTH-2:0][SLOT_W-1:0] stage_slot_q;
-  logic [SLOT_W-1:0] slot_next_q;
+  // stage_q[s] marks a frame s cycles after its request
+  logic [DEPTH-1:1] stage_q;
+  logic wb_pend_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_q     <= '0;
-      slot_next_q <= '0;
+      stage_q <= '0;
     end else begin
-      stage_q <= {stage_q[DEPTH-2:0], req_i};
-      if (req_i) begin
-        slot_next_q <= slot_next_q + SLOT_W'(1);
-      end
+      stage_q <= {stage_q[DEPTH-2:1], req_i};
     end
   end
 
-  always_ff @(posedge clk) begin
-    stage_slot_q <= {stage_slot_q[DEPTH-3:0], slot_next_q};
-  end
-
-  assign busy_o = (stage_q != '0) || cw_q;
+  assign busy_o = (stage_q != '0) || wb_pend_q || cw_q;
 
   // ===========================================================================
-  // Read capture and frame bits (stages 1 and 2)
+  // Newest update of a meter
+  // ===========================================================================
+
+  // meta_q names the meter and time of the newest frame that updated a meter,
+  // from its go stage on, and res_q holds its buckets from its result stage
+  // on. A request at least four cycles behind it finds both in time, so
+  // one frame of bypass covers the state RAM write-back.
+  meta_t meta_q;
+  bucket_t res_q;
+
+  // ===========================================================================
+  // Request (stage 0)
   // ===========================================================================
 
   logic [INDEX_W-1:0] index1_q;
-  logic [INDEX_W-1:0] index2_q;
   logic [SDR_TIME_W-1:0] mono1_q;
-  logic [SDR_TIME_W-1:0] mono2_q;
   logic [BUCKET_W-1:0] bits_high1_q;
   logic [BUCKET_W-1:0] bits_low1_q;
-  logic [BUCKET_W-1:0] bits2_q;
-  meter_cfg_t cfg2_q;
-  meter_state_t st2_q;
-  logic clip2_q;
+  logic match1_q;
+  logic clip1_q;
+  logic red1_q;
 
   always_ff @(posedge clk) begin
     index1_q     <= req_index_i;
     mono1_q      <= req_mono_i;
     bits_high1_q <= scale_high(BURST_W'(req_len_i));
     bits_low1_q  <= scale_low(BURST_W'(req_len_i));
-    index2_q     <= index1_q;
-    mono2_q      <= mono1_q;
-    bits2_q      <= (bits_high1_q + bits_low1_q) << 9;
-    cfg2_q       <= cfg_rdata;
-    st2_q        <= st_rdata;
-    clip2_q      <= clip_q[index1_q];
+    match1_q     <= meta_q.valid && (meta_q.index == req_index_i);
+    clip1_q      <= clip_q[req_index_i];
+    red1_q       <= red_q[req_index_i];
   end
 
   // ===========================================================================
-  // Elapsed time (stages 2 and 3)
+  // Elapsed time (stage 1)
   // ===========================================================================
 
-  last_hist_t [HIST-1:0] lhist_q;
   logic [SDR_TIME_W-1:0] last_prev;
-  logic [BUCKET_W-1:0] tc_clip;
-  logic [BUCKET_W-1:0] te_clip;
 
-  // newest matching update not yet in the state RAM
-  always_comb begin
-    last_prev = st2_q.last;
-    for (int h = HIST - 1; h >= 0; h--) begin
-      if (lhist_q[h].valid && lhist_q[h].index == index2_q) begin
-        last_prev = lhist_q[h].last;
-      end
-    end
+  assign last_prev = match1_q ? meta_q.last : st_rdata.last;
+
+  logic [HALF_W:0] dt_low2_q;
+  logic [HALF_W-1:0] dt_high2_q;
+  // only the bits that tell a long time are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_W-1:0] dt_high_less1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HALF_W-1:CHUNK_W-1] dt_high_less2_q;
+  logic high_gt2_q;
+  logic high_eq2_q;
+  logic low_gt2_q;
+  logic [SDR_TIME_W-1:0] last2_q;
+  logic [SDR_TIME_W-1:0] mono2_q;
+  logic [INDEX_W-1:0] index2_q;
+  logic match2_q;
+  logic red2_q;
+  meter_cfg_t cfg2_q;
+  logic [RATE_W:0] rate_sum2_q;
+  logic [BUCKET_W-1:0] tc2_q;
+  logic [BUCKET_W-1:0] te2_q;
+  logic [BUCKET_W-1:0] bits2_q;
+
+  // both high halves are formed, the borrow of the low half picks one
+  assign dt_high_less1 = mono1_q[SDR_TIME_W-1:HALF_W] + ~last_prev[SDR_TIME_W-1:HALF_W];
+
+  always_ff @(posedge clk) begin
+    dt_low2_q       <= {1'b0, mono1_q[HALF_W-1:0]} - {1'b0, last_prev[HALF_W-1:0]};
+    dt_high2_q      <= mono1_q[SDR_TIME_W-1:HALF_W] - last_prev[SDR_TIME_W-1:HALF_W];
+    dt_high_less2_q <= dt_high_less1[HALF_W-1:CHUNK_W-1];
+    high_gt2_q      <= mono1_q[SDR_TIME_W-1:HALF_W] > last_prev[SDR_TIME_W-1:HALF_W];
+    high_eq2_q      <= mono1_q[SDR_TIME_W-1:HALF_W] == last_prev[SDR_TIME_W-1:HALF_W];
+    low_gt2_q       <= mono1_q[HALF_W-1:0] > last_prev[HALF_W-1:0];
+    last2_q         <= last_prev;
+    mono2_q         <= mono1_q;
+    index2_q        <= index1_q;
+    match2_q        <= match1_q;
+    red2_q          <= red1_q;
+    cfg2_q          <= cfg_rdata;
+    rate_sum2_q     <= (RATE_W + 1)'(cfg_rdata.cir) + (RATE_W + 1)'(cfg_rdata.eir);
+    tc2_q           <= (clip1_q && st_rdata.tc > cfg_rdata.cap_c) ? cfg_rdata.cap_c : st_rdata.tc;
+    te2_q           <= (clip1_q && st_rdata.te > cfg_rdata.cap_e) ? cfg_rdata.cap_e : st_rdata.te;
+    bits2_q         <= (bits_high1_q + bits_low1_q) << 9;
   end
 
-  assign tc_clip = (clip2_q && st2_q.tc > cfg2_q.cap_c) ? cfg2_q.cap_c : st2_q.tc;
-  assign te_clip = (clip2_q && st2_q.te > cfg2_q.cap_e) ? cfg2_q.cap_e : st2_q.te;
+  // ===========================================================================
+  // Rate products (stages 2 to 6)
+  // ===========================================================================
 
-  logic [HALF_W:0] dt_low3_q;
-  logic [HALF_W-1:0] dt_high3_q;
-  logic high_gt3_q;
-  logic high_eq3_q;
-  logic low_gt3_q;
+  logic later2;
+  logic huge2;
+
+  // Any product of 2^47 or more fills every bucket, so a time that long
+  // saturates the products and the high time chunk stays below 2^15.
+  assign later2 = high_gt2_q || (high_eq2_q && low_gt2_q);
+  assign huge2 = dt_low2_q[HALF_W] ? (dt_high_less2_q != '0) :
+      (dt_high2_q[HALF_W-1:CHUNK_W-1] != '0);
+
+  logic [BUCKET_W-1:0] prod_c;
+  logic [BUCKET_W-1:0] prod_e;
+  logic [BUCKET_W-1:0] prod_ce;
+
+  sdr_psfp_mul #(
+      .RATE_W(RATE_W)
+  ) u_mul_c (
+      .clk      (clk),
+      .rate_i   (cfg2_q.cir),
+      .dt_low_i (dt_low2_q[HALF_W-1:0]),
+      .dt_high_i(dt_high2_q[CHUNK_W-1:0]),
+      .borrow_i (dt_low2_q[HALF_W]),
+      .zero_i   (!later2),
+      .huge_i   (huge2),
+      .prod_o   (prod_c)
+  );
+
+  sdr_psfp_mul #(
+      .RATE_W(RATE_W)
+  ) u_mul_e (
+      .clk      (clk),
+      .rate_i   (cfg2_q.eir),
+      .dt_low_i (dt_low2_q[HALF_W-1:0]),
+      .dt_high_i(dt_high2_q[CHUNK_W-1:0]),
+      .borrow_i (dt_low2_q[HALF_W]),
+      .zero_i   (!later2),
+      .huge_i   (huge2),
+      .prod_o   (prod_e)
+  );
+
+  // the coupled excess fill takes both products at once
+  sdr_psfp_mul #(
+      .RATE_W(RATE_W + 2)
+  ) u_mul_ce (
+      .clk      (clk),
+      .rate_i   ((RATE_W + 2)'(rate_sum2_q)),
+      .dt_low_i (dt_low2_q[HALF_W-1:0]),
+      .dt_high_i(dt_high2_q[CHUNK_W-1:0]),
+      .borrow_i (dt_low2_q[HALF_W]),
+      .zero_i   (!later2),
+      .huge_i   (huge2),
+      .prod_o   (prod_ce)
+  );
+
   logic [SDR_TIME_W-1:0] last3_q;
-  logic [SDR_TIME_W-1:0] mono3_q;
   logic [INDEX_W-1:0] index3_q;
-  // the burst sizes in bytes ride along unused, to keep one struct
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic match3_q;
+  logic red3_q;
   meter_cfg_t cfg3_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [BUCKET_W-1:0] tc3_q;
   logic [BUCKET_W-1:0] te3_q;
   logic [BUCKET_W-1:0] bits3_q;
 
   always_ff @(posedge clk) begin
-    dt_low3_q  <= {1'b0, mono2_q[HALF_W-1:0]} - {1'b0, last_prev[HALF_W-1:0]};
-    dt_high3_q <= mono2_q[SDR_TIME_W-1:HALF_W] - last_prev[SDR_TIME_W-1:HALF_W];
-    high_gt3_q <= mono2_q[SDR_TIME_W-1:HALF_W] > last_prev[SDR_TIME_W-1:HALF_W];
-    high_eq3_q <= mono2_q[SDR_TIME_W-1:HALF_W] == last_prev[SDR_TIME_W-1:HALF_W];
-    low_gt3_q  <= mono2_q[HALF_W-1:0] > last_prev[HALF_W-1:0];
-    last3_q    <= last_prev;
-    mono3_q    <= mono2_q;
-    index3_q   <= index2_q;
-    cfg3_q     <= cfg2_q;
-    tc3_q      <= tc_clip;
-    te3_q      <= te_clip;
-    bits3_q    <= bits2_q;
-  end
-
-  logic later3;
-  logic [HALF_W-1:0] dt_high3;
-  logic [SDR_TIME_W-1:0] last_new3;
-
-  assign later3 = high_gt3_q || (high_eq3_q && low_gt3_q);
-  assign dt_high3 = dt_high3_q - HALF_W'(dt_low3_q[HALF_W]);
-  assign last_new3 = later3 ? mono3_q : last3_q;
-
-  logic [BUCKET_W-1:0] dt4_q;
-  logic [RATE_W-1:0] cir4_q;
-  logic [RATE_W-1:0] eir4_q;
-  slot_t slot4_q;
-
-  // dt of 2^48 ns or more fills any bucket at the smallest rate, so it is
-  // clipped there and the product stays within 48 bits
-  always_ff @(posedge clk) begin
-    if (!later3) begin
-      dt4_q <= '0;
-    end else if (dt_high3[HALF_W-1:BUCKET_W-HALF_W] != '0) begin
-      dt4_q <= '1;
-    end else begin
-      dt4_q <= {dt_high3[BUCKET_W-HALF_W-1:0], dt_low3_q[HALF_W-1:0]};
-    end
-    cir4_q <= cfg3_q.cir;
-    eir4_q <= cfg3_q.eir;
-    slot4_q <= '{
-        used: cfg3_q.valid,
-        index: index3_q,
-        mark_red_en: cfg3_q.mark_red_en,
-        drop_yellow: cfg3_q.drop_yellow,
-        coupling: cfg3_q.coupling,
-        cap_c: cfg3_q.cap_c,
-        cap_e: cfg3_q.cap_e,
-        tc: tc3_q,
-        te: te3_q,
-        bits: bits3_q,
-        last: last_new3
-    };
+    last3_q  <= later2 ? mono2_q : last2_q;
+    index3_q <= index2_q;
+    match3_q <= match2_q;
+    red3_q   <= red2_q;
+    cfg3_q   <= cfg2_q;
+    tc3_q    <= tc2_q;
+    te3_q    <= te2_q;
+    bits3_q  <= bits2_q;
   end
 
   // ===========================================================================
-  // Go decision and frame slots (stage 4)
+  // Go decision and bucket bypass (stage 3)
   // ===========================================================================
 
-  slot_t slot_q[SLOTS];
-  logic  used4;
+  logic used3;
 
-  assign used4 = go_i && slot4_q.used;
-
-  always_ff @(posedge clk) begin
-    if (stage_q[3]) begin
-      slot_q[stage_slot_q[3]] <= slot4_q;
-      slot_q[stage_slot_q[3]].used <= used4;
-    end
-  end
+  assign used3 = stage_q[3] && go_i && cfg3_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lhist_q <= '0;
+      meta_q <= '0;
     end else if (cw_i) begin
-      lhist_q <= '0;
-    end else if (stage_q[3] && used4) begin
-      lhist_q <= {
-        lhist_q[HIST-2:0], last_hist_t'{valid: 1'b1, index: slot4_q.index, last: slot4_q.last}
-      };
+      meta_q.valid <= 1'b0;
+    end else if (used3) begin
+      meta_q <= '{valid: 1'b1, index: index3_q, last: last3_q};
     end
   end
 
-  // ===========================================================================
-  // Rate products (stages 4 to 8)
-  // ===========================================================================
-
-  logic [BUCKET_W-1:0] prod_c;
-  logic [BUCKET_W-1:0] prod_e;
-
-  sdr_psfp_mul #(
-      .RATE_W(RATE_W),
-      .TIME_W(BUCKET_W)
-  ) u_mul_c (
-      .clk   (clk),
-      .rate_i(cir4_q),
-      .time_i(dt4_q),
-      .prod_o(prod_c)
-  );
-
-  sdr_psfp_mul #(
-      .RATE_W(RATE_W),
-      .TIME_W(BUCKET_W)
-  ) u_mul_e (
-      .clk   (clk),
-      .rate_i(eir4_q),
-      .time_i(dt4_q),
-      .prod_o(prod_e)
-  );
-
-  // ===========================================================================
-  // Bucket bypass select (stage 7 for stage 8)
-  // ===========================================================================
-
-  bucket_hist_t [HIST-1:0] bhist_q;
-  bucket_hist_t [HIST-1:0] bhist_next;
-  bucket_hist_t bucket_push;
-  logic bucket_push_en;
-  logic [HIST-1:0] match8_q;
-  logic any8_q;
-  // each stage reads only the slot fields it needs
+  logic used4_q;
+  logic [SDR_TIME_W-1:0] last4_q;
+  logic [INDEX_W-1:0] index4_q;
+  // the burst sizes in bytes ride along unused, to keep one struct
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t slot7;
-  slot_t slot8;
+  meter_cfg_t cfg4_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic red4_q;
+  logic [BUCKET_W-1:0] tc4_q;
+  logic [BUCKET_W-1:0] te4_q;
+  logic [BUCKET_W-1:0] bits4_q;
 
-  assign slot7 = slot_q[stage_slot_q[6]];
-  assign slot8 = slot_q[stage_slot_q[7]];
+  always_ff @(posedge clk) begin
+    used4_q  <= used3;
+    last4_q  <= last3_q;
+    index4_q <= index3_q;
+    cfg4_q   <= cfg3_q;
+    red4_q   <= match3_q ? res_q.red : red3_q;
+    tc4_q    <= match3_q ? res_q.tc : tc3_q;
+    te4_q    <= match3_q ? res_q.te : te3_q;
+    bits4_q  <= bits3_q;
+  end
 
+  // ===========================================================================
+  // Thresholds (stages 4 and 5)
+  // ===========================================================================
+
+  // Each colour test becomes a compare of a product with a threshold formed
+  // from the buckets ahead of it, so the colour is known in the cycle the
+  // products arrive. base is the coupled excess fill without its products,
+  // Te + Tc - CBS.
+  logic signed [SUM_W-1:0] over_c5_q;
+  logic signed [SUM_W-1:0] green5_q;
+  logic signed [SUM_W-1:0] fit_e5_q;
+  logic signed [SUM_W-1:0] over_e5_q;
+  logic signed [SUM_W-1:0] tc_left5_q;
+  logic signed [SUM_W-1:0] te_left5_q;
+  logic signed [SUM_W-1:0] both5_q;
+  logic signed [SUM_W-1:0] bits_cap5_q;
+  logic signed [SUM_W-1:0] caps5_q;
+  logic [BUCKET_W-1:0] cap_c_left5_q;
+  logic [BUCKET_W-1:0] cap_e_left5_q;
+  logic fit_cap_c5_q;
+  logic fit_cap_e5_q;
+  logic used5_q;
+  logic [SDR_TIME_W-1:0] last5_q;
+  logic [INDEX_W-1:0] index5_q;
+  logic red5_q;
+  logic [BUCKET_W-1:0] tc5_q;
+  logic [BUCKET_W-1:0] te5_q;
+  logic [BUCKET_W-1:0] cap_c5_q;
+  logic [BUCKET_W-1:0] cap_e5_q;
+  logic mark_red_en5_q;
+  logic drop_yellow5_q;
+  logic coupling5_q;
+
+  always_ff @(posedge clk) begin
+    over_c5_q      <= wide(cfg4_q.cap_c) - wide(tc4_q);
+    green5_q       <= wide(bits4_q) - wide(tc4_q);
+    fit_e5_q       <= wide(bits4_q) - wide(te4_q);
+    over_e5_q      <= wide(cfg4_q.cap_e) - wide(te4_q);
+    tc_left5_q     <= wide(tc4_q) - wide(bits4_q);
+    te_left5_q     <= wide(te4_q) - wide(bits4_q);
+    both5_q        <= wide(tc4_q) + wide(te4_q);
+    bits_cap5_q    <= wide(bits4_q) + wide(cfg4_q.cap_c);
+    caps5_q        <= wide(cfg4_q.cap_e) + wide(cfg4_q.cap_c);
+    cap_c_left5_q  <= cfg4_q.cap_c - bits4_q;
+    cap_e_left5_q  <= cfg4_q.cap_e - bits4_q;
+    fit_cap_c5_q   <= bits4_q <= cfg4_q.cap_c;
+    fit_cap_e5_q   <= bits4_q <= cfg4_q.cap_e;
+    used5_q        <= used4_q;
+    last5_q        <= last4_q;
+    index5_q       <= index4_q;
+    red5_q         <= red4_q;
+    tc5_q          <= tc4_q;
+    te5_q          <= te4_q;
+    cap_c5_q       <= cfg4_q.cap_c;
+    cap_e5_q       <= cfg4_q.cap_e;
+    mark_red_en5_q <= cfg4_q.mark_red_en;
+    drop_yellow5_q <= cfg4_q.drop_yellow;
+    coupling5_q    <= cfg4_q.coupling;
+  end
+
+  logic signed [SUM_W-1:0] over_c6_q;
+  logic signed [SUM_W-1:0] green6_q;
+  logic signed [SUM_W-1:0] fit_e6_q;
+  logic signed [SUM_W-1:0] over_e6_q;
+  logic signed [SUM_W-1:0] tc_left6_q;
+  logic signed [SUM_W-1:0] te_left6_q;
+  logic signed [SUM_W-1:0] base6_q;
+  logic signed [SUM_W-1:0] base_left6_q;
+  logic signed [SUM_W-1:0] fit_ce6_q;
+  logic signed [SUM_W-1:0] over_ce6_q;
+  logic [BUCKET_W-1:0] cap_c_left6_q;
+  logic [BUCKET_W-1:0] cap_e_left6_q;
+  logic fit_cap_c6_q;
+  logic fit_cap_e6_q;
+  logic used6_q;
+  logic [SDR_TIME_W-1:0] last6_q;
+  logic [INDEX_W-1:0] index6_q;
+  logic red6_q;
+  logic [BUCKET_W-1:0] tc6_q;
+  logic [BUCKET_W-1:0] te6_q;
+  logic [BUCKET_W-1:0] cap_c6_q;
+  logic [BUCKET_W-1:0] cap_e6_q;
+  logic mark_red_en6_q;
+  logic drop_yellow6_q;
+  logic coupling6_q;
+
+  always_ff @(posedge clk) begin
+    over_c6_q      <= over_c5_q;
+    green6_q       <= green5_q;
+    fit_e6_q       <= fit_e5_q;
+    over_e6_q      <= over_e5_q;
+    tc_left6_q     <= tc_left5_q;
+    te_left6_q     <= te_left5_q;
+    base6_q        <= both5_q - wide(cap_c5_q);
+    base_left6_q   <= both5_q - bits_cap5_q;
+    fit_ce6_q      <= bits_cap5_q - both5_q;
+    over_ce6_q     <= caps5_q - both5_q;
+    cap_c_left6_q  <= cap_c_left5_q;
+    cap_e_left6_q  <= cap_e_left5_q;
+    fit_cap_c6_q   <= fit_cap_c5_q;
+    fit_cap_e6_q   <= fit_cap_e5_q;
+    used6_q        <= used5_q;
+    last6_q        <= last5_q;
+    index6_q       <= index5_q;
+    red6_q         <= red5_q;
+    tc6_q          <= tc5_q;
+    te6_q          <= te5_q;
+    cap_c6_q       <= cap_c5_q;
+    cap_e6_q       <= cap_e5_q;
+    mark_red_en6_q <= mark_red_en5_q;
+    drop_yellow6_q <= drop_yellow5_q;
+    coupling6_q    <= coupling5_q;
+  end
+
+  // ===========================================================================
+  // Colour and new buckets (stage 6)
+  // ===========================================================================
+
+  logic signed [SUM_W-1:0] prod_c6;
+  logic signed [SUM_W-1:0] prod_e6;
+  logic signed [SUM_W-1:0] prod_ce6;
+  logic over6;
+  logic coupled6;
+  logic over_e6;
+  logic fit_e6;
+  logic green6;
+  logic yellow6;
+  logic red6;
+  logic red_state6;
+  logic signed [SUM_W-1:0] fill_c6;
+  logic signed [SUM_W-1:0] fill_e6;
+  logic [BUCKET_W-1:0] tc_new6;
+  logic [BUCKET_W-1:0] te_new6;
+
+  assign prod_c6 = wide(prod_c);
+  assign prod_e6 = wide(prod_e);
+  assign prod_ce6 = wide(prod_ce);
+
+  assign over6 = prod_c6 > over_c6_q;
+  assign coupled6 = coupling6_q && over6;
+  assign over_e6 = coupled6 ? (prod_ce6 > over_ce6_q) : (prod_e6 > over_e6_q);
+  assign fit_e6 = coupled6 ? (prod_ce6 >= fit_ce6_q) : (prod_e6 >= fit_e6_q);
+  assign green6 = !red6_q && (over6 ? fit_cap_c6_q : (prod_c6 >= green6_q));
+  assign yellow6 = !red6_q && !green6 && (over_e6 ? fit_cap_e6_q : fit_e6);
+  assign red6 = !green6 && !yellow6;
+  assign red_state6 = red6_q || (red6 && mark_red_en6_q);
+
+  // the sums are taken only where the bucket stays below its burst size
   always_comb begin
-    bhist_next = bhist_q;
-    if (bucket_push_en) begin
-      bhist_next = {bhist_q[HIST-2:0], bucket_push};
-    end
-  end
-
-  // Matches are taken against the history as it will be in the next cycle,
-  // which already holds the frame four cycles ahead.
-  always_ff @(posedge clk) begin
-    any8_q   <= 1'b0;
-    match8_q <= '0;
-    for (int h = HIST - 1; h >= 0; h--) begin
-      if (bhist_next[h].valid && bhist_next[h].index == slot7.index) begin
-        match8_q <= HIST'(1) << h;
-        any8_q   <= 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Bucket fill (stages 8 and 9)
-  // ===========================================================================
-
-  logic [BUCKET_W-1:0] tc_in;
-  logic [BUCKET_W-1:0] te_in;
-  logic red_in;
-
-  always_comb begin
-    tc_in  = slot8.tc;
-    te_in  = slot8.te;
-    red_in = red_q[slot8.index];
-    for (int h = 0; h < HIST; h++) begin
-      if (any8_q && match8_q[h]) begin
-        tc_in  = bhist_q[h].tc;
-        te_in  = bhist_q[h].te;
-        red_in = bhist_q[h].red;
-      end
-    end
-  end
-
-  logic [BUCKET_W:0] fill_c9_q;
-  logic [BUCKET_W:0] fill_e9_q;
-  logic red9_q;
-
-  always_ff @(posedge clk) begin
-    fill_c9_q <= (BUCKET_W + 1)'(tc_in) + (BUCKET_W + 1)'(prod_c);
-    fill_e9_q <= (BUCKET_W + 1)'(te_in) + (BUCKET_W + 1)'(prod_e);
-    red9_q    <= red_in;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_t slot9;
-  slot_t slot10;
-  slot_t slot11;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign slot9  = slot_q[stage_slot_q[8]];
-  assign slot10 = slot_q[stage_slot_q[9]];
-  assign slot11 = slot_q[stage_slot_q[10]];
-
-  // committed bucket overflow and green test, both sides in parallel
-  logic over10_q;
-  logic [BUCKET_W:0] spill10_q;
-  logic fit_fill10_q;
-  logic fit_cap10_q;
-  logic [BUCKET_W-1:0] left_fill10_q;
-  logic [BUCKET_W-1:0] left_cap10_q;
-  logic [BUCKET_W-1:0] fill_c10_q;
-  logic [BUCKET_W:0] fill_e10_q;
-  logic red10_q;
-
-  always_ff @(posedge clk) begin
-    over10_q      <= fill_c9_q > (BUCKET_W + 1)'(slot9.cap_c);
-    spill10_q     <= fill_c9_q - (BUCKET_W + 1)'(slot9.cap_c);
-    fit_fill10_q  <= (BUCKET_W + 1)'(slot9.bits) <= fill_c9_q;
-    fit_cap10_q   <= slot9.bits <= slot9.cap_c;
-    left_fill10_q <= BUCKET_W'(fill_c9_q - (BUCKET_W + 1)'(slot9.bits));
-    left_cap10_q  <= slot9.cap_c - slot9.bits;
-    fill_c10_q    <= BUCKET_W'(fill_c9_q);
-    fill_e10_q    <= fill_e9_q;
-    red10_q       <= red9_q;
-  end
-
-  // ===========================================================================
-  // Green decision and excess fill (stage 10)
-  // ===========================================================================
-
-  logic green10;
-  logic [BUCKET_W-1:0] tc_full10;
-
-  assign green10   = !red10_q && (over10_q ? fit_cap10_q : fit_fill10_q);
-  assign tc_full10 = over10_q ? slot10.cap_c : fill_c10_q;
-
-  logic green11_q;
-  logic red11_q;
-  logic [BUCKET_W-1:0] tc11_q;
-  logic [BUCKET_W+1:0] fill_e11_q;
-
-  always_ff @(posedge clk) begin
-    green11_q <= green10;
-    red11_q <= red10_q;
-    tc11_q <= green10 ? (over10_q ? left_cap10_q : left_fill10_q) : tc_full10;
-    fill_e11_q <= (BUCKET_W + 2)'(fill_e10_q) +
-        ((slot10.coupling && over10_q) ? (BUCKET_W + 2)'(spill10_q) : '0);
-  end
-
-  // ===========================================================================
-  // Yellow decision and results (stage 11)
-  // ===========================================================================
-
-  logic excess_over11;
-  logic fit_e_fill11;
-  logic fit_e_cap11;
-  logic yellow11;
-  logic red11;
-  logic red_state11;
-  logic [BUCKET_W-1:0] te11;
-
-  assign excess_over11 = fill_e11_q > (BUCKET_W + 2)'(slot11.cap_e);
-  assign fit_e_fill11 = (BUCKET_W + 2)'(slot11.bits) <= fill_e11_q;
-  assign fit_e_cap11 = slot11.bits <= slot11.cap_e;
-  assign yellow11 = !green11_q && !red11_q && fit_e_fill11 && fit_e_cap11;
-  assign red11 = !green11_q && !yellow11;
-  assign red_state11 = red11_q || (red11 && slot11.mark_red_en);
-
-  always_comb begin
-    if (yellow11) begin
-      te11 = excess_over11 ? slot11.cap_e - slot11.bits :
-          BUCKET_W'(fill_e11_q - (BUCKET_W + 2)'(slot11.bits));
+    if (coupled6) begin
+      fill_e6 = (yellow6 ? base_left6_q : base6_q) + prod_ce6;
     end else begin
-      te11 = excess_over11 ? slot11.cap_e : BUCKET_W'(fill_e11_q);
+      fill_e6 = (yellow6 ? te_left6_q : wide(te6_q)) + prod_e6;
+    end
+    fill_c6 = (green6 ? tc_left6_q : wide(tc6_q)) + prod_c6;
+    if (over6) begin
+      tc_new6 = green6 ? cap_c_left6_q : cap_c6_q;
+    end else begin
+      tc_new6 = BUCKET_W'(fill_c6);
+    end
+    if (over_e6) begin
+      te_new6 = yellow6 ? cap_e_left6_q : cap_e6_q;
+    end else begin
+      te_new6 = BUCKET_W'(fill_e6);
     end
   end
 
-  assign bucket_push_en = stage_q[10] && slot11.used;
-  assign bucket_push = '{
-          valid: 1'b1,
-          index: slot11.index,
-          red: red_state11,
-          tc: tc11_q,
-          te: te11
-      };
+  assign res_valid_o  = stage_q[6];
+  assign res_drop_o   = stage_q[6] && used6_q && (red6 || (yellow6 && drop_yellow6_q));
+  assign res_yellow_o = stage_q[6] && used6_q && yellow6 && !drop_yellow6_q;
+
+  // The write-back waits a cycle when a request takes the state RAM. The next
+  // result is at least four cycles away, and a request of the same meter in
+  // between takes the buckets from res_q.
+  logic [SDR_TIME_W-1:0] wb_last_q;
+  logic [INDEX_W-1:0] wb_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bhist_q <= '0;
-    end else if (cw_i) begin
-      bhist_q <= '0;
-    end else begin
-      bhist_q <= bhist_next;
-    end
-  end
-
-  logic res_valid_q;
-  logic res_drop_q;
-  logic res_yellow_q;
-  logic [BUCKET_W-1:0] tc12_q;
-  logic [BUCKET_W-1:0] te12_q;
-  logic [BUCKET_W-1:0] tc13_q;
-  logic [BUCKET_W-1:0] te13_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_valid_q  <= 1'b0;
-      res_drop_q   <= 1'b0;
-      res_yellow_q <= 1'b0;
-    end else begin
-      res_valid_q  <= stage_q[10];
-      res_drop_q   <= stage_q[10] && slot11.used && (red11 || (yellow11 && slot11.drop_yellow));
-      res_yellow_q <= stage_q[10] && slot11.used && yellow11 && !slot11.drop_yellow;
+      wb_pend_q <= 1'b0;
+    end else if (stage_q[6] && used6_q) begin
+      wb_pend_q <= 1'b1;
+    end else if (wb_valid) begin
+      wb_pend_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    tc12_q <= tc11_q;
-    te12_q <= te11;
-    tc13_q <= tc12_q;
-    te13_q <= te12_q;
+    if (stage_q[6] && used6_q) begin
+      res_q      <= '{red: red_state6, tc: tc_new6, te: te_new6};
+      wb_last_q  <= last6_q;
+      wb_index_q <= index6_q;
+    end
   end
 
-  assign res_valid_o  = res_valid_q;
-  assign res_drop_o   = res_drop_q;
-  assign res_yellow_o = res_yellow_q;
-
   // ===========================================================================
-  // State write-back (stage 13) and per-meter flags
+  // State write-back and per-meter flags
   // ===========================================================================
 
-  // The write-back waits one cycle past the result, because stage 12 falls
-  // on the read slot of the next frames.
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_t slot13;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign slot13   = slot_q[stage_slot_q[12]];
-  assign wb_valid = stage_q[12] && slot13.used;
-  assign wb_index = slot13.index;
-  assign wb_state = '{tc: tc13_q, te: te13_q, last: slot13.last};
+  assign wb_valid = wb_pend_q && !req_i;
+  assign wb_index = wb_index_q;
+  assign wb_state = '{tc: res_q.tc, te: res_q.te, last: wb_last_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -785,8 +775,8 @@ module sdr_psfp_meter
       if (wb_valid) begin
         clip_q[wb_index] <= 1'b0;
       end
-      if (bucket_push_en && red_state11) begin
-        red_q[slot11.index] <= 1'b1;
+      if (stage_q[6] && used6_q && red_state6) begin
+        red_q[index6_q] <= 1'b1;
       end
     end
   end
@@ -797,12 +787,16 @@ module sdr_psfp_meter
 
 `ifndef SYNTHESIS
   a_req_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_i |-> (stage_q[2:0] == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) req_i |-> (stage_q[3:1] == '0))
   else $error("sdr_psfp_meter: requests closer than four cycles");
 
   a_wb_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !req_i && !cw_q)
   else $error("sdr_psfp_meter: state write-back meets a read");
+
+  a_wb_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q[6] && used6_q |-> !wb_pend_q)
+  else $error("sdr_psfp_meter: result while the previous write-back waits");
 
   a_host_slot :
   assert property (@(posedge clk) disable iff (!rst_n) hrd_i |-> !req_i && !cw_q && init_done_q)
@@ -813,16 +807,17 @@ module sdr_psfp_meter
   else $error("sdr_psfp_meter: commit ended with a write in flight");
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_i |-> (stage_q == '0) && !req_i && !wb_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) cw_i |-> (stage_q == '0) && !req_i)
   else $error("sdr_psfp_meter: commit write with frames in flight");
 
   a_buckets_capped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bucket_push_en |-> (tc11_q <= slot11.cap_c) && (te11 <= slot11.cap_e))
-  else $error("sdr_psfp_meter: bucket above its burst size");
+      stage_q[6] && used6_q |-> (tc_new6 <= cap_c6_q) && (te_new6 <= cap_e6_q) &&
+      (over6 || fill_c6 >= 0) && (over_e6 || fill_e6 >= 0))
+  else $error("sdr_psfp_meter: bucket above its burst size or below zero");
 
   a_one_colour :
-  assert property (@(posedge clk) disable iff (!rst_n) !(res_drop_q && res_yellow_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(res_drop_o && res_yellow_o))
   else $error("sdr_psfp_meter: frame both dropped and passed yellow");
 `endif
 

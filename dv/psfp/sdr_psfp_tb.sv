@@ -577,7 +577,39 @@ module sdr_psfp_tb;
   end
 
   // output backpressure
-  always @(posedge clk) out_ready <= ($urandom_range(0, 3) != 0);
+  bit ready_always = 1'b0;
+  always @(posedge clk) out_ready <= ready_always || ($urandom_range(0, 3) != 0);
+
+  // ===========================================================================
+  // Latency monitor
+  // ===========================================================================
+
+  // cycles from the first cycle a descriptor is offered to the first cycle
+  // it is offered at the output, in order
+  longint unsigned cycle = 0;
+  longint unsigned arrive_q[$];
+  bit in_held = 1'b0;
+  bit out_held = 1'b0;
+  bit lat_on = 1'b0;
+  int lat_min = 1_000_000;
+  int lat_max = 0;
+  int lat_count = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && in_valid && !in_held) arrive_q.push_back(cycle);
+    in_held = in_valid && !in_ready;
+    if (rst_n && out_valid && !out_held && arrive_q.size() != 0) begin
+      int lat;
+      lat = int'(cycle - arrive_q.pop_front());
+      if (lat_on) begin
+        if (lat < lat_min) lat_min = lat;
+        if (lat > lat_max) lat_max = lat;
+        lat_count++;
+      end
+    end
+    out_held = out_valid && !out_ready;
+  end
 
   // ===========================================================================
   // Host reads
@@ -961,29 +993,105 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Latency and issue rate test
+  // ===========================================================================
+
+  localparam int unsigned LATENCY_TARGET = 8;
+
+  // filter 0 with its gate and a meter, so every frame takes the longest path
+  task automatic setup_full_path();
+    filter_m f;
+    meter_m  m;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    f.meter_en = 1'b1;
+    f.meter = 0;
+    m = '{default: '0};
+    m.valid = 1'b1;
+    m.coupling = 1'b1;
+    m.cir = 2_000_000;
+    m.eir = 1_000_000;
+    m.cbs = 3000;
+    m.ebs = 3000;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    if (!mtr[0].valid) stage_put(1'b0, SDR_TBL_METER, 0, meter_data(m));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    if (!mtr[0].valid) model_write_meter(0, m, now.mono);
+    wait_idle();
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic sdr_cdesc_t full_path_frame();
+    sdr_cdesc_t d;
+    d = random_frame(1);
+    d.stream.handle_valid = 1'b1;
+    d.stream.drop = 1'b0;
+    d.desc.cpu_directed = 1'b0;
+    return d;
+  endfunction
+
+  task automatic latency_test();
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned accepted;
+    setup_full_path();
+    ready_always = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // spaced frames: every one sees the idle pipeline latency
+    lat_on = 1'b1;
+    for (int f = 0; f < 300; f++) begin
+      send_frame(full_path_frame());
+      repeat ($urandom_range(4, 12)) @(posedge clk);
+    end
+    wait_idle();
+    lat_on = 1'b0;
+    $display("FIGURE psfp latency %0d to %0d cycles over %0d frames (target %0d)", lat_min,
+             lat_max, lat_count, LATENCY_TARGET);
+    if (lat_count == 0 || lat_max > int'(LATENCY_TARGET)) begin
+      $error("latency up to %0d cycles, target %0d", lat_max, LATENCY_TARGET);
+      errors++;
+    end
+
+    // back to back: one descriptor every four cycles
+    accepted = 0;
+    fork
+      begin
+        for (int f = 0; f < 400; f++) send_frame(full_path_frame());
+      end
+      begin
+        while (accepted < 400) begin
+          @(posedge clk);
+          if (in_valid && in_ready) begin
+            if (accepted == 0) first = cycle;
+            last = cycle;
+            accepted++;
+          end
+        end
+      end
+    join
+    wait_idle();
+    $display("FIGURE psfp issue interval %0d.%02d cycles over %0d back-to-back frames",
+             (last - first) / (accepted - 1), ((last - first) * 100 / (accepted - 1)) % 100,
+             accepted);
+    if ((last - first) > 4 * (accepted - 1)) begin
+      $error("back-to-back descriptors took %0d cycles for %0d intervals", last - first,
+             accepted - 1);
+      errors++;
+    end
+    ready_always = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
-  initial begin
-    int unsigned seed;
-    int unsigned frames;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("frames=%d", frames)) frames = 4000;
-    void'($urandom(seed));
-    in_valid = 1'b0;
-    stage_valid = 1'b0;
-    hrd_valid = 1'b0;
-    ureg_valid = 1'b0;
-    commit = '0;
-    out_ready = 1'b1;
-    foreach (flt[i]) flt[i] = '{default: '0};
-    foreach (mtr[i]) mtr[i] = '{default: '0};
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    while (!init_done) @(posedge clk);
-
-    // tables at reset
-    check_tables();
+  task automatic all_test(input int unsigned frames);
 
     // a first configuration with every meter made valid on a quiet pipeline
     commit_random(24, 1'b1);
@@ -1018,6 +1126,35 @@ module sdr_psfp_tb;
     check_tables();
 
     gate_test();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned frames;
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", frames)) frames = 4000;
+    void'($urandom(seed));
+    in_valid = 1'b0;
+    stage_valid = 1'b0;
+    hrd_valid = 1'b0;
+    ureg_valid = 1'b0;
+    commit = '0;
+    out_ready = 1'b1;
+    foreach (flt[i]) flt[i] = '{default: '0};
+    foreach (mtr[i]) mtr[i] = '{default: '0};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    // tables at reset
+    check_tables();
+
+    unique case (test)
+      "latency": latency_test();
+      default:   all_test(frames);
+    endcase
 
     $display("frames checked %0d, green %0d yellow %0d red %0d", frames_checked, colour_seen[0],
              colour_seen[1], colour_seen[2]);
@@ -1030,9 +1167,9 @@ module sdr_psfp_tb;
       errors++;
     end
     if (errors == 0 && frames_checked > 0) begin
-      $display("TEST PASSED all psfp seed=%0d", seed);
+      $display("TEST PASSED %s psfp seed=%0d", test, seed);
     end else begin
-      $display("TEST FAILED all psfp seed=%0d: %0d errors", seed, errors);
+      $display("TEST FAILED %s psfp seed=%0d: %0d errors", test, seed, errors);
     end
     $finish;
   end
