@@ -71,6 +71,9 @@ module sdr_psfp_gwalk
   // this close and the current interval began longer ago than any descriptor
   // can be old, so a short interval cut at a change time is never missed.
   localparam logic [31:0] AHEAD_NS = 32'd8_000;
+  // Records are visited three times between two realignments or change time
+  // starts, so the gates realigned first stay current while the rest wait.
+  localparam logic [1:0] VISITS_PER_TURN = 2'd3;
 
   // List position at t_after of the record, and the n_ copy at t_next, from
   // which a change time that comes late recomputes the next interval. fresh
@@ -139,17 +142,34 @@ module sdr_psfp_gwalk
     W_CC_PARAM,
     W_CC_GO,
     W_CC_STORE,
-    W_R_START,
-    W_R_BASE,
-    W_R_RD,
-    W_R_CAP,
-    W_R_CAND,
-    W_R_END,
-    W_R_CMP,
-    W_R_WRAP,
-    W_R_FR,
+    W_R_BEGIN,
+    W_R_WALK,
+    W_R_T0,
+    W_R_T1,
+    W_R_T2,
+    W_R_PACK,
     W_R_WRITE
   } walk_e;
+
+  // a realignment job from the phase unit to the walk
+  typedef struct packed {
+    logic [GATE_W-1:0] gate;
+    logic still;
+    gstate_t state;
+    logic [SG_LEN_W-1:0] len;
+  } ph_tag_t;
+
+  typedef struct packed {
+    logic stepped;
+    logic still;
+    gstate_t state;
+    logic [SG_LEN_W-1:0] len;
+    logic [31:0] cycle;
+    logic [31:0] phase;
+    logic [SDR_TIME_W-1:0] ref_time;
+    logic [SDR_TIME_W-1:0] cycle_end;
+    logic [SDR_TIME_W-1:0] next_end;
+  } job_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic gstate_t ctrl_state(input gparam_t p);
@@ -296,6 +316,82 @@ module sdr_psfp_gwalk
   end
 
   // ===========================================================================
+  // Realignment phase unit and its launcher
+  // ===========================================================================
+
+  // The launcher reads the oper parameters of the next stale gate whenever
+  // the walk leaves the parameter RAM free, so the phase of one gate is
+  // formed while the walk places the record of the one before.
+  logic ph_busy;
+  logic ph_valid;
+  logic ph_take;
+  logic ph_start;
+  logic [GATE_W-1:0] ph_gate;
+  ph_tag_t ph_tag;
+  ph_tag_t ph_tag_out;
+  logic [31:0] ph_phase;
+  logic [SDR_TIME_W-1:0] ph_ref;
+  logic [SDR_TIME_W-1:0] ph_end;
+  logic [SDR_TIME_W-1:0] ph_next_end;
+  logic [31:0] ph_cycle;
+  logic launch_want;
+  logic launch_rd;
+  logic launch_go_q;
+  logic [GATE_W-1:0] launch_gate_q;
+  logic walk_busy_q;
+  logic [GATE_W-1:0] walk_gate_q;
+  logic realign_any;
+  logic [GATE_W-1:0] realign_pick;
+
+  assign launch_want = run_i && realign_any && !ph_busy && !launch_go_q && !now_i.step;
+  assign ph_start = launch_go_q && !now_i.step;
+  assign ph_tag = '{
+          gate: launch_gate_q,
+          still: !op_rdata_i.enable || (op_rdata_i.len == '0),
+          state: ctrl_state(op_rdata_i),
+          len: op_rdata_i.len
+      };
+  assign ph_gate = ph_tag_out.gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_go_q <= 1'b0;
+    end else begin
+      launch_go_q <= launch_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch_rd) begin
+      launch_gate_q <= realign_pick;
+    end
+  end
+
+  sdr_psfp_gphase #(
+      .tag_t(ph_tag_t)
+  ) u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (ph_start),
+      .skip_i    (ph_tag.still),
+      .abort_i   (now_i.step),
+      .take_i    (ph_take),
+      .base_sec_i(op_rdata_i.base_sec),
+      .base_ns_i (op_rdata_i.base_ns),
+      .cycle_i   (op_rdata_i.cycle),
+      .ref_i     (now_i.sched),
+      .tag_i     (ph_tag),
+      .busy_o    (ph_busy),
+      .valid_o   (ph_valid),
+      .cycle_o   (ph_cycle),
+      .phase_o   (ph_phase),
+      .ref_o     (ph_ref),
+      .end_o     (ph_end),
+      .end_next_o(ph_next_end),
+      .tag_o     (ph_tag_out)
+  );
+
+  // ===========================================================================
   // Per-gate flags
   // ===========================================================================
 
@@ -313,8 +409,6 @@ module sdr_psfp_gwalk
   logic [GATES-1:0] cc_want;
   logic cc_any;
   logic [GATE_W-1:0] cc_pick;
-  logic realign_any;
-  logic [GATE_W-1:0] realign_pick;
   logic refill_any;
   logic [GATE_W-1:0] refill_pick;
 
@@ -354,7 +448,8 @@ module sdr_psfp_gwalk
         cc_any  = 1'b1;
         cc_pick = GATE_W'(g);
       end
-      if (stale_i[g]) begin
+      if (stale_i[g] && !(ph_busy && ph_gate == GATE_W'(g)) &&
+          !(walk_busy_q && walk_gate_q == GATE_W'(g))) begin
         realign_any  = 1'b1;
         realign_pick = GATE_W'(g);
       end
@@ -420,14 +515,22 @@ module sdr_psfp_gwalk
   logic [SDR_TIME_W-1:0] cand_q;
   logic [SDR_TIME_W-1:0] bound_q;
   logic [SDR_TIME_W-1:0] start_q;
-  logic [SDR_TIME_W-1:0] cycle_end_q;
-  logic [SDR_TIME_W-1:0] align_ref_q;
   logic [SG_ENTRY_W-1:0] walk_entry_q;
+  job_t job_q;
+  logic [31:0] left_q;
+  logic [31:0] gap_q;
+  logic [31:0] rest_q;
+  logic [SG_ENTRY_W:0] rd_entry_q;
+  logic rd_end_q;
+  logic data_q;
+  logic [SG_ENTRY_W:0] data_entry_q;
+  logic walk_tail;
+  logic walk_found;
   logic reach_end_q;
   logic take_q;
   logic short_q;
   logic cut_ok_q;
-  logic turn_q;
+  logic [1:0] turn_q;
   logic vis_high_gt_q;
   logic vis_high_eq_q;
   logic vis_low_ge_q;
@@ -436,21 +539,14 @@ module sdr_psfp_gwalk
   logic [1:0] ahead_low_ge_q;
   logic cc_pend_q;
   logic cc_res_q;
-  logic cc_align_q;
   logic cc_stepped_q;
   logic [GATE_W-1:0] cc_gate_q;
   logic [SG_ENTRY_W:0] entry_next;
   logic entry_last;
-  logic [SG_ENTRY_W:0] walk_next;
-  logic walk_last;
   logic take_now;
   logic t_stretch;
   logic fsm_lr;
   logic cc_store;
-  // a realignment reads the cycle time and list length of its parameters
-  /* verilator lint_off UNUSEDSIGNAL */
-  gparam_t cc_param_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] t_at_q;
   grec_t rec_adv;
   front_t front_out;
@@ -460,13 +556,66 @@ module sdr_psfp_gwalk
 
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
-  assign walk_next = {1'b0, walk_entry_q} + (SG_ENTRY_W + 1)'(1);
-  assign walk_last = (walk_next >= (SG_ENTRY_W + 1)'(cc_param_q.len));
   assign take_now = !short_q && (front_q.tc_at == 2'd1);
 
   // Tc - t_next < OPER_CYCLE_EXT, with t_next a cycle start of the old list
   assign t_stretch  = (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0) &&
       (alu_sum_q[HALF_W-1:0] < param_q.ext);
+
+  // the entry of the walk that holds the phase, or the last one
+  assign walk_tail = (data_entry_q == (SG_ENTRY_W + 1)'(job_q.len) - (SG_ENTRY_W + 1)'(1));
+  assign walk_found = data_q && (walk_tail || (lr_rdata_i.interval > left_q));
+  assign ph_take = (state_q == W_IDLE) && run_i && !cc_res_q && ph_valid && (turn_q == '0);
+
+  // ===========================================================================
+  // Realignment walk
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q <= 1'b0;
+      walk_gate_q <= '0;
+      rd_end_q    <= 1'b0;
+      data_q      <= 1'b0;
+    end else begin
+      if (ph_take) begin
+        walk_busy_q <= 1'b1;
+        walk_gate_q <= ph_gate;
+      end else if (state_q == W_R_WRITE && (job_q.stepped || rec_gnt_i)) begin
+        walk_busy_q <= 1'b0;
+      end
+      data_q <= (state_q == W_R_WALK) && fsm_lr && lr_gnt_i;
+      if (state_q == W_R_BEGIN) begin
+        rd_end_q <= 1'b0;
+      end else if (state_q == W_R_WALK && fsm_lr && lr_gnt_i) begin
+        rd_end_q <= (rd_entry_q + (SG_ENTRY_W + 1)'(1) == (SG_ENTRY_W + 1)'(job_q.len));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ph_take) begin
+      job_q <= '{
+          stepped: now_i.step,
+          still: ph_tag_out.still,
+          state: ph_tag_out.state,
+          len: ph_tag_out.len,
+          cycle: ph_cycle,
+          phase: ph_phase,
+          ref_time: ph_ref,
+          cycle_end: ph_end,
+          next_end: ph_next_end
+      };
+    end else if (now_i.step) begin
+      job_q.stepped <= 1'b1;
+    end
+    if (state_q == W_R_BEGIN) begin
+      rd_entry_q <= '0;
+    end else if (state_q == W_R_WALK && fsm_lr && lr_gnt_i) begin
+      rd_entry_q   <= rd_entry_q + (SG_ENTRY_W + 1)'(1);
+      data_entry_q <= rd_entry_q;
+    end
+  end
 
   // ===========================================================================
   // RAM requests
@@ -511,14 +660,11 @@ module sdr_psfp_gwalk
       W_A_ENTRD:                     fsm_lr = !front_q.still;
       W_A_TCRD, W_T_READ:            tc_req_o = 1'b1;
       W_A_NEWP, W_T_APRD, W_TAKE_RD: ap_req_o = 1'b1;
-      W_CC_PARAM: begin
-        ap_req_o = !cc_align_q;
-        op_req_o = cc_align_q;
-      end
+      W_CC_PARAM:                    ap_req_o = 1'b1;
       W_A_WRITE, W_T_WRITE, W_R_WRITE: begin
-        rec_req_o = 1'b1;
+        rec_req_o = !(state_q == W_R_WRITE && job_q.stepped);
         rec_we_o  = 1'b1;
-        fr_req    = rec_gnt_i;
+        fr_req    = rec_gnt_i && rec_req_o;
         fr_we     = 1'b1;
         if (state_q == W_A_WRITE) begin
           rec_wdata_o = rec_adv;
@@ -540,13 +686,20 @@ module sdr_psfp_gwalk
         tc_req_o = cc_store;
         tc_we_o  = 1'b1;
       end
-      W_R_RD: begin
-        fsm_lr    = 1'b1;
-        lr_addr_o = {oper_bank_i[gate_q], gate_q, walk_entry_q};
+      W_R_WALK: begin
+        fsm_lr    = !rd_end_q;
+        lr_addr_o = {oper_bank_i[gate_q], gate_q, rd_entry_q[SG_ENTRY_W-1:0]};
       end
       default: begin
       end
     endcase
+
+    // the launcher takes the oper parameters when the walk leaves them free
+    launch_rd = launch_want && !op_req_o && op_gnt_i;
+    if (launch_rd) begin
+      op_req_o  = 1'b1;
+      op_addr_o = realign_pick;
+    end
 
     // the admin bank refill takes the list RAM when the walk leaves it free
     lr_req_o   = fsm_lr || rf_read || rf_write;
@@ -745,38 +898,18 @@ module sdr_psfp_gwalk
         alu_b   = SDR_TIME_W'(new_param_q.cycle);
         alu_ret = W_T_FR;
       end
-      W_R_START: begin
-        alu_go  = !cc_stepped_q;
-        alu_a   = cc_change;
-        alu_b   = SDR_TIME_W'(cc_param_q.cycle);
-        alu_sub = 1'b1;
-        alu_ret = W_R_BASE;
-      end
-      W_R_CAP: begin
+      W_R_T0: begin
         alu_go  = 1'b1;
-        alu_a   = start_q;
-        alu_b   = SDR_TIME_W'(lr_rdata_i.interval);
-        alu_ret = W_R_CAND;
-      end
-      W_R_CAND: begin
-        alu_go  = 1'b1;
-        alu_a   = alu_sum_q;
-        alu_b   = cycle_end_q;
+        alu_a   = job_q.ref_time;
+        alu_b   = SDR_TIME_W'(left_q);
         alu_sub = 1'b1;
-        alu_ret = W_R_END;
+        alu_ret = W_R_T1;
       end
-      W_R_END: begin
-        alu_go  = 1'b1;
-        alu_a   = align_ref_q;
-        alu_b   = (walk_last || alu_ge) ? cycle_end_q : cand_q;
-        alu_sub = 1'b1;
-        alu_ret = W_R_CMP;
-      end
-      W_R_CMP: begin
-        alu_go  = reach_end_q;
-        alu_a   = cycle_end_q;
-        alu_b   = SDR_TIME_W'(cc_param_q.cycle);
-        alu_ret = alu_ge ? W_R_WRAP : W_R_FR;
+      W_R_T1: begin
+        alu_go  = !reach_end_q;
+        alu_a   = job_q.ref_time;
+        alu_b   = SDR_TIME_W'(rest_q);
+        alu_ret = W_R_T2;
       end
       default: begin
       end
@@ -788,11 +921,11 @@ module sdr_psfp_gwalk
   // ===========================================================================
 
   always_comb begin
-    cc_start = (state_q == W_CC_GO) && !(cc_align_q && !op_rdata_i.enable);
-    cc_sec   = cc_align_q ? op_rdata_i.base_sec : ap_rdata_i.base_sec;
-    cc_ns    = cc_align_q ? op_rdata_i.base_ns : ap_rdata_i.base_ns;
-    cc_cycle = cc_align_q ? op_rdata_i.cycle : ap_rdata_i.cycle;
-    cc_ref   = cc_align_q ? now_i.sched : ref_q;
+    cc_start = (state_q == W_CC_GO);
+    cc_sec   = ap_rdata_i.base_sec;
+    cc_ns    = ap_rdata_i.base_ns;
+    cc_cycle = ap_rdata_i.cycle;
+    cc_ref   = ref_q;
   end
 
   always_comb begin
@@ -817,7 +950,7 @@ module sdr_psfp_gwalk
       recalc_clr[gate_q]     = 1'b1;
       change_taken_o[gate_q] = change_i[gate_q];
     end
-    if (state_q == W_R_WRITE && rec_gnt_i) begin
+    if (state_q == W_R_WRITE && rec_gnt_i && !job_q.stepped) begin
       realigned_o[gate_q] = 1'b1;
       tc_new_set[gate_q]  = tc_valid_q[gate_q] && !recalc_q[gate_q];
     end
@@ -831,10 +964,9 @@ module sdr_psfp_gwalk
       gate_q       <= '0;
       cc_pend_q    <= 1'b0;
       cc_res_q     <= 1'b0;
-      cc_align_q   <= 1'b0;
       cc_stepped_q <= 1'b0;
       cc_gate_q    <= '0;
-      turn_q       <= 1'b0;
+      turn_q       <= '0;
     end else begin
       if (now_i.step) begin
         cc_stepped_q <= 1'b1;
@@ -851,16 +983,19 @@ module sdr_psfp_gwalk
               cc_res_q  <= 1'b0;
               cc_pend_q <= 1'b0;
               gate_q    <= cc_gate_q;
-              state_q   <= cc_align_q ? W_R_START : W_CC_STORE;
-            end else if (!cc_pend_q && (cc_any || realign_any) && !turn_q) begin
-              turn_q       <= 1'b1;
-              cc_align_q   <= !cc_any;
-              cc_gate_q    <= cc_any ? cc_pick : realign_pick;
-              gate_q       <= cc_any ? cc_pick : realign_pick;
+              state_q   <= W_CC_STORE;
+            end else if (ph_valid && turn_q == '0) begin
+              turn_q  <= VISITS_PER_TURN;
+              gate_q  <= ph_gate;
+              state_q <= W_R_BEGIN;
+            end else if (!cc_pend_q && cc_any && turn_q == '0) begin
+              turn_q       <= VISITS_PER_TURN;
+              cc_gate_q    <= cc_pick;
+              gate_q       <= cc_pick;
               cc_stepped_q <= 1'b0;
               state_q      <= W_CC_PARAM;
             end else begin
-              turn_q  <= 1'b0;
+              turn_q  <= (turn_q == '0) ? '0 : turn_q - 2'd1;
               gate_q  <= visit_q;
               visit_q <= visit_q + GATE_W'(1);
               state_q <= W_V_READ;
@@ -1143,21 +1278,13 @@ module sdr_psfp_gwalk
 
           // change time and realignment start
           W_CC_PARAM: begin
-            if (cc_align_q ? op_gnt_i : ap_gnt_i) begin
+            if (ap_gnt_i) begin
               state_q <= W_CC_GO;
             end
           end
           W_CC_GO: begin
-            cc_param_q  <= cc_align_q ? op_rdata_i : ap_rdata_i;
-            align_ref_q <= now_i.sched;
-            if (cc_align_q && !op_rdata_i.enable) begin
-              rec_q       <= grec_still(ctrl_state(op_rdata_i));
-              front_new_q <= FRONT_STILL;
-              state_q     <= W_R_WRITE;
-            end else begin
-              cc_pend_q <= 1'b1;
-              state_q   <= W_IDLE;
-            end
+            cc_pend_q <= 1'b1;
+            state_q   <= W_IDLE;
           end
           W_CC_STORE: begin
             if (tc_gnt_i || !tc_req_o) begin
@@ -1165,27 +1292,41 @@ module sdr_psfp_gwalk
             end
           end
 
-          // realignment: walk the oper list from the start of the cycle
-          W_R_START: state_q <= W_IDLE;
-          W_R_BASE: begin
-            start_q      <= alu_sum_q;
-            cycle_end_q  <= cc_change;
-            walk_entry_q <= '0;
-            state_q      <= W_R_RD;
-          end
-          W_R_RD: begin
-            if (lr_gnt_i) begin
-              state_q <= W_R_CAP;
+          // realignment: walk the oper list from the start of the cycle that
+          // holds the reference time, one entry a cycle
+          W_R_BEGIN: begin
+            left_q <= job_q.phase;
+            gap_q  <= job_q.cycle;
+            if (job_q.still) begin
+              rec_q       <= grec_still(job_q.state);
+              front_new_q <= FRONT_STILL;
+              state_q     <= W_R_WRITE;
+            end else begin
+              state_q <= W_R_WALK;
             end
           end
-          W_R_CAP:   entry_q <= lr_rdata_i;
-          W_R_CAND:  cand_q <= alu_sum_q;
-          W_R_END: begin
-            reach_end_q <= walk_last || alu_ge;
-            bound_q     <= (walk_last || alu_ge) ? cycle_end_q : cand_q;
+          W_R_WALK: begin
+            if (walk_found) begin
+              entry_q      <= lr_rdata_i;
+              walk_entry_q <= data_entry_q[SG_ENTRY_W-1:0];
+              rest_q       <= lr_rdata_i.interval - left_q;
+              reach_end_q  <= walk_tail || (lr_rdata_i.interval >= gap_q);
+              state_q      <= W_R_T0;
+            end else if (data_q) begin
+              left_q <= left_q - lr_rdata_i.interval;
+              gap_q  <= gap_q - lr_rdata_i.interval;
+            end
           end
-          W_R_CMP: begin
-            // not reached: the interval holds the reference time
+          W_R_T1: begin
+            start_q <= alu_sum_q;
+            bound_q <= job_q.cycle_end;
+            state_q <= W_R_PACK;
+          end
+          W_R_T2: begin
+            bound_q <= alu_sum_q;
+            state_q <= W_R_PACK;
+          end
+          W_R_PACK: begin
             rec_q <= '{
                 stale: 1'b0,
                 t_prev: start_q,
@@ -1200,34 +1341,21 @@ module sdr_psfp_gwalk
                 still: 1'b0,
                 fresh: 1'b0,
                 tc_at: '0,
-                entry: walk_entry_q + SG_ENTRY_W'(1),
-                cycle_end: cycle_end_q,
+                entry: reach_end_q ? '0 : walk_entry_q + SG_ENTRY_W'(1),
+                cycle_end: reach_end_q ? job_q.next_end : job_q.cycle_end,
                 default: '0
             };
-            if (alu_ge) begin
-              start_q      <= bound_q;
-              walk_entry_q <= walk_entry_q + SG_ENTRY_W'(1);
-              state_q      <= W_R_RD;
-            end else begin
-              state_q <= W_R_WRITE;
-            end
+            state_q <= W_R_WRITE;
           end
-          W_R_WRAP: begin
-            cycle_end_q  <= alu_sum_q;
-            walk_entry_q <= '0;
-            state_q      <= W_R_RD;
-          end
-          W_R_FR: begin
-            front_new_q.entry     <= '0;
-            front_new_q.cycle_end <= alu_sum_q;
-            state_q               <= W_R_WRITE;
-          end
+          // a step during the walk leaves the gate stale for another round
           W_R_WRITE: begin
-            if (rec_gnt_i) begin
+            if (job_q.stepped) begin
+              state_q <= W_IDLE;
+            end else if (rec_gnt_i) begin
               state_q <= W_V_READ;
             end
           end
-          default:   state_q <= W_IDLE;
+          default: state_q <= W_IDLE;
         endcase
       end
       if (alu_go) begin

@@ -543,9 +543,10 @@ module sdr_psfp_tb;
           realign_seen++;
         end
         if (out_desc !== want) begin
-          $error("frame %0d: drop %0b reason %0d, expected drop %0b reason %0d", x.desc.desc.head,
-                 out_desc.stream.drop, out_desc.stream.drop_reason, want.stream.drop,
-                 want.stream.drop_reason);
+          $error(
+              "frame %0d: drop %0b reason %0d, expected drop %0b reason %0d (rx_sched %0d, now %0d)",
+              x.desc.desc.head, out_desc.stream.drop, out_desc.stream.drop_reason,
+              want.stream.drop, want.stream.drop_reason, x.desc.desc.rx_sched, now.sched);
           errors++;
         end
         frames_checked++;
@@ -1088,6 +1089,141 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Realignment of every gate after a time step
+  // ===========================================================================
+
+  localparam int unsigned REALIGN_BOUND = 32_768;
+
+  // frames of filter 0 whose rx_sched trails the schedule time by up to lag ns
+  task automatic lagged_frames(input int unsigned count, input int unsigned gap,
+                               input int unsigned lag);
+    for (int f = 0; f < count; f++) begin
+      sdr_cdesc_t d;
+      d = full_path_frame();
+      d.desc.rx_sched = now.sched - 64'($urandom_range(0, lag));
+      send_frame(d);
+      repeat ($urandom_range(gap / 2, gap)) @(posedge clk);
+    end
+  endtask
+
+  // one step, then the cycles until every record is current again
+  task automatic step_and_measure(input logic [63:0] step, input int unsigned lag,
+                                  output int unsigned cycles);
+    longint unsigned start;
+    free_from = now.sched + step - 64'(lag) - 64'(100 * ns_per_cycle);
+    free_to   = '1;
+    step_ns   = step;
+    step_req  = 1'b1;
+    @(posedge clk);
+    start = cycle;
+    @(posedge clk);
+    while (bank_stat.realign !== 1'b1 && cycle - start < 8) @(posedge clk);
+    while (bank_stat.realign === 1'b1 && cycle - start < 200_000) begin
+      if ($urandom_range(0, 60) == 0) lagged_frames(1, 0, lag);
+      @(posedge clk);
+    end
+    cycles  = int'(cycle - start);
+    // records start at the interval of their realignment, so frames are exact
+    // again once they trail that by less than the record holds
+    free_to = now.sched + 64'(20_000);
+  endtask
+
+  task automatic realign_test();
+    filter_m f;
+    gentry_m e;
+    logic [63:0] done_time;
+    logic [63:0] base;
+    int unsigned cycles;
+    int unsigned worst;
+    logic [63:0] step;
+    int unsigned lag;
+
+    ns_per_cycle = 2;
+    lag = 5_000;
+    model_gate = 0;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    // every gate runs 64 entries of its own, all taking over at one base time
+    for (int g = 0; g < 256; g++) begin
+      logic [63:0] cycle_time;
+      cycle_time = 0;
+      for (int i = 0; i < 64; i++) begin
+        e.open = $urandom_range(0, 1);
+        e.ipv_valid = $urandom_range(0, 1);
+        e.ipv = $urandom_range(0, 7);
+        e.interval = $urandom_range(20_000, 24_000);
+        if (g == model_gate) gate_list.push_back(e);
+        cycle_time += e.interval;
+        ureg_expect(1'b1, list_reg(0, g, i, 1), e.interval, SDR_UREG_OK, 1'b0, 1'b0, '0);
+        ureg_expect(1'b1, list_reg(0, g, i, 0), {e.ipv[2:0], e.ipv_valid, 3'b000, e.open},
+                    SDR_UREG_OK, 1'b0, 1'b0, '0);
+      end
+      // some cycles cut the last entry short
+      if ($urandom_range(0, 1)) cycle_time -= 64'($urandom_range(1, 19_000));
+      if (g == model_gate) gate_cycle = cycle_time;
+      ureg_expect(1'b1, gate_reg(g, 'h04), 64, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h08), 32'(cycle_time), SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+
+    // the change times of all 256 gates are known long before the base time
+    base = now.sched + 64'(200_000);
+    for (int g = 0; g < 256; g++) begin
+      ureg_expect(1'b1, gate_reg(g, 'h10), 32'(base), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    @(posedge clk);
+    commit <= '0;
+    gate_tc = base;
+    gate_on = 1'b1;
+    $display("realign: 256 gates of 64 entries from %0d ns, gate 0 cycle %0d ns", base, gate_cycle);
+    while (now.sched < base + 64'(40_000)) lagged_frames(1, 100, lag);
+    wait_idle();
+
+    // forward steps of any size and backward steps that stay after the base
+    worst = 0;
+    for (int k = 0; k < 3; k++) begin
+      unique case (k)
+        0: step = 64'(1_000_000_000) * 64'($urandom_range(1, 1000)) + 64'($urandom);
+        1: step = -64'($urandom_range(20_000, 30_000));
+        default: step = 64'($urandom_range(1, 1_000_000));
+      endcase
+      step_and_measure(step, lag, cycles);
+      if (cycles > worst) worst = cycles;
+      $display("realign: step %0d ns, all gates current after %0d cycles", $signed(step), cycles);
+      lagged_frames(400, 100, lag);
+      wait_idle();
+      free_from = '1;
+      free_to   = '0;
+      lagged_frames(400, 100, lag);
+      wait_idle();
+    end
+    $display(
+        "FIGURE psfp stream gate realignment %0d cycles for 256 gates of 64 entries (bound %0d)",
+        worst, REALIGN_BOUND);
+    if (worst > REALIGN_BOUND) begin
+      $error("realignment took %0d cycles, bound %0d", worst, REALIGN_BOUND);
+      errors++;
+    end
+    $display("realign: %0d frames met a realigning gate", realign_seen);
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -1153,6 +1289,7 @@ module sdr_psfp_tb;
 
     unique case (test)
       "latency": latency_test();
+      "realign": realign_test();
       default:   all_test(frames);
     endcase
 
