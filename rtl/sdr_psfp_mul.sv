@@ -82,28 +82,27 @@ module sdr_psfp_mul #(
   logic               over_q;
   logic [   TIME_W:0] low_q;
   logic [CHUNK_W-1:0] top_q;
-  logic               zero3_q;
   logic [ TIME_W+1:0] sum;
 
-  // row 1 sits at CHUNK_W and row 2 at 2 x CHUNK_W, so any of their bits at
-  // or above TIME_W already saturates the product
+  // Row 1 sits at CHUNK_W and row 2 at 2 x CHUNK_W, so any of their bits at
+  // or above TIME_W already saturates the product. A zero product clears
+  // both parts here.
   always_ff @(posedge clk) begin
-    over_q  <= sat2_q || (row_q[1][ROW_W-1:2*CHUNK_W] != '0) || (row_q[2][ROW_W-1:CHUNK_W] != '0);
-    low_q   <= (TIME_W + 1)'(row_q[0]) + (TIME_W + 1)'({row_q[1][2*CHUNK_W-1:0], {CHUNK_W{1'b0}}});
-    top_q   <= row_q[2][CHUNK_W-1:0];
-    zero3_q <= zero2_q;
+    if (zero2_q) begin
+      over_q <= 1'b0;
+      low_q  <= '0;
+      top_q  <= '0;
+    end else begin
+      over_q <= sat2_q || (row_q[1][ROW_W-1:2*CHUNK_W] != '0) || (row_q[2][ROW_W-1:CHUNK_W] != '0);
+      low_q  <= (TIME_W + 1)'(row_q[0]) + (TIME_W + 1)'({row_q[1][2*CHUNK_W-1:0], {CHUNK_W{1'b0}}});
+      top_q  <= row_q[2][CHUNK_W-1:0];
+    end
   end
 
   assign sum = (TIME_W + 2)'(low_q) + (TIME_W + 2)'({top_q, {(2 * CHUNK_W) {1'b0}}});
 
   always_ff @(posedge clk) begin
-    if (zero3_q) begin
-      prod_o <= '0;
-    end else if (over_q || (sum[TIME_W+1:TIME_W] != '0)) begin
-      prod_o <= '1;
-    end else begin
-      prod_o <= sum[TIME_W-1:0];
-    end
+    prod_o <= (over_q || (sum[TIME_W+1:TIME_W] != '0)) ? '1 : sum[TIME_W-1:0];
   end
 
   // ===========================================================================

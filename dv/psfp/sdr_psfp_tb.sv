@@ -994,6 +994,126 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Two lists back to back, with the second change placed on a given edge
+  // ===========================================================================
+
+  task automatic write_list(input gentry_m list[$], input logic [63:0] cycle,
+                            input logic [63:0] ext, input logic [63:0] base);
+    foreach (list[i]) begin
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 1), list[i].interval, SDR_UREG_OK, 1'b0, 1'b0,
+                  '0);
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 0), {
+                  list[i].ipv[2:0], list[i].ipv_valid, 3'b000, list[i].open}, SDR_UREG_OK, 1'b0,
+                  1'b0, '0);
+    end
+    ureg_expect(1'b1, gate_reg(model_gate, 'h04), list.size(), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h08), 32'(cycle), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h0C), 32'(ext), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h10), 32'(base), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+  endtask
+
+  task automatic commit_gate(input logic [63:0] done_time);
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    while (now.sched < done_time) @(posedge clk);
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: now.sched};
+    @(posedge clk);
+    commit <= '0;
+  endtask
+
+  // The first list runs from its first cycle boundary after the lead. The
+  // second is committed edge_lead ns before a boundary B of the first and
+  // takes over at B + tc_offset, with the first list's extension ext.
+  task automatic two_list_test(input gentry_m list1[$], input logic [63:0] cycle1,
+                               input logic [63:0] ext, input gentry_m list2[$],
+                               input logic [63:0] cycle2, input logic [63:0] edge_lead,
+                               input logic [63:0] tc_offset);
+    filter_m f;
+    logic [63:0] done_time;
+    logic [63:0] edge_time;
+    sdr_ureg_rsp_t rsp;
+
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    // first list from base 0
+    gate_list  = list1;
+    gate_cycle = cycle1;
+    gate_ext   = ext;
+    write_list(list1, cycle1, ext, 0);
+    done_time = now.sched + 64'(ns_per_cycle);
+    commit_gate(done_time);
+    done_time = now.sched - 64'(ns_per_cycle);
+    gate_tc   = ((done_time + 64'(CFG.config_change_lead_ns) + cycle1 - 1) / cycle1) * cycle1;
+    gate_on   = 1'b1;
+    while (now.sched < gate_tc + cycle1) gate_frames(1, 60);
+    wait_idle();
+    // the admin bank is refilled before it takes the second list
+    do begin
+      ureg_access(1'b0, gate_reg(model_gate, 'h40), '0, rsp);
+    end while (rsp.rdata[0]);
+
+    // second list, its change time set by its base
+    edge_time = gate_tc + ((now.sched + edge_lead + 64'(CFG.config_change_lead_ns) - gate_tc +
+                            cycle1 - 1) / cycle1) * cycle1;
+    gate_list2 = list2;
+    gate_cycle2 = cycle2;
+    gate_tc2 = edge_time + tc_offset;
+    write_list(list2, cycle2, 0, gate_tc2);
+    done_time = edge_time - edge_lead;
+    commit_gate(done_time);
+    gate_done2 = now.sched - 64'(ns_per_cycle);
+    gate2_on   = 1'b1;
+    if (gate_tc2 < gate_done2 + 64'(CFG.config_change_lead_ns)) begin
+      $error("test setup: change time %0d before the lead after %0d", gate_tc2, gate_done2);
+      errors++;
+    end
+    $display("two lists: first from %0d, boundary %0d, commit %0d, change at %0d", gate_tc,
+             edge_time, gate_done2, gate_tc2);
+    while (now.sched < gate_tc2 + 2 * cycle2) gate_frames(1, 60);
+    wait_idle();
+  endtask
+
+  // a change time exactly OPER_CYCLE_EXT after the boundary cuts the cycle
+  // that starts there, and the walker learns it with that boundary in the
+  // record
+  task automatic ext_edge_test();
+    gentry_m l1[$];
+    gentry_m l2[$];
+    ns_per_cycle = 2;
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 2, interval: 10_000});
+    l1.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l2.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 6, interval: 30_000});
+    two_list_test(l1, 50_000, 20_000, l2, 30_000, 30_000, 20_000);
+  endtask
+
+  // two intervals of 3,000 ns in a row, one cut by the cycle and one by the
+  // change time, are both shown
+  task automatic short_pair_test();
+    gentry_m l1[$];
+    gentry_m l2[$];
+    ns_per_cycle = 1;
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 1, interval: 10_000});
+    l1.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 5, interval: 10_000});
+    l2.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l2.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 3, interval: 10_000});
+    two_list_test(l1, 23_000, 0, l2, 20_000, 60_000, 3_000);
+  endtask
+
+  // ===========================================================================
   // Latency and issue rate test
   // ===========================================================================
 
@@ -1290,7 +1410,9 @@ module sdr_psfp_tb;
     unique case (test)
       "latency": latency_test();
       "realign": realign_test();
-      default:   all_test(frames);
+      "ext_edge": ext_edge_test();
+      "short_pair": short_pair_test();
+      default: all_test(frames);
     endcase
 
     $display("frames checked %0d, green %0d yellow %0d red %0d", frames_checked, colour_seen[0],
