@@ -524,6 +524,9 @@ module sdr_psfp_gwalk
   logic rd_end_q;
   logic data_q;
   logic [SG_ENTRY_W:0] data_entry_q;
+  logic ent_valid_q;
+  gentry_t ent_q;
+  logic [SG_ENTRY_W:0] ent_index_q;
   logic walk_tail;
   logic walk_found;
   logic reach_end_q;
@@ -562,9 +565,10 @@ module sdr_psfp_gwalk
   assign t_stretch  = (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0) &&
       (alu_sum_q[HALF_W-1:0] < param_q.ext);
 
-  // the entry of the walk that holds the phase, or the last one
-  assign walk_tail = (data_entry_q == (SG_ENTRY_W + 1)'(job_q.len) - (SG_ENTRY_W + 1)'(1));
-  assign walk_found = data_q && (walk_tail || (lr_rdata_i.interval > left_q));
+  // the entry of the walk that holds the phase, or the last one, tested a
+  // cycle after it leaves the list RAM
+  assign walk_tail = (ent_index_q == (SG_ENTRY_W + 1)'(job_q.len) - (SG_ENTRY_W + 1)'(1));
+  assign walk_found = ent_valid_q && (walk_tail || (ent_q.interval > left_q));
   assign ph_take = (state_q == W_IDLE) && run_i && !cc_res_q && ph_valid && (turn_q == '0);
 
   // ===========================================================================
@@ -577,7 +581,9 @@ module sdr_psfp_gwalk
       walk_gate_q <= '0;
       rd_end_q    <= 1'b0;
       data_q      <= 1'b0;
+      ent_valid_q <= 1'b0;
     end else begin
+      ent_valid_q <= data_q && (state_q == W_R_WALK);
       if (ph_take) begin
         walk_busy_q <= 1'b1;
         walk_gate_q <= ph_gate;
@@ -609,6 +615,8 @@ module sdr_psfp_gwalk
     end else if (now_i.step) begin
       job_q.stepped <= 1'b1;
     end
+    ent_q       <= lr_rdata_i;
+    ent_index_q <= data_entry_q;
     if (state_q == W_R_BEGIN) begin
       rd_entry_q <= '0;
     end else if (state_q == W_R_WALK && fsm_lr && lr_gnt_i) begin
@@ -1307,14 +1315,14 @@ module sdr_psfp_gwalk
           end
           W_R_WALK: begin
             if (walk_found) begin
-              entry_q      <= lr_rdata_i;
-              walk_entry_q <= data_entry_q[SG_ENTRY_W-1:0];
-              rest_q       <= lr_rdata_i.interval - left_q;
-              reach_end_q  <= walk_tail || (lr_rdata_i.interval >= gap_q);
+              entry_q      <= ent_q;
+              walk_entry_q <= ent_index_q[SG_ENTRY_W-1:0];
+              rest_q       <= ent_q.interval - left_q;
+              reach_end_q  <= walk_tail || (ent_q.interval >= gap_q);
               state_q      <= W_R_T0;
-            end else if (data_q) begin
-              left_q <= left_q - lr_rdata_i.interval;
-              gap_q  <= gap_q - lr_rdata_i.interval;
+            end else if (ent_valid_q) begin
+              left_q <= left_q - ent_q.interval;
+              gap_q  <= gap_q - ent_q.interval;
             end
           end
           W_R_T1: begin

@@ -682,6 +682,12 @@ module sdr_psfp_meter
   logic red_state6;
   logic signed [SUM_W-1:0] fill_c6;
   logic signed [SUM_W-1:0] fill_e6;
+  logic signed [SUM_W-1:0] keep_c6;
+  logic signed [SUM_W-1:0] take_c6;
+  logic signed [SUM_W-1:0] keep_e6;
+  logic signed [SUM_W-1:0] take_e6;
+  logic signed [SUM_W-1:0] keep_ce6;
+  logic signed [SUM_W-1:0] take_ce6;
   logic [BUCKET_W-1:0] tc_new6;
   logic [BUCKET_W-1:0] te_new6;
 
@@ -698,14 +704,23 @@ module sdr_psfp_meter
   assign red6 = !green6 && !yellow6;
   assign red_state6 = red6_q || (red6 && mark_red_en6_q);
 
-  // the sums are taken only where the bucket stays below its burst size
+  // Every sum is formed beside the colour tests and picked after them, so no
+  // add waits for a compare. A sum is used only where the bucket stays below
+  // its burst size.
+  assign keep_c6 = wide(tc6_q) + prod_c6;
+  assign take_c6 = tc_left6_q + prod_c6;
+  assign keep_e6 = wide(te6_q) + prod_e6;
+  assign take_e6 = te_left6_q + prod_e6;
+  assign keep_ce6 = base6_q + prod_ce6;
+  assign take_ce6 = base_left6_q + prod_ce6;
+
   always_comb begin
+    fill_c6 = green6 ? take_c6 : keep_c6;
     if (coupled6) begin
-      fill_e6 = (yellow6 ? base_left6_q : base6_q) + prod_ce6;
+      fill_e6 = yellow6 ? take_ce6 : keep_ce6;
     end else begin
-      fill_e6 = (yellow6 ? te_left6_q : wide(te6_q)) + prod_e6;
+      fill_e6 = yellow6 ? take_e6 : keep_e6;
     end
-    fill_c6 = (green6 ? tc_left6_q : wide(tc6_q)) + prod_c6;
     if (over6) begin
       tc_new6 = green6 ? cap_c_left6_q : cap_c6_q;
     end else begin
