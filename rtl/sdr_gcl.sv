@@ -49,6 +49,7 @@ module sdr_gcl
   logic [PORT_W-1:0] port_q;
   logic [NMAC-1:0] host_valid;
   logic [NMAC-1:0] host_done;
+  logic [NMAC-1:0] pending;
   sdr_ureg_rsp_t [NMAC-1:0] host_rsp;
   logic [31:0] interval_q;
 
@@ -62,10 +63,11 @@ module sdr_gcl
   assign mapped = (ureg_i.addr[19:14] >= REGION) && (32'(region) < NMAC);
   assign ureg_ready_o = !busy_q;
 
-  // word 1 of an admin list entry, held for the next word 0
+  // word 1 of an admin list entry, held for the next word 0 unless the
+  // bank is latched
   assign interval_we = ureg_valid_i && !busy_q && mapped && ureg_i.write &&
       (ureg_i.addr[13:11] == 3'b010) && ureg_i.addr[2] &&
-      (ureg_i.wdata >= 32'(GCL_MIN_INTERVAL));
+      (ureg_i.wdata >= 32'(GCL_MIN_INTERVAL)) && !pending[port];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +187,7 @@ module sdr_gcl
         .host_interval_i(interval_q),
         .host_done_o    (host_done[p]),
         .host_rsp_o     (host_rsp[p]),
+        .pending_o      (pending[p]),
         .bad_bank_o     (bad_bank[p]),
         .realign_o      (realign[p]),
         .gate_change_o  (gate_change[p]),

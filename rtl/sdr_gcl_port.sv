@@ -26,6 +26,7 @@ module sdr_gcl_port
     input  logic          [          31:0] host_interval_i,
     output logic                           host_done_o,
     output sdr_ureg_rsp_t                  host_rsp_o,
+    output logic                           pending_o,
     // status
     output logic                           bad_bank_o,
     output logic                           realign_o,
@@ -507,14 +508,14 @@ module sdr_gcl_port
               if (host_write_i && oper_list) begin
                 host_rsp_q.bad_write <= 1'b1;
                 host_done_q <= 1'b1;
+              end else if (host_write_i && pending_q) begin
+                host_rsp_q.err <= SDR_UREG_LATCHED;
+                host_done_q <= 1'b1;
               end else if (host_write_i && host_off_i[2]) begin
                 // word 1 goes to the holding register of sdr_gcl
                 if (host_wdata_i < 32'(GCL_MIN_INTERVAL)) begin
                   host_rsp_q.err <= SDR_UREG_BAD_VALUE;
                 end
-                host_done_q <= 1'b1;
-              end else if (host_write_i && pending_q) begin
-                host_rsp_q.err <= SDR_UREG_LATCHED;
                 host_done_q <= 1'b1;
               end else if (host_write_i && ((host_wdata_i[9:8] == 2'd3) ||
                                             (host_interval_i < 32'(GCL_MIN_INTERVAL)))) begin
@@ -599,6 +600,7 @@ module sdr_gcl_port
   assign host_entry = host_entry_q;
   assign host_done_o = host_done_q;
   assign host_rsp_o = host_rsp_q;
+  assign pending_o = pending_q;
 
   assign cancel = host_valid_i && (host_q == HOST_IDLE) && host_write_i && reg_space &&
       (reg_index == 6'h23) && host_wdata_i[0];

@@ -182,6 +182,7 @@ task automatic test_change();
     if (!status[0]) fail("PENDING low after the commit");
     expect_write(0, 'h008, 32'd5000, SDR_UREG_LATCHED);
     expect_write(0, 'h1000, 32'h1, SDR_UREG_LATCHED);
+    expect_write(0, 'h1004 + 8 * 9, 32'd777, SDR_UREG_LATCHED);
     repeat (300) @(negedge clk);
     read_reg(0, 'h084, low);
     high = last_rsp.rlatch;
@@ -199,6 +200,10 @@ task automatic test_change();
     expect_reg(0, 'h04C, second.ext[31:0]);
     wait_refill(0);
     if (now.sched > tc + 2 * REFILL_CYCLES) fail("refill took too long");
+
+    // the refused word 1 left the holding register alone
+    write_ok(0, 'h1000 + 8 * 255, 32'h0000_0001);
+    expect_reg(0, 'h1004 + 8 * 255, second.interval[second.len-1][31:0]);
     write_ok(0, 'h008, second.cycle[31:0]);
     run_us(10);
   end
