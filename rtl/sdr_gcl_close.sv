@@ -12,14 +12,20 @@ module sdr_gcl_close
     // registered gate state and the classes it opened this cycle
     input  logic [SDR_NUM_CLASSES-1:0]                gates_i,
     input  logic [SDR_NUM_CLASSES-1:0]                opened_i,
-    // search walker restarted from the entry in force
     input  logic                                      restart_i,
     input  logic                                      reset_all_i,
-    input  logic                                      ev_valid_i,
-    input  logic [     SDR_TIME_W-1:0]                ev_at_i,
-    input  logic [SDR_NUM_CLASSES-1:0]                ev_gates_i,
-    input  logic [                1:0]                ev_op_i,
-    output logic                                      ev_ready_o,
+    // entry in force: index, offset in its cycle and start time
+    input  logic [      GCL_IDX_W-1:0]                start_idx_i,
+    input  logic [               31:0]                start_off_i,
+    input  logic [     SDR_TIME_W-1:0]                start_at_i,
+    // oper list
+    input  logic [      GCL_LEN_W-1:0]                len_i,
+    input  logic [               31:0]                cycle_i,
+    // list RAM reads of the oper bank, data the cycle after a grant
+    output logic                                      rd_req_o,
+    output logic [      GCL_IDX_W-1:0]                rd_idx_o,
+    input  logic                                      rd_gnt_i,
+    input  gcl_entry_t                                rd_data_i,
     // no close ahead (disabled list), and the cap of a config change
     input  logic                                      endless_i,
     input  logic                                      cap_valid_i,
@@ -30,99 +36,222 @@ module sdr_gcl_close
 );
 
   localparam int unsigned NCLS = SDR_NUM_CLASSES;
-  // one round of the time-to-close pipeline and its three stages
-  localparam int unsigned SETTLE = NCLS + 4;
+  // times relative to the search origin
+  localparam int unsigned REL_W = GCL_OFF_W;
+  // a value cleared by a restart can sit in the output pipeline this long
+  localparam int unsigned SETTLE = NCLS + 6;
 
   // ===========================================================================
-  // Search state
+  // Declarations
   // ===========================================================================
 
-  // A tracked class is open in every entry the search has met, so its close
-  // is no earlier than the coverage. A waiting class keeps the bound it had
-  // before a restart until the new search passes the snapshot.
+  // Every search time is relative to origin_q, the start of the entry in
+  // force at the last full reset. A restart keeps the origin, so closes
+  // already found and bounds already covered stay valid without a rebase.
 
-  logic [NCLS-1:0][SDR_TIME_W-1:0] close_q;
+  logic [SDR_TIME_W-1:0] origin_q;
+  logic [REL_W-1:0] span_q;
+  logic [REL_W-1:0] snap_q;
+  logic [32:0] rem_q;
+  logic [32:0] step_q;
+
+  logic [NCLS-1:0][REL_W-1:0] close_q;
   logic [NCLS-1:0] found_q;
   logic [NCLS-1:0] hold_q;
   logic [NCLS-1:0] track_q;
   logic [NCLS-1:0] wait_q;
-  logic [SDR_TIME_W-1:0] cover_q;
-  logic [SDR_TIME_W-1:0] snap_q;
 
-  // event in two steps: accept, then compare with the snapshot
-  logic take_q;
-  logic [SDR_TIME_W-1:0] ev_at_q;
-  logic [NCLS-1:0] ev_gates_q;
-  logic ev_hold_q;
-  logic snap_borrow_q;
-  // only the sign of the high word is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] snap_high;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic caught;
+  // restart setup: start place latched, then its offset from the origin
+  logic [1:0] setup_q;
+  logic setup_full_q;
+  logic [GCL_IDX_W-1:0] start_idx_q;
+  logic [SDR_TIME_W-1:0] start_at_q;
+  logic [32:0] start_rem_q;
+  logic [31:0] rel_low_q;
+  logic rel_borrow_q;
+  logic [REL_W-1:0] start_rel;
+  logic rebase;
+  logic start;
+  logic full;
 
-  // coverage ahead of now
-  logic [31:0] ahead_low_q;
-  logic ahead_borrow_q;
-  logic [31:0] cover_high_q;
-  logic [31:0] now_high_q;
-  logic [GCL_OFF_W-1:0] ahead_q;
-  logic ahead_known_q;
+  // walk: read, data, entry step, entry check
+  logic walk_q;
+  logic first_read_q;
+  logic [GCL_IDX_W-1:0] rd_idx_q;
+  logic pend_q;
+  logic pend_last_q;
+  logic pend_first_q;
+  logic data_valid_q;
+  logic data_last_q;
+  logic data_first_q;
+  gcl_entry_t data_q;
+  logic ent_valid_q;
+  logic ent_first_q;
+  logic [NCLS-1:0] ent_gates_q;
+  logic ent_hold_q;
+
+  logic [33:0] left;
+  logic wrap;
+  logic kill;
+  logic more_q;
   logic searching;
+  logic rd_fire;
+  logic caught;
+  logic overflow;
 
-  assign searching = |(track_q | wait_q);
-  assign ev_ready_o = searching && !take_q && !restart_i && !reset_all_i && ahead_known_q &&
-      $signed(
-      ahead_q
-  ) < $signed(
-      GCL_OFF_W'(limit_i)
-  );
+  // ===========================================================================
+  // Restart setup
+  // ===========================================================================
+
+  // The start offset from the origin takes two cycles, split in halves. A
+  // start too far from the origin, or a search span near the top of its
+  // range, rebases at the start with every held bound dropped.
+
+  logic [31:0] rel_high;
+
+  assign rel_high = start_at_q[63:32] - origin_q[63:32] - 32'(rel_borrow_q);
+  assign start_rel = gcl_clip(rel_high, rel_low_q);
+  assign rebase = setup_q[1] && !start && (setup_full_q || start_rel[REL_W-1] || start_rel[REL_W-2]);
+  assign overflow = walk_q && span_q[REL_W-2];
 
   always_ff @(posedge clk) begin
-    {ahead_borrow_q, ahead_low_q} <= {1'b0, cover_q[31:0]} - {1'b0, sched_i[31:0]};
-    cover_high_q <= cover_q[63:32];
-    now_high_q <= sched_i[63:32];
-    ahead_q <= gcl_clip(cover_high_q - now_high_q - 32'(ahead_borrow_q), ahead_low_q);
-
-    if (ev_valid_i && ev_ready_o) begin
-      ev_at_q <= ev_at_i;
-      ev_gates_q <= ev_gates_i;
-      ev_hold_q <= (ev_op_i == GCL_OP_HOLD);
-      snap_borrow_q <= (ev_at_i[31:0] < snap_q[31:0]);
+    if (start) begin
+      start_idx_q <= start_idx_i;
+      start_at_q  <= start_at_i;
+      start_rem_q <= {1'b0, cycle_i} - {1'b0, start_off_i};
+    end
+    if (setup_q[0]) begin
+      {rel_borrow_q, rel_low_q} <= {1'b0, start_at_q[31:0]} - {1'b0, origin_q[31:0]};
     end
   end
 
-  // the entry met lies at or after the snapshot
-  assign snap_high = ev_at_q[63:32] - snap_q[63:32] - 32'(snap_borrow_q);
-  assign caught = !snap_high[31];
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  assign searching = |(track_q | wait_q);
+  assign rd_req_o = walk_q && more_q && searching && (setup_q == '0) && (len_i != '0);
+  assign rd_idx_o = rd_idx_q;
+  assign rd_fire = rd_req_o && rd_gnt_i;
+
+  // an entry ends at its interval or at the cycle end, whichever is first,
+  // and an early cycle end drops the reads already issued past it
+  assign left = {1'b0, rem_q} - {2'b00, data_q.interval};
+  assign wrap = data_last_q || left[33] || (left == '0);
+  assign kill = data_valid_q && wrap && !data_last_q;
+
+  // the entry checked lies at or after the snapshot of a restart
+  assign caught = (span_q >= snap_q);
+
+  assign start = restart_i || reset_all_i || overflow;
+  assign full  = reset_all_i || overflow || ((setup_q != '0) && setup_full_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      setup_q <= '0;
+      setup_full_q <= 1'b0;
+      walk_q <= 1'b0;
+      first_read_q <= 1'b0;
+      rd_idx_q <= '0;
+      pend_q <= 1'b0;
+      data_valid_q <= 1'b0;
+      ent_valid_q <= 1'b0;
+      origin_q <= '0;
+      span_q <= '0;
+      snap_q <= '0;
+      rem_q <= '0;
       close_q <= '0;
       found_q <= '0;
       hold_q <= '0;
       track_q <= '0;
       wait_q <= '0;
-      cover_q <= '0;
-      snap_q <= '0;
-      take_q <= 1'b0;
-      ahead_known_q <= 1'b0;
     end else begin
-      ahead_known_q <= 1'b1;
-      take_q <= ev_valid_i && ev_ready_o;
+      pend_q <= rd_fire && !kill;
+      data_valid_q <= pend_q && !kill;
+      ent_valid_q <= data_valid_q;
 
-      if (reset_all_i) begin
+      // read index, back to entry 0 after the last entry or a cycle end
+      if (rd_fire) begin
+        first_read_q <= 1'b0;
+        rd_idx_q <= (GCL_LEN_W'(rd_idx_q) == len_i - 1'b1) ? '0 : rd_idx_q + 1'b1;
+      end
+      if (kill) begin
+        rd_idx_q <= '0;
+      end
+
+      // entry step
+      if (data_valid_q) begin
+        rem_q <= wrap ? {1'b0, cycle_i} : left[32:0];
+      end
+
+      // entry check, then the span moves past the entry
+      if (ent_valid_q) begin
+        if (!ent_first_q) begin
+          for (int c = 0; c < NCLS; c++) begin
+            if (track_q[c] && !ent_gates_q[c]) begin
+              close_q[c] <= span_q;
+              found_q[c] <= 1'b1;
+              hold_q[c]  <= ent_hold_q;
+            end
+          end
+          if (caught) begin
+            track_q <= (track_q | wait_q) & ent_gates_q;
+            wait_q  <= '0;
+            for (int c = 0; c < NCLS; c++) begin
+              if (wait_q[c] && !ent_gates_q[c]) begin
+                close_q[c] <= span_q;
+                found_q[c] <= 1'b1;
+                hold_q[c]  <= ent_hold_q;
+              end
+            end
+          end else begin
+            track_q <= track_q & ent_gates_q;
+          end
+        end
+        span_q <= span_q + REL_W'(step_q);
+      end
+
+      // the walk starts once the start offset is known
+      setup_q <= {setup_q[0], 1'b0};
+      if (setup_q[1] && !start) begin
+        walk_q <= 1'b1;
+        first_read_q <= 1'b1;
+        rd_idx_q <= start_idx_q;
+        rem_q <= start_rem_q;
+        span_q <= start_rel;
+        if (rebase) begin
+          origin_q <= start_at_q;
+          span_q <= '0;
+          found_q <= '0;
+          wait_q <= '0;
+          track_q <= gates_i;
+        end
+      end
+
+      if (start) begin
+        setup_q <= 2'b01;
+        setup_full_q <= full;
+        walk_q <= 1'b0;
+        pend_q <= 1'b0;
+        data_valid_q <= 1'b0;
+        ent_valid_q <= 1'b0;
+      end
+
+      // A restart for a newly opened class keeps the closes found. Classes
+      // still being searched wait at the span covered until the new search
+      // passes it. Before the walk has begun there is nothing to keep.
+      if (start && full) begin
         found_q <= '0;
-        hold_q <= '0;
-        wait_q <= '0;
+        wait_q  <= '0;
         track_q <= gates_i | opened_i;
-        cover_q <= sched_i;
-        ahead_known_q <= 1'b0;
-        take_q <= 1'b0;
+      end else if (restart_i && !walk_q) begin
+        track_q <= track_q | opened_i;
+        found_q <= found_q & ~opened_i;
+        hold_q  <= hold_q & ~opened_i;
       end else if (restart_i) begin
         for (int c = 0; c < NCLS; c++) begin
           if (track_q[c] && !opened_i[c]) begin
-            close_q[c] <= cover_q;
+            close_q[c] <= span_q;
           end
         end
         wait_q  <= (wait_q | track_q) & gates_i & ~opened_i;
@@ -130,35 +259,8 @@ module sdr_gcl_close
         found_q <= found_q & ~opened_i;
         hold_q  <= hold_q & ~opened_i;
         if (|track_q) begin
-          snap_q <= cover_q;
+          snap_q <= span_q;
         end
-        cover_q <= sched_i;
-        ahead_known_q <= 1'b0;
-        take_q <= 1'b0;
-      end else if (take_q) begin
-        // closes found, then the coverage moves to this entry
-        for (int c = 0; c < NCLS; c++) begin
-          if (track_q[c] && !ev_gates_q[c]) begin
-            close_q[c] <= ev_at_q;
-            found_q[c] <= 1'b1;
-            hold_q[c]  <= ev_hold_q;
-          end
-        end
-        if (caught) begin
-          track_q <= (track_q & ev_gates_q) | (wait_q & ev_gates_q);
-          wait_q  <= '0;
-          for (int c = 0; c < NCLS; c++) begin
-            if (wait_q[c] && !ev_gates_q[c]) begin
-              close_q[c] <= ev_at_q;
-              found_q[c] <= 1'b1;
-              hold_q[c]  <= ev_hold_q;
-            end
-          end
-        end else begin
-          track_q <= track_q & ev_gates_q;
-        end
-        cover_q <= ev_at_q;
-        ahead_known_q <= 1'b0;
       end
 
       // a class that closes leaves the search
@@ -172,34 +274,65 @@ module sdr_gcl_close
     end
   end
 
+  always_ff @(posedge clk) begin
+    pend_last_q <= (GCL_LEN_W'(rd_idx_q) == len_i - 1'b1);
+    pend_first_q <= first_read_q;
+    data_q <= rd_data_i;
+    data_last_q <= pend_last_q;
+    data_first_q <= pend_first_q;
+
+    step_q <= wrap ? rem_q : {1'b0, data_q.interval};
+    ent_first_q <= data_first_q;
+    ent_gates_q <= data_q.gates;
+    ent_hold_q <= (data_q.op == GCL_OP_HOLD);
+  end
+
+  // ===========================================================================
+  // Age of the origin and coverage ahead of now
+  // ===========================================================================
+
+  logic [31:0] age_low_q;
+  logic age_borrow_q;
+  logic [31:0] age_high_q;
+  logic [REL_W-1:0] age_q;
+  logic [REL_W:0] ahead;
+
+  always_ff @(posedge clk) begin
+    {age_borrow_q, age_low_q} <= {1'b0, sched_i[31:0]} - {1'b0, origin_q[31:0]};
+    age_high_q <= sched_i[63:32] - origin_q[63:32];
+    age_q <= gcl_clip(age_high_q - 32'(age_borrow_q), age_low_q);
+  end
+
+  // the walk stays ahead of now by the limit, a few entries late
+  assign ahead = {1'b0, span_q} - {1'b0, age_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      more_q <= 1'b0;
+    end else begin
+      more_q <= ahead[REL_W] || (ahead[REL_W-1:0] < REL_W'(limit_i));
+    end
+  end
+
   // ===========================================================================
   // Time to close, one class per cycle
   // ===========================================================================
 
-  // Each class is refreshed every NCLS cycles through three stages, so a
-  // value is at most NCLS + 3 cycles old.
-
   logic [$clog2(NCLS)-1:0] rr_q;
   logic [$clog2(NCLS)-1:0] cls_a_q;
   logic [$clog2(NCLS)-1:0] cls_b_q;
-  logic [SDR_TIME_W-1:0] bound;
-  logic bound_endless;
-  logic bound_hold;
+  logic [REL_W-1:0] bound;
 
-  logic [31:0] bound_low_q;
-  logic bound_borrow_q;
-  logic [31:0] bound_high_q;
+  logic [REL_W-1:0] own_a_q;
   logic [31:0] cap_low_q;
   logic cap_borrow_q;
   logic [31:0] cap_high_q;
-  logic [31:0] now_high_a_q;
   logic endless_a_q;
   logic hold_a_q;
   logic cap_a_q;
 
-  logic [SDR_TTC_W-1:0] ttc_b_q;
+  logic [SDR_TTC_W-1:0] own_b_q;
   logic [SDR_TTC_W-1:0] cap_b_q;
-  logic endless_b_q;
   logic hold_b_q;
   logic cap_b_valid_q;
 
@@ -207,46 +340,36 @@ module sdr_gcl_close
   logic [NCLS-1:0] hold_close_q;
   logic [NCLS-1:0][$clog2(SETTLE+1)-1:0] settle_q;
 
-  function automatic logic [SDR_TTC_W-1:0] saturate(input logic [31:0] high,
-                                                    input logic [31:0] low);
-    logic [GCL_OFF_W-1:0] clipped;
-    clipped = gcl_clip(high, low);
-    if (clipped[GCL_OFF_W-1]) begin
+  function automatic logic [SDR_TTC_W-1:0] saturate(input logic [GCL_OFF_W-1:0] value);
+    if (value[GCL_OFF_W-1]) begin
       return '0;
-    end else if (|clipped[GCL_OFF_W-2:SDR_TTC_W]) begin
+    end else if (|value[GCL_OFF_W-2:SDR_TTC_W]) begin
       return '1;
     end
-    return clipped[SDR_TTC_W-1:0];
+    return value[SDR_TTC_W-1:0];
   endfunction
 
-  assign bound = track_q[rr_q] ? cover_q : close_q[rr_q];
-  assign bound_endless = endless_i && !found_q[rr_q];
-  assign bound_hold = found_q[rr_q] && hold_q[rr_q];
+  assign bound = track_q[rr_q] ? span_q : close_q[rr_q];
 
   always_ff @(posedge clk) begin
     cls_a_q <= rr_q;
-    {bound_borrow_q, bound_low_q} <= {1'b0, bound[31:0]} - {1'b0, sched_i[31:0]};
+    own_a_q <= bound - age_q;
     {cap_borrow_q, cap_low_q} <= {1'b0, cap_i[31:0]} - {1'b0, sched_i[31:0]};
-    bound_high_q <= bound[63:32];
-    cap_high_q <= cap_i[63:32];
-    now_high_a_q <= sched_i[63:32];
-    endless_a_q <= bound_endless;
-    hold_a_q <= bound_hold;
+    cap_high_q <= cap_i[63:32] - sched_i[63:32];
+    endless_a_q <= endless_i && !found_q[rr_q];
+    hold_a_q <= found_q[rr_q] && hold_q[rr_q];
     cap_a_q <= cap_valid_i;
 
     cls_b_q <= cls_a_q;
-    ttc_b_q <= saturate(bound_high_q - now_high_a_q - 32'(bound_borrow_q), bound_low_q);
-    cap_b_q <= saturate(cap_high_q - now_high_a_q - 32'(cap_borrow_q), cap_low_q);
-    endless_b_q <= endless_a_q;
+    own_b_q <= endless_a_q ? '1 : saturate(own_a_q);
+    cap_b_q <= saturate(gcl_clip(cap_high_q - 32'(cap_borrow_q), cap_low_q));
     hold_b_q <= hold_a_q;
     cap_b_valid_q <= cap_a_q;
   end
 
-  logic [SDR_TTC_W-1:0] ttc_own;
   logic capped;
 
-  assign ttc_own = endless_b_q ? '1 : ttc_b_q;
-  assign capped  = cap_b_valid_q && (cap_b_q < ttc_own);
+  assign capped = cap_b_valid_q && (cap_b_q < own_b_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,10 +379,10 @@ module sdr_gcl_close
       settle_q <= '0;
     end else begin
       rr_q <= rr_q + 1'b1;
-      ttc_q[cls_b_q] <= capped ? cap_b_q : ttc_own;
+      ttc_q[cls_b_q] <= capped ? cap_b_q : own_b_q;
       hold_close_q[cls_b_q] <= hold_b_q && !capped;
       for (int c = 0; c < NCLS; c++) begin
-        if (opened_i[c] || reset_all_i) begin
+        if (opened_i[c] || reset_all_i || overflow || rebase) begin
           settle_q[c] <= ($clog2(SETTLE + 1))'(SETTLE);
         end else if (settle_q[c] != '0) begin
           settle_q[c] <= settle_q[c] - 1'b1;
@@ -272,8 +395,8 @@ module sdr_gcl_close
   // Outputs
   // ===========================================================================
 
-  // A class that opens, or a full reset, may lower a bound, so values still
-  // in the pipeline at that time are dropped for SETTLE cycles.
+  // A class that opens, or a reset of the search, may lower a bound, so
+  // values still in the pipeline at that time are dropped for SETTLE cycles.
   for (genvar c = 0; c < NCLS; c++) begin : g_out
     logic live;
     assign live = gates_i[c] && !opened_i[c] && (settle_q[c] == '0);
@@ -286,9 +409,18 @@ module sdr_gcl_close
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_event_order :
-  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> ((track_q & wait_q) == '0))
+  a_track_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ent_valid_q |-> ((track_q & wait_q) == '0))
   else $error("sdr_gcl_close: class both tracked and waiting");
+
+  a_read_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_o |-> (GCL_LEN_W'(rd_idx_o) < len_i))
+  else $error("sdr_gcl_close: read past the list length");
+
+  a_known_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_req_o && rd_gnt_i))
+  else $error("sdr_gcl_close: unknown read grant");
 `endif
 
 endmodule

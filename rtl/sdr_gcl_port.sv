@@ -81,11 +81,10 @@ module sdr_gcl_port
     params[1] = oper_bank_q ? oper_q : admin_q;
   end
 
-  // walkers: 0 gate, 1 hold, 2 search
-  localparam int unsigned NWALK = 3;
+  // walkers: 0 gate, 1 hold
+  localparam int unsigned NWALK = 2;
   localparam int unsigned W_GATE = 0;
   localparam int unsigned W_HOLD = 1;
-  localparam int unsigned W_SEARCH = 2;
 
   logic [NWALK-1:0] walk_restart;
   gcl_pos_t [NWALK-1:0] walk_pos;
@@ -105,6 +104,11 @@ module sdr_gcl_port
   logic [GCL_ADDR_W-1:0] ram_addr;
   gcl_entry_t ram_wdata;
   gcl_entry_t ram_rdata;
+
+  // close search reads
+  logic search_rd_req;
+  logic [GCL_IDX_W-1:0] search_rd_idx;
+  logic search_rd_gnt;
 
   // host and refill RAM requests
   logic host_rd_req;
@@ -134,6 +138,7 @@ module sdr_gcl_port
   logic [NCLS-1:0] gates_q;
   logic [NCLS-1:0] gates_prev_q;
   gcl_pos_t current_q;
+  logic [SDR_TIME_W-1:0] current_at_q;
   // entry in force this cycle, including an event that fires now
   gcl_pos_t current;
   logic hold_level_q;
@@ -161,14 +166,14 @@ module sdr_gcl_port
       ram_gnt[2] = 1'b1;
     end else if (copy_rd_req || copy_wr_req) begin
       ram_gnt[3] = 1'b1;
-    end else if (walk_rd_req[W_SEARCH]) begin
+    end else if (search_rd_req) begin
       ram_gnt[4] = 1'b1;
     end
   end
 
   assign walk_rd_gnt[W_GATE] = ram_gnt[0];
   assign walk_rd_gnt[W_HOLD] = ram_gnt[1];
-  assign walk_rd_gnt[W_SEARCH] = ram_gnt[4];
+  assign search_rd_gnt = ram_gnt[4];
   assign host_gnt = ram_gnt[2];
   assign copy_gnt = ram_gnt[3];
 
@@ -192,7 +197,7 @@ module sdr_gcl_port
           ram_wdata = '0;
         end
       end
-      ram_gnt[4]: ram_addr = walk_rd_addr[W_SEARCH];
+      ram_gnt[4]: ram_addr = {oper_bank_q, search_rd_idx};
       default: begin
       end
     endcase
@@ -256,6 +261,7 @@ module sdr_gcl_port
   logic fire_second;
   logic [NCLS-1:0] fired_gates;
   gcl_pos_t fired_pos;
+  logic [SDR_TIME_W-1:0] fired_at;
   logic takeover_fire;
   logic cut_busy;
 
@@ -276,6 +282,7 @@ module sdr_gcl_port
   assign fire_second = fire_first && slot_valid_q[!head_q] && slot_due[!head_q];
   assign fired_gates = fire_second ? slot_q[!head_q].gates : slot_q[head_q].gates;
   assign fired_pos = fire_second ? slot_q[!head_q].pos : slot_q[head_q].pos;
+  assign fired_at = fire_second ? slot_q[!head_q].at : slot_q[head_q].at;
   assign current = fire_first ? fired_pos : current_q;
   assign takeover_fire = fire_first && (slot_q[head_q].pos.takeover ||
                                         (fire_second && slot_q[!head_q].pos.takeover));
@@ -864,11 +871,6 @@ module sdr_gcl_port
       walk_pos = {NWALK{realign_pos}};
     end
 
-    if (search_restart || search_reset) begin
-      walk_restart[W_SEARCH] = 1'b1;
-      walk_pos[W_SEARCH] = current;
-      walk_emit[W_SEARCH] = 1'b1;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -948,6 +950,7 @@ module sdr_gcl_port
       gates_q <= '1;
       gates_prev_q <= '1;
       current_q <= '0;
+      current_at_q <= '0;
       realign_q <= 1'b0;
       realign_walking_q <= 1'b0;
       hold_level_q <= 1'b0;
@@ -968,6 +971,7 @@ module sdr_gcl_port
       if (fire_first) begin
         gates_q <= fired_gates;
         current_q <= fired_pos;
+        current_at_q <= fired_at;
         slot_valid_q[head_q] <= 1'b0;
         if (fire_second) begin
           slot_valid_q[!head_q] <= 1'b0;
@@ -1129,12 +1133,24 @@ module sdr_gcl_port
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc;
   logic [NCLS-1:0] hold_close;
 
-  assign search_restart = (|opened) || (cut_q == CUT_APPLY && !cut_cancel_q);
-  // the search stays in reset through a realignment and starts afresh with
-  // the gate state it leaves
-  assign search_reset = realign_q || (takeover_fire && chg_q == CHG_KNOWN) ||
-      (cut_q == CUT_APPLY && cut_cancel_q);
-  assign endless = !oper_q.enable && !walk_change_q;
+  // The search stays in reset through a realignment and starts afresh with
+  // the gate state it leaves. A takeover resets it a cycle late, once the
+  // entry in force and the oper registers belong to the new list.
+  logic takeover_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takeover_q <= 1'b0;
+    end else begin
+      takeover_q <= takeover_fire && (chg_q == CHG_KNOWN);
+    end
+  end
+
+  assign search_restart = |opened;
+  assign search_reset = realign_q || takeover_q || (cut_q == CUT_APPLY && cut_cancel_q);
+  // a disabled list keeps its gates until the change time, which the cap
+  // gives
+  assign endless = !oper_q.enable;
 
   sdr_gcl_close u_close (
       .clk         (clk),
@@ -1144,11 +1160,15 @@ module sdr_gcl_port
       .opened_i    (opened),
       .restart_i   (search_restart),
       .reset_all_i (search_reset),
-      .ev_valid_i  (walk_ev_valid[W_SEARCH]),
-      .ev_at_i     (walk_ev[W_SEARCH].at),
-      .ev_gates_i  (walk_ev[W_SEARCH].gates),
-      .ev_op_i     (walk_ev[W_SEARCH].op),
-      .ev_ready_o  (walk_ev_ready[W_SEARCH]),
+      .start_idx_i (current_q.idx),
+      .start_off_i (current_q.off[31:0]),
+      .start_at_i  (current_at_q),
+      .len_i       (oper_q.enable ? oper_q.len : '0),
+      .cycle_i     (oper_q.cycle),
+      .rd_req_o    (search_rd_req),
+      .rd_idx_o    (search_rd_idx),
+      .rd_gnt_i    (search_rd_gnt),
+      .rd_data_i   (ram_rdata),
       .endless_i   (endless),
       .cap_valid_i (cap_valid_q),
       .cap_i       (cap_q),
