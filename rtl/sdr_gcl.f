@@ -6,5 +6,6 @@ rtl/sdr_gate_cc.sv
 rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
+rtl/sdr_gcl_seek.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv

@@ -105,6 +105,11 @@ module sdr_gcl_port
   gcl_entry_t ram_wdata;
   gcl_entry_t ram_rdata;
 
+  // seek reads
+  logic seek_rd_req;
+  logic [GCL_IDX_W-1:0] seek_rd_idx;
+  logic seek_rd_gnt;
+
   // close search reads
   logic search_rd_req;
   logic [GCL_IDX_W-1:0] search_rd_idx;
@@ -150,11 +155,11 @@ module sdr_gcl_port
   // List RAM and its port
   // ===========================================================================
 
-  // Priority: gate walker, hold walker, host, refill, search. Walkers read
-  // about once per list entry, so the refill keeps most cycles and the
-  // search takes what is left.
+  // Priority: gate walker, hold walker, host, seek, refill, search. Walkers
+  // read about once per list entry and stop while the seek runs, so the
+  // refill keeps most cycles and the search takes what is left.
 
-  logic [4:0] ram_gnt;
+  logic [5:0] ram_gnt;
 
   always_comb begin
     ram_gnt = '0;
@@ -169,11 +174,15 @@ module sdr_gcl_port
     end else if (search_rd_req) begin
       ram_gnt[4] = 1'b1;
     end
+    if (seek_rd_req && !(|ram_gnt[2:0])) begin
+      ram_gnt[5:3] = 3'b100;
+    end
   end
 
   assign walk_rd_gnt[W_GATE] = ram_gnt[0];
   assign walk_rd_gnt[W_HOLD] = ram_gnt[1];
   assign search_rd_gnt = ram_gnt[4];
+  assign seek_rd_gnt = ram_gnt[5];
   assign host_gnt = ram_gnt[2];
   assign copy_gnt = ram_gnt[3];
 
@@ -198,6 +207,7 @@ module sdr_gcl_port
         end
       end
       ram_gnt[4]: ram_addr = {oper_bank_q, search_rd_idx};
+      ram_gnt[5]: ram_addr = {oper_bank_q, seek_rd_idx};
       default: begin
       end
     endcase
@@ -827,14 +837,51 @@ module sdr_gcl_port
   logic [NCLS-1:0] opened;
   gcl_pos_t realign_pos;
 
+  // After a step the seek finds the entry in force of the cycle in force,
+  // one entry per cycle, and the walkers restart there.
+  logic seek_done;
+  logic [GCL_IDX_W-1:0] seek_idx;
+  logic [GCL_OFF_W-1:0] seek_off;
+  logic seek_hold_seen;
+  logic seek_hold_set;
+  logic [SDR_TIME_W-1:0] realign_start_q;
+
+  sdr_gcl_seek u_seek (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sched_i      (sched_i),
+      .start_i      (realign_cc_done),
+      .abort_i      (step_i),
+      .cycle_start_i(cycle_start),
+      .len_i        (oper_q.len),
+      .cycle_i      (oper_q.cycle),
+      .rd_req_o     (seek_rd_req),
+      .rd_idx_o     (seek_rd_idx),
+      .rd_gnt_i     (seek_rd_gnt),
+      .rd_data_i    (ram_rdata),
+      .done_o       (seek_done),
+      .idx_o        (seek_idx),
+      .off_o        (seek_off),
+      .hold_seen_o  (seek_hold_seen),
+      .hold_set_o   (seek_hold_set)
+  );
+
+  always_ff @(posedge clk) begin
+    if (realign_cc_done) begin
+      realign_start_q <= cycle_start;
+    end
+  end
+
   always_comb begin
     realign_pos = '0;
     realign_pos.bank = oper_bank_q;
-    realign_pos.start = cycle_start;
+    realign_pos.idx = realign_disabled_q ? '0 : seek_idx;
+    realign_pos.start = realign_start_q;
+    realign_pos.off = realign_disabled_q ? '0 : seek_off;
   end
 
   assign realign_start = step_i;
-  assign realign_walk = realign_cc_done || realign_disabled_q;
+  assign realign_walk = (seek_done && !step_i) || realign_disabled_q;
   assign opened = gates_q & ~gates_prev_q;
 
   // a realignment ends once the next gate event and the next hold event are
@@ -1042,6 +1089,10 @@ module sdr_gcl_port
       end else if (realign_walk) begin
         realign_walking_q <= 1'b1;
         hold_skip_q <= 1'b0;
+        // the last hold or release of the entries passed by the seek
+        if (seek_done && seek_hold_seen) begin
+          hold_level_q <= seek_hold_set;
+        end
       end else if (realign_end) begin
         realign_q <= 1'b0;
         realign_walking_q <= 1'b0;

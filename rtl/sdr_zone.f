@@ -57,6 +57,7 @@ rtl/sdr_regs.sv
 rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
+rtl/sdr_gcl_seek.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv
 rtl/sdr_switch.sv

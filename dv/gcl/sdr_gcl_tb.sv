@@ -507,6 +507,7 @@ module sdr_gcl_tb;
       "hold": test_hold();
       "step": test_step();
       "dense": test_dense();
+      "realign": test_realign();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

@@ -448,3 +448,61 @@ task automatic test_dense();
     if (gate[0].ttc[0] < 16_000) fail($sformatf("time to close %0d after 2 us", gate[0].ttc[0]));
   end
 endtask
+
+// ============================================================================
+// Realignment with full lists
+// ============================================================================
+
+task automatic test_realign();
+  gcl_list list;
+  longint unsigned step_at;
+  int closed, worst;
+  worst = 0;
+  for (int p = 0; p < NMAC; p++) begin
+    list = new();
+    list.enable = 1;
+    list.gates = 8'hFF;
+    list.len = 256;
+    for (int i = 0; i < 256; i++) begin
+      list.interval[i] = longint'($urandom_range(32, 120));
+      list.entry_gates[i] = 8'($urandom());
+      list.entry_op[i] = 2'($urandom_range(0, 2));
+    end
+    list.finish();
+    list.cycle = list.start[256];
+    list.ext = 0;
+    list.base = now.sched - 64'd2_000_000_000;
+    list.hold_adv = longint'($urandom_range(0, 5000));
+    list.release_adv = longint'($urandom_range(0, 5000));
+    write_list(p, list);
+    check_on[p] = 1'b1;
+    ttc_on[p] = 1'b1;
+  end
+  commit_now('1, 2);
+  run_us(60);
+
+  // steps that land late in the cycle make the walkers pass most entries
+  for (int round = 0; round < 8; round++) begin
+    @(negedge clk);
+    step_ns = (round % 2 == 0) ? -longint'($urandom_range(1000, 300_000)) :
+        longint'($urandom_range(1000, 2_000_000));
+    step_req = 1'b1;
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
+    @(negedge clk);
+    step_at = cycle;
+    @(negedge clk);
+    if (!stat.realign) fail("no realignment after a step");
+    closed = 0;
+    while (stat.realign) begin
+      @(negedge clk);
+      closed++;
+    end
+    if (closed > worst) worst = closed;
+    $display("FIGURE gcl realign 256 entries, %0d cycles", closed);
+    if (cycle - step_at > REALIGN_CYCLES)
+      fail($sformatf("realignment took %0d cycles with 256-entry lists", cycle - step_at));
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b1;
+    run_us(30);
+  end
+  $display("FIGURE gcl realign 256 entries worst %0d cycles", worst);
+endtask
