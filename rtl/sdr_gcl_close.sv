@@ -371,6 +371,36 @@ module sdr_gcl_close
 
   assign capped = cap_b_valid_q && (cap_b_q < own_b_q);
 
+  // Classes still being searched share the span covered, so their time to
+  // close is formed every cycle and a new search shows without waiting for
+  // its turn in the round. It is shown once the walk has run long enough for
+  // the span and the age of the origin to be current.
+  logic [REL_W-1:0] cover_a_q;
+  logic [SDR_TTC_W-1:0] cover_b_q;
+  logic cover_endless_q;
+  logic [SDR_TTC_W-1:0] cover_ttc;
+  logic [3:0] cover_ok_q;
+
+  always_ff @(posedge clk) begin
+    cover_a_q <= span_q - age_q;
+    cover_endless_q <= endless_i;
+    cover_b_q <= cover_endless_q ? '1 : saturate(cover_a_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_ok_q <= '0;
+    end else begin
+      cover_ok_q <= {cover_ok_q[2:0], walk_q};
+      if (!walk_q) begin
+        cover_ok_q <= '0;
+      end
+    end
+  end
+
+  assign cover_ttc = !(walk_q && (&cover_ok_q)) ? '0 :
+      (cap_b_valid_q && (cap_b_q < cover_b_q)) ? cap_b_q : cover_b_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_q <= '0;
@@ -400,7 +430,8 @@ module sdr_gcl_close
   for (genvar c = 0; c < NCLS; c++) begin : g_out
     logic live;
     assign live = gates_i[c] && !opened_i[c] && (settle_q[c] == '0);
-    assign ttc_o[c] = live ? ttc_q[c] : '0;
+    assign ttc_o[c] = !(gates_i[c] && !opened_i[c]) ? '0 : track_q[c] ? cover_ttc :
+        (settle_q[c] == '0) ? ttc_q[c] : '0;
     assign hold_close_o[c] = live && hold_close_q[c];
   end
 
