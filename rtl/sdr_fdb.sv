@@ -61,12 +61,9 @@ module sdr_fdb
   localparam logic [1:0] PH_BG = 2'd2;
   localparam logic [1:0] PH_LEARN = 2'd3;
 
-  typedef enum logic [1:0] {
-    MODE_INIT,
-    MODE_RUN,
-    MODE_DRAIN,
-    MODE_COMMIT
-  } mode_e;
+  if (CFG.desc_interval != 4) begin : g_bad_interval
+    $error("sdr_fdb: the slot schedule needs a descriptor interval of 4");
+  end
 
   typedef struct packed {
     logic token;
@@ -98,52 +95,37 @@ module sdr_fdb
   // Mode and slot phase
   // ===========================================================================
 
-  mode_e mode_q;
-  logic [1:0] phase_q;
-  logic [SET_W-1:0] init_set_q;
-  logic init_done_q;
+  logic [1:0] phase;
+  logic [SET_W-1:0] init_set;
+  logic init_done;
+  logic sweep;
+  logic mode_run;
+  logic mode_commit;
   logic pipe_busy;
   logic desc_go;
   logic token_go;
   logic commit_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_q      <= MODE_INIT;
-      phase_q     <= '0;
-      init_set_q  <= '0;
-      init_done_q <= 1'b0;
-    end else begin
-      phase_q <= phase_q + 2'd1;
-      unique case (mode_q)
-        MODE_INIT: begin
-          init_set_q <= init_set_q + SET_W'(1);
-          if (init_set_q == SET_W'(SETS - 1)) begin
-            mode_q      <= MODE_RUN;
-            init_done_q <= 1'b1;
-          end
-        end
-        MODE_RUN: begin
-          if (token_go) begin
-            mode_q <= MODE_DRAIN;
-          end
-        end
-        MODE_DRAIN: begin
-          if (!pipe_busy) begin
-            mode_q <= MODE_COMMIT;
-          end
-        end
-        MODE_COMMIT: begin
-          if (commit_end) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        default: mode_q <= MODE_INIT;
-      endcase
-    end
-  end
+  sdr_table_mode #(
+      .SWEEP   (SETS),
+      .INTERVAL(CFG.desc_interval)
+  ) u_mode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_ready_i (1'b1),
+      .token_i      (token_go),
+      .pipe_busy_i  (pipe_busy),
+      .commit_end_i (commit_end),
+      .sweep_o      (sweep),
+      .sweep_index_o(init_set),
+      .ready_o      (init_done),
+      .run_o        (mode_run),
+      .drain_o      (),
+      .commit_o     (mode_commit),
+      .phase_o      (phase)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // ===========================================================================
   // Descriptor input and hash
@@ -156,7 +138,7 @@ module sdr_fdb
   logic hs_take;
   logic hs_load;
 
-  assign desc_ready_o = init_done_q && !in_valid_q;
+  assign desc_ready_o = init_done && !in_valid_q;
   assign hs_take = desc_go || token_go;
   assign hs_load = in_valid_q && (!hs_valid_q || hs_take);
 
@@ -284,7 +266,7 @@ module sdr_fdb
   logic [STAGE_CNT_W-1:0] stage_count;
   logic marker_queued_q;
 
-  assign stage_ready_o = init_done_q && stage_fifo_ready;
+  assign stage_ready_o = init_done && stage_fifo_ready;
   assign stage_push = stage_valid_i && stage_ready_o;
   assign stage_in = '{
           marker: stage_i.marker,
@@ -308,7 +290,7 @@ module sdr_fdb
   ) u_stage_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (stage_valid_i && init_done_q),
+      .in_valid_i (stage_valid_i && init_done),
       .in_ready_o (stage_fifo_ready),
       .in_i       (stage_in),
       .drop_i     (stage_drop_i),
@@ -325,7 +307,7 @@ module sdr_fdb
   logic hrd_valid_q;
   logic [INDEX_W-1:0] hrd_index_q;
 
-  assign hrd_ready_o = init_done_q && !hrd_valid_q;
+  assign hrd_ready_o = init_done && !hrd_valid_q;
 
   // ===========================================================================
   // Aging timer and sweep pointer
@@ -338,7 +320,7 @@ module sdr_fdb
 
   // A tick that finds the previous visit still waiting for a slot is merged
   // into it, so a period below eight cycles sweeps at the slot rate.
-  assign age_fire = init_done_q && (rcfg_i.aging_period != '0) && (age_count_q == '0);
+  assign age_fire = init_done && (rcfg_i.aging_period != '0) && (age_count_q == '0);
 
   // ===========================================================================
   // Slot schedule
@@ -372,26 +354,24 @@ module sdr_fdb
   logic sw_write;
 
   // descriptors: SA read, then DA read
-  assign desc_go = (mode_q == MODE_RUN) && (phase_q == PH_SA) && hs_valid_q && !hs_q.token &&
-      credit_ok;
-  assign token_go = (mode_q == MODE_RUN) && (phase_q == PH_SA) && hs_valid_q && hs_q.token;
+  assign desc_go = mode_run && (phase == PH_SA) && hs_valid_q && !hs_q.token && credit_ok;
+  assign token_go = mode_run && (phase == PH_SA) && hs_valid_q && hs_q.token;
   assign iss_sa = desc_go && hs_q.learn;
-  assign iss_da = da_pend_q && (phase_q == PH_DA);
+  assign iss_da = da_pend_q && (phase == PH_DA);
 
   // background slot: a pending set write first, then host reads, then aging
-  assign sw_write = sw_valid && ((mode_q == MODE_COMMIT) || (phase_q == PH_BG));
-  assign iss_hrd = (mode_q == MODE_RUN) && (phase_q == PH_BG) && !sw_valid && hrd_valid_q;
-  assign iss_age = (mode_q == MODE_RUN) && (phase_q == PH_BG) && !sw_valid && !hrd_valid_q &&
-      age_pend_q;
+  assign sw_write = sw_valid && (mode_commit || (phase == PH_BG));
+  assign iss_hrd = mode_run && (phase == PH_BG) && !sw_valid && hrd_valid_q;
+  assign iss_age = mode_run && (phase == PH_BG) && !sw_valid && !hrd_valid_q && age_pend_q;
 
   // learn write of the previous descriptor
-  assign lw_write = lw_valid && (phase_q == PH_LEARN);
+  assign lw_write = lw_valid && (phase == PH_LEARN);
 
   // Static writes are read-modify-writes of their set on one-port RAMs, so
   // the commit alternates a read with the write of the entry before it.
-  assign iss_static = (mode_q == MODE_COMMIT) && !sw_valid && !commit_read_q && stage_head_valid &&
+  assign iss_static = mode_commit && !sw_valid && !commit_read_q && stage_head_valid &&
       !stage_head.marker;
-  assign commit_end = (mode_q == MODE_COMMIT) && stage_head_valid && stage_head.marker &&
+  assign commit_end = mode_commit && stage_head_valid && stage_head.marker &&
       !pipe_busy && !commit_read_q && out_ready;
   assign stage_pop = iss_static || commit_end;
 
@@ -443,7 +423,7 @@ module sdr_fdb
 
       // aging period: a fresh period is loaded when the count expires or
       // when the period register drops below it
-      if (!init_done_q || rcfg_i.aging_period == '0) begin
+      if (!init_done || rcfg_i.aging_period == '0) begin
         age_count_q <= '0;
       end else if (age_count_q == '0 || age_count_q >= rcfg_i.aging_period) begin
         age_count_q <= rcfg_i.aging_period - 32'd1;
@@ -484,10 +464,10 @@ module sdr_fdb
       ram_we[w]    = 1'b0;
       ram_addr[w]  = iss_set;
       ram_wdata[w] = '0;
-      if (mode_q == MODE_INIT) begin
+      if (sweep) begin
         ram_req[w]  = 1'b1;
         ram_we[w]   = 1'b1;
-        ram_addr[w] = init_set_q;
+        ram_addr[w] = init_set;
       end else if (iss_any) begin
         ram_req[w] = 1'b1;
       end else if (sw_write && sw_we[w]) begin
@@ -614,7 +594,7 @@ module sdr_fdb
   a_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {iss_any, sw_write, lw_write}
-  ) && !((mode_q == MODE_INIT) && (iss_any || sw_write)))
+  ) && !(sweep && (iss_any || sw_write)))
   else $error("sdr_fdb: two accesses to the way RAMs in one cycle");
 
   a_out_room :
@@ -653,8 +633,7 @@ module sdr_fdb
   else $error("sdr_fdb: staged index out of range");
 
   a_drain_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (mode_q == MODE_COMMIT) |-> !lw_valid && !da_pend_q)
+  assert property (@(posedge clk) disable iff (!rst_n) mode_commit |-> !lw_valid && !da_pend_q)
   else $error("sdr_fdb: learning still active during a commit");
 
   a_inflight_bound :

@@ -57,12 +57,6 @@ module sdr_streamid
     $error("sdr_streamid: sdr_sid_hash needs 256 sets");
   end
 
-  typedef enum logic [1:0] {
-    MODE_INIT,
-    MODE_RUN,
-    MODE_COMMIT
-  } mode_e;
-
   typedef struct packed {
     logic token;
     logic bypass;
@@ -121,42 +115,35 @@ module sdr_streamid
   // Mode and valid-bit sweep
   // ===========================================================================
 
-  mode_e mode_q;
-  logic [SET_W-1:0] init_set_q;
-  logic init_done_q;
-  logic commit_start;
+  logic [SET_W-1:0] init_set;
+  logic init_done;
+  logic sweep;
+  logic mode_run;
+  logic mode_commit;
+  logic commit_token;
+  logic pipe_empty;
   logic commit_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_q      <= MODE_INIT;
-      init_set_q  <= '0;
-      init_done_q <= 1'b0;
-    end else begin
-      unique case (mode_q)
-        MODE_INIT: begin
-          init_set_q <= init_set_q + SET_W'(1);
-          if (init_set_q == SET_W'(SETS - 1)) begin
-            mode_q      <= MODE_RUN;
-            init_done_q <= 1'b1;
-          end
-        end
-        MODE_RUN: begin
-          if (commit_start) begin
-            mode_q <= MODE_COMMIT;
-          end
-        end
-        MODE_COMMIT: begin
-          if (commit_end) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        default: mode_q <= MODE_INIT;
-      endcase
-    end
-  end
+  sdr_table_mode #(
+      .SWEEP   (SETS),
+      .INTERVAL(CFG.desc_interval)
+  ) u_mode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_ready_i (1'b1),
+      .token_i      (commit_token),
+      .pipe_busy_i  (!pipe_empty),
+      .commit_end_i (commit_end),
+      .sweep_o      (sweep),
+      .sweep_index_o(init_set),
+      .ready_o      (init_done),
+      .run_o        (mode_run),
+      .drain_o      (),
+      .commit_o     (mode_commit),
+      .phase_o      ()
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // ===========================================================================
   // Descriptor store
@@ -175,7 +162,7 @@ module sdr_streamid
   logic out_pop;
   logic key_valid_q;
 
-  assign in_ready_o = init_done_q && desc_fifo_ready && !key_valid_q;
+  assign in_ready_o = init_done && desc_fifo_ready && !key_valid_q;
   assign desc_push = in_valid_i && in_ready_o;
   assign out_pop = out_valid_o && out_ready_i;
 
@@ -284,7 +271,7 @@ module sdr_streamid
   logic stage_pop;
   logic [STAGE_CNT_W-1:0] stage_count;
 
-  assign stage_ready_o = init_done_q && stage_fifo_ready;
+  assign stage_ready_o = init_done && stage_fifo_ready;
   assign stage_in = '{
           marker: stage_i.marker,
           index: stage_i.index[INDEX_W-1:0],
@@ -297,7 +284,7 @@ module sdr_streamid
   ) u_stage_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (stage_valid_i && init_done_q),
+      .in_valid_i (stage_valid_i && init_done),
       .in_ready_o (stage_fifo_ready),
       .in_i       (stage_in),
       .drop_i     (stage_drop_i),
@@ -323,15 +310,13 @@ module sdr_streamid
   logic hrd_cam;
   logic commit_write;
   logic commit_cam;
-  logic pipe_empty;
   logic compare_valid_q;
   logic select_valid_q;
 
   // A descriptor reads the DA set and then the SA set in the next cycle.
   // Issues are spaced by the descriptor interval, so host reads always find
   // free slots.
-  assign da_issue = (mode_q == MODE_RUN) && hash_valid_q && !hash_q.token && !da_done_q &&
-      (gap_q == '0);
+  assign da_issue = mode_run && hash_valid_q && !hash_q.token && !da_done_q && (gap_q == '0);
   assign sa_issue = da_done_q;
   assign hash_release = sa_issue || commit_end;
   assign lookup_read = (da_issue || sa_issue) && !hash_q.bypass;
@@ -339,16 +324,16 @@ module sdr_streamid
 
   // the token waits for the lookups ahead of it before the tables change
   assign pipe_empty = !da_done_q && !compare_valid_q && !select_valid_q;
-  assign commit_start = (mode_q == MODE_RUN) && hash_valid_q && hash_q.token && pipe_empty;
+  assign commit_token = mode_run && hash_valid_q && hash_q.token;
 
-  assign hrd_ready_o = init_done_q && !hrd_pend_q;
+  assign hrd_ready_o = init_done && !hrd_pend_q;
   assign hrd_cam = 32'(hrd_index_q) >= SET_ENTRIES;
-  assign hrd_issue = hrd_pend_q && (mode_q != MODE_INIT) && !da_issue && !sa_issue;
+  assign hrd_issue = hrd_pend_q && init_done && !da_issue && !sa_issue;
 
   // host reads go ahead of commit writes, which only costs the commit a cycle
   assign commit_cam = 32'(stage_head.index) >= SET_ENTRIES;
-  assign commit_write = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker && !hrd_issue;
-  assign commit_end = (mode_q == MODE_COMMIT) && stage_head_valid && stage_head.marker;
+  assign commit_write = mode_commit && stage_head_valid && !stage_head.marker && !hrd_issue;
+  assign commit_end = mode_commit && stage_head_valid && stage_head.marker;
   assign stage_pop = commit_write || commit_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,10 +405,10 @@ module sdr_streamid
       ram_we[w]    = 1'b0;
       ram_addr[w]  = lookup_set;
       ram_wdata[w] = '0;
-      if (mode_q == MODE_INIT) begin
+      if (sweep) begin
         ram_req[w]  = 1'b1;
         ram_we[w]   = 1'b1;
-        ram_addr[w] = init_set_q;
+        ram_addr[w] = init_set;
       end else if (lookup_read) begin
         ram_req[w] = 1'b1;
       end else if (hrd_issue && !hrd_cam && (hrd_index_q[WAY_W-1:0] == WAY_W'(w))) begin
@@ -602,7 +587,7 @@ module sdr_streamid
   a_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {lookup_read, hrd_issue && !hrd_cam, commit_write && !commit_cam}
-  ) && !((mode_q == MODE_INIT) && (lookup_read || hrd_issue || commit_write)))
+  ) && !(sweep && (lookup_read || hrd_issue || commit_write)))
   else $error("sdr_streamid: two accesses to the way RAMs in one cycle");
 
   a_result_order :
@@ -611,12 +596,11 @@ module sdr_streamid
   else $error("sdr_streamid: result out of step with its descriptor");
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (mode_q == MODE_COMMIT) |-> pipe_empty && !da_issue)
+  assert property (@(posedge clk) disable iff (!rst_n) mode_commit |-> pipe_empty && !da_issue)
   else $error("sdr_streamid: lookup in flight during a commit");
 
   a_stage_pop_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> mode_commit)
   else $error("sdr_streamid: staged entry applied outside a commit");
 
   a_stage_room :

@@ -14,6 +14,7 @@ rtl/sdr_ing_arb.sv
 rtl/sdr_ing_ctx.sv
 rtl/sdr_ing_merge.sv
 rtl/sdr_ingress.sv
+rtl/sdr_table_mode.sv
 rtl/sdr_fdb_pipe.sv
 rtl/sdr_fdb.sv
 rtl/sdr_streamid_cam.sv
