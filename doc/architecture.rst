@@ -59,7 +59,9 @@ sdr_regs        AXI4-Lite slave, register file, staging, commit     configuratio
 ==============  ==================================================  ============================================
 
 Shared modules sit in their own files: sdr_pkg, the RAM wrappers sdr_ram_sp
-and sdr_ram_1r1w, sdr_fifo, sdr_rr_arb, sdr_rst_sync and sdr_rst_ctrl.
+and sdr_ram_1r1w, sdr_fifo, sdr_rr_arb, sdr_rst_sync and sdr_rst_ctrl. The
+table owners step through the same modes (initialization sweep, run, drain
+before a commit, commit), kept by sdr_table_mode.
 
 3 Data flow
 ===========
