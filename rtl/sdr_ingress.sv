@@ -49,7 +49,8 @@ module sdr_ingress
     input  logic                          commit_req_i,
     output logic                          commit_ack_o,
     // count events
-    output sdr_cnt_evt_t                  cnt_o
+    output sdr_cnt_evt_t                  cnt_o,
+    input  logic                          cnt_ready_i
 );
 
   localparam int unsigned NCTX = CFG.num_ctx;
@@ -393,12 +394,11 @@ module sdr_ingress
   // Count events
   // ===========================================================================
 
-  // The lane drains one event every cycle, so a context waits at most
-  // NCTX-1 = 20 cycles (zone) for its turn. Each context queues two events
-  // and ends a frame at most once per frame on the wire, and the shortest
-  // frame with FCS, preamble and gap is 25 bytes, 11.5 cycles at 10 Gb/s.
-  // A third event would need three frame ends within 20 cycles, so the
-  // queue never fills at line rate. If it did, the context would stall.
+  // The counter bank holds off the lane while its FIFO is nearly full, and a
+  // context whose two queued events cannot leave stalls its MAC. At line rate
+  // a context ends a frame at most every 11.5 cycles and the lane keeps up,
+  // so only frames offered faster than that are slowed down. No event is
+  // lost.
   logic evt_valid;
   sdr_cnt_evt_t evt;
 
@@ -413,14 +413,14 @@ module sdr_ingress
       .in_ready_o (ctx_evt_ready),
       .in_data_i  (ctx_evt),
       .out_valid_o(evt_valid),
-      .out_ready_i(1'b1),
+      .out_ready_i(cnt_ready_i),
       .out_data_o (evt),
       .out_src_o  ()
   );
 
   always_comb begin
     cnt_o = evt;
-    cnt_o.valid = evt_valid;
+    cnt_o.valid = evt_valid && cnt_ready_i;
   end
 
   /* verilator lint_on PINCONNECTEMPTY */
@@ -497,6 +497,9 @@ module sdr_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       !accept |-> !cpu_rx_tready_o && (rx_exp_tready_o == '0) && (rx_pre_tready_o == '0))
   else $error("sdr_ingress: ready before initialization");
+  a_cnt_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cnt_ready_i))
+  else $error("sdr_ingress: unknown counter lane ready");
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {wr_valid_o, link_valid_o, rel_valid_o, desc_valid_o, free_take_o, commit_ack_o, cnt_o.valid}

@@ -91,6 +91,7 @@ module sdr_regs
     // status, count events and timestamps
     input  logic            [SDR_CELL_CNT_W-1:0] free_cells_i,
     input  sdr_cnt_evt_t    [        NLANES-1:0] cnt_i,
+    output logic                                 cnt_ing_ready_o,
     input  sdr_stat_evt_t                        sf_stat_i,
     input  sdr_stat_evt_t                        rf_stat_i,
     input  sdr_ts_evt_t     [          NMAC-1:0] ts_i
@@ -631,6 +632,7 @@ module sdr_regs
       .rst_n         (core_rst_n),
       .init_done_o   (init_done_o),
       .cnt_i         (cnt_i),
+      .ing_ready_o   (cnt_ing_ready_o),
       .sf_stat_i     (sf_stat_i),
       .rf_stat_i     (rf_stat_i),
       .learn_fail_o  (learn_fail),

@@ -22,6 +22,8 @@ module sdr_regs_cnt_bank
     input  logic [     NSRC-1:0]                       evt_valid_i,
     input  logic [     NSRC-1:0][ROW_A-1:0]            evt_row_i,
     input  logic [     NSRC-1:0][ NCNT-1:0][INC_W-1:0] evt_incr_i,
+    // room for an event in flight ahead of the FIFO and one more
+    output logic [     NSRC-1:0]                       evt_room_o,
     // host read of one counter, one outstanding
     input  logic                                       rd_req_i,
     input  logic [    ROW_A-1:0]                       rd_row_i,
@@ -33,6 +35,7 @@ module sdr_regs_cnt_bank
   localparam int unsigned ROW_W = NCNT * SDR_CNT_W;
   localparam int unsigned HALF_W = SDR_CNT_W / 2;
   localparam int unsigned SRC_A = (NSRC > 1) ? $clog2(NSRC) : 1;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned HOST_WAIT = 16;
   localparam int unsigned AGE_W = $clog2(HOST_WAIT + 1);
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(HOST_WAIT);
@@ -69,10 +72,11 @@ module sdr_regs_cnt_bank
   // Source FIFOs
   // ===========================================================================
 
-  logic   [NSRC-1:0] fifo_in_ready;
-  logic   [NSRC-1:0] fifo_valid;
-  logic   [NSRC-1:0] fifo_take;
+  logic [NSRC-1:0] fifo_in_ready;
+  logic [NSRC-1:0] fifo_valid;
+  logic [NSRC-1:0] fifo_take;
   event_t [NSRC-1:0] fifo_head;
+  logic [NSRC-1:0][FIFO_CNT_W-1:0] fifo_count;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_src
     sdr_fifo #(
@@ -88,8 +92,10 @@ module sdr_regs_cnt_bank
         .out_valid_o(fifo_valid[s]),
         .out_ready_i(fifo_take[s]),
         .out_data_o (fifo_head[s]),
-        .count_o    ()
+        .count_o    (fifo_count[s])
     );
+
+    assign evt_room_o[s] = (32'(fifo_count[s]) + 2 <= FIFO_DEPTH);
   end
 
   // ===========================================================================

@@ -71,6 +71,7 @@ module sdr_switch
   sdr_now_t now;
   sdr_tctl_t tctl;
   sdr_cnt_evt_t [NLANES-1:0] cnt_evt;
+  logic cnt_ing_ready;
 
   logic fdb_init_done;
   logic sid_init_done;
@@ -232,7 +233,8 @@ module sdr_switch
       .desc_o         (desc),
       .commit_req_i   (commit_req),
       .commit_ack_o   (commit_ack),
-      .cnt_o          (cnt_evt[0])
+      .cnt_o          (cnt_evt[0]),
+      .cnt_ready_i    (cnt_ing_ready)
   );
 
   // ===========================================================================
@@ -564,6 +566,7 @@ module sdr_switch
       .stream_blocked_i    (stream_blocked),
       .free_cells_i        (free_cells),
       .cnt_i               (cnt_evt),
+      .cnt_ing_ready_o     (cnt_ing_ready),
       .sf_stat_i           (sf_stat),
       .rf_stat_i           (rf_stat),
       .ts_i                (ts_evt)
