@@ -146,5 +146,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_id.svh"
   `include "sdr_tb_test_stream_frer.svh"
   `include "sdr_tb_test_stream_psfp.svh"
+  `include "sdr_tb_test_runt_flood.svh"
 
 endpackage

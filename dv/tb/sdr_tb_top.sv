@@ -263,6 +263,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "runt_flood": begin
+        sdr_tb_test_runt_flood t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
