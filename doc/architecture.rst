@@ -208,7 +208,9 @@ staging                  {marker, tbl, index, data}. Ready while the unit holds 
                          selects the table of a unit with several (sdr_psfp: 0 filter,
                          1 meter; sdr_frer: 0 map, 1 generator, 2 recovery function).
 host reads               {tbl, index} request, exactly one response per request, in order.
-counter events           one per lane and cycle, RX, TX, DROP or LEARN_FAIL.
+counter events           one per lane and cycle, RX, TX, DROP or LEARN_FAIL. The receive
+                         context lane sends only while its bank has room for two more
+                         events, which stalls the contexts behind it.
 stream statistics        sdr_stat_evt_t from sdr_psfp (filter counters) and sdr_frer
                          (recovery counters), at most one per source and cycle. Each set
                          bit of incr adds one to that counter of the indexed filter or

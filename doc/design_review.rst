@@ -267,10 +267,10 @@ their state.
        ingress bank serves one event every two cycles and its FIFO of 8
        overflows after 16 runts.
      - medium
-     - Not fixed: the bank has no back-pressure to its input lane (known
-       issues). The receive context already stops while its own event
+     - The bank holds off its input lane while its FIFO has room for fewer
+       than two events, and each receive context stalls while its own event
        queue is full.
-     - None.
+     - Top-level test runt_flood (both builds).
    * - 5
      - Backbone ingress bank on a two-port RAM: a read of a row in the cycle
        the previous event of the same row is written read the old row, and

@@ -117,8 +117,10 @@ last byte before the FCS.
 Each receive context accepts one beat per cycle. tready is low only while the
 core domain is in reset, until STATUS.READY rises after it, and while the
 context's own beat FIFO is full. At every port at its line rate the FIFO is
-never full, so tready stays high in normal operation. The MAC must not rely on
-this and must hold a beat while tready is low.
+never full, so tready stays high in normal operation. Frames offered faster
+than the line rate, such as runts in back-to-back cycles, fill it while their
+counter events wait, and no event is lost. The MAC must not rely on tready
+staying high and must hold a beat while tready is low.
 
 After a core reset a receive context discards beats until a beat with sof = 1
 arrives. A frame discarded this way whose remainder ends with tlast is

@@ -216,10 +216,6 @@ The items below are specified or required but not complete.
        after a commit hold can queue up to 41 recovery events. sdr_regs
        takes 64; sdr_frer still sends them through its own shorter queue and
        does not pace its scan or merge RESETS with LATENT_ERRORS.
-   * - Ingress counter lane back-pressure
-     - The ingress counter bank cannot hold back its input lane, so a flood
-       of one-beat runts on every port after a core reset can overflow its
-       8-entry FIFO (an assertion fires). Legal traffic cannot.
    * - Egress timestamps at the top level
      - Checked in the sdr_egress unit testbench and through the timestamp
        FIFO tests of the register file testbench. No top-level test checks
