@@ -180,43 +180,85 @@ module sdr_buf_port
   // RAM input stage
   // ===========================================================================
 
-  logic ram_req_q;
-  logic ram_we_q;
-  logic [SDR_BUF_ADDR_W-1:0] ram_addr_q;
+  // The data RAM is built from groups of eight 256 x 256 macros. Request and
+  // write enable are registered once per group, so no single flop drives
+  // the enables of all 64 macros.
+  localparam int unsigned MACRO_DEPTH = 256;
+  localparam int unsigned GROUP_DEPTH = 8 * MACRO_DEPTH;
+  localparam int unsigned GROUPS = DEPTH / GROUP_DEPTH;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned GROUP_A = $clog2(GROUP_DEPTH);
+
+  if (GROUPS * GROUP_DEPTH != DEPTH || GROUPS < 2) begin : g_bad_groups
+    $error("sdr_buf_port: the data RAM must split into whole macro groups");
+  end
+
+  logic [SDR_BUF_ADDR_W-1:0] access_addr;
+  logic [GROUP_W-1:0] access_group;
+  logic [GROUPS-1:0] ram_req_q;
+  logic [GROUPS-1:0] ram_we_q;
+  logic [GROUP_A-1:0] ram_addr_q;
   logic [SDR_BEAT_W-1:0] ram_wdata_q;
-  logic [SDR_BEAT_W-1:0] ram_rdata;
+  logic [GROUPS-1:0][SDR_BEAT_W-1:0] group_rdata;
+
+  assign access_addr  = wr_go ? wr_i.addr : sel_addr;
+  assign access_group = access_addr[SDR_BUF_ADDR_W-1-:GROUP_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_req_q <= 1'b0;
-      ram_we_q  <= 1'b0;
+      ram_req_q <= '0;
+      ram_we_q  <= '0;
     end else begin
-      ram_req_q <= wr_go || rd_go;
-      ram_we_q  <= wr_go;
+      for (int g = 0; g < GROUPS; g++) begin
+        ram_req_q[g] <= (wr_go || rd_go) && (access_group == GROUP_W'(g));
+        ram_we_q[g]  <= wr_go;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (wr_go) begin
-      ram_addr_q  <= wr_i.addr;
       ram_wdata_q <= wr_i.data;
-    end else if (rd_go) begin
-      ram_addr_q <= sel_addr;
+    end
+    if (wr_go || rd_go) begin
+      ram_addr_q <= access_addr[GROUP_A-1:0];
     end
   end
 
-  sdr_ram_sp #(
-      .WIDTH       (SDR_BEAT_W),
-      .DEPTH       (DEPTH),
-      .READ_LATENCY(RAM_LATENCY)
-  ) u_data_ram (
-      .clk    (clk),
-      .req_i  (ram_req_q),
-      .we_i   (ram_we_q),
-      .addr_i (ram_addr_q),
-      .wdata_i(ram_wdata_q),
-      .rdata_o(ram_rdata)
-  );
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    sdr_ram_sp #(
+        .WIDTH       (SDR_BEAT_W),
+        .DEPTH       (GROUP_DEPTH),
+        .READ_LATENCY(1)
+    ) u_data_ram (
+        .clk    (clk),
+        .req_i  (ram_req_q[g]),
+        .we_i   (ram_we_q[g]),
+        .addr_i (ram_addr_q),
+        .wdata_i(ram_wdata_q),
+        .rdata_o(group_rdata[g])
+    );
+  end
+
+  // ===========================================================================
+  // Read multiplexer
+  // ===========================================================================
+
+  // The row within a group is chosen in the wrapper behind the macros and
+  // registered here, and the group is chosen in the next stage.
+  logic [GROUP_W-1:0] ram_group_q;
+  logic [GROUP_W-1:0] read_group_q;
+  logic [GROUP_W-1:0] mux_group_q;
+  logic [GROUPS-1:0][SDR_BEAT_W-1:0] group_data_q;
+  logic [SDR_BEAT_W-1:0] ram_rdata;
+
+  always_ff @(posedge clk) begin
+    ram_group_q  <= access_group;
+    read_group_q <= ram_group_q;
+    mux_group_q  <= read_group_q;
+    group_data_q <= group_rdata;
+    ram_rdata    <= group_data_q[mux_group_q];
+  end
 
   // ===========================================================================
   // Beat tags alongside the RAM
@@ -269,6 +311,12 @@ module sdr_buf_port
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_one_group :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_req_q))
+  else $error("sdr_buf_port: two macro groups accessed in one cycle");
+  a_enables_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_we_q == '0) || (ram_we_q == '1))
+  else $error("sdr_buf_port: group write enables out of step");
   a_gnt_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_gnt_o))
   else $error("sdr_buf_port: more than one read granted");
