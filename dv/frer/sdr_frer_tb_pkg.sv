@@ -10,6 +10,7 @@ package sdr_frer_tb_pkg;
   localparam int NUM_GEN = 256;
   localparam int NUM_RCVY = 256;
   localparam int NUM_STATS = 8;
+  localparam int MARKER = -1;
 
   // ===========================================================================
   // Table entries
@@ -101,9 +102,7 @@ package sdr_frer_tb_pkg;
     bit             [ 15:0] recov_seq    [     NUM_RCVY];
     bit                     take_any     [     NUM_RCVY];
     bit             [ 31:0] history      [     NUM_RCVY];
-    bit                     pass_seen    [     NUM_RCVY];
     longint                 last_pass    [     NUM_RCVY];
-    bit                     expired      [     NUM_RCVY];
     longint                 latent_passed[     NUM_RCVY];
     longint                 latent_dups  [     NUM_RCVY];
 
@@ -111,10 +110,13 @@ package sdr_frer_tb_pkg;
     longint                 stat         [     NUM_RCVY] [    NUM_STATS];
     longint                 drops        [SDR_MAX_PORTS] [SDR_NUM_DROPS];
 
-    // entries owned by the next commit, in write order
+    // staged entries in write order, with MARKER standing for a commit marker
     int                     staged_tbl   [            $];
     int                     staged_index [            $];
     bit             [127:0] staged_data  [            $];
+
+    // functions whose MATCH changed at the last commit
+    int                     switched     [            $];
 
     function new();
       reset();
@@ -128,9 +130,7 @@ package sdr_frer_tb_pkg;
         recov_seq[r]     = '0;
         take_any[r]      = 1'b1;
         history[r]       = '0;
-        pass_seen[r]     = 1'b0;
         last_pass[r]     = 0;
-        expired[r]       = 1'b0;
         latent_passed[r] = 0;
         latent_dups[r]   = 0;
         for (int i = 0; i < NUM_STATS; i++) stat[r][i] = 0;
@@ -141,6 +141,7 @@ package sdr_frer_tb_pkg;
       staged_tbl.delete();
       staged_index.delete();
       staged_data.delete();
+      switched.delete();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -153,10 +154,18 @@ package sdr_frer_tb_pkg;
       staged_data.push_back(data);
     endfunction
 
+    // entries staged from here on belong to the commit after this one
+    function void mark();
+      stage(MARKER, 0, '0);
+    endfunction
+
+    // a host reset drops the entries behind the last marker only
     function void drop_staged();
-      staged_tbl.delete();
-      staged_index.delete();
-      staged_data.delete();
+      while (staged_tbl.size() > 0 && staged_tbl[$] != MARKER) begin
+        void'(staged_tbl.pop_back());
+        void'(staged_index.pop_back());
+        void'(staged_data.pop_back());
+      end
     endfunction
 
     function bit mapped(int r);
@@ -178,21 +187,28 @@ package sdr_frer_tb_pkg;
       next.latent_period_ms = int'(data[95:80]);
 
       // A shorter history forgets its oldest numbers, a longer one marks the
-      // new positions as seen, so no duplicate is released.
-      if (next.history < 32) history[r] &= (32'h1 << next.history) - 1;
+      // new positions as seen, so no duplicate is released. Match recovery
+      // keeps no history, so a switch to vector marks every position seen.
       for (int i = cfg[r].history; i < next.history; i++) history[r][i] = 1'b1;
+      if (cfg[r].match && !next.match) history[r] = '1;
+      if (next.history < 32) history[r] &= (32'h1 << next.history) - 1;
+      if (cfg[r].match != next.match) switched.push_back(r);
       cfg[r]           = next;
       latent_passed[r] = 0;
       latent_dups[r]   = 0;
     endfunction
 
+    // applies the entries ahead of the first marker, or all without one
     function void commit();
       bit was_mapped[NUM_RCVY];
       for (int r = 0; r < NUM_RCVY; r++) was_mapped[r] = mapped(r);
-      foreach (staged_tbl[i]) begin
-        bit [127:0] data = staged_data[i];
-        int         index = staged_index[i];
-        case (staged_tbl[i])
+      switched.delete();
+      while (staged_tbl.size() > 0) begin
+        int         tbl = staged_tbl.pop_front();
+        int         index = staged_index.pop_front();
+        bit [127:0] data = staged_data.pop_front();
+        if (tbl == MARKER) break;
+        case (tbl)
           int'(SDR_TBL_FRER_MAP): begin
             map[index].gen_en     = data[0];
             map[index].gen        = int'(data[15:8]);
@@ -209,26 +225,22 @@ package sdr_frer_tb_pkg;
         endcase
       end
       for (int r = 0; r < NUM_RCVY; r++) begin
-        if (!was_mapped[r]) begin
-          take_any[r] = 1'b1;
-          expired[r]  = 1'b0;
-        end
+        if (!was_mapped[r]) take_any[r] = 1'b1;
       end
-      drop_staged();
     endfunction
 
     // -------------------------------------------------------------------------
     // Timeouts and the background scan
     // -------------------------------------------------------------------------
 
+    // the timeout runs only while the function does not take any number
     function bit timed_out(int r, longint mono);
       longint limit = longint'(cfg[r].reset_timeout_us) * 1000;
-      return cfg[r].valid && limit > 0 && pass_seen[r] && !expired[r] && mono - last_pass[r] >= limit;
+      return cfg[r].valid && limit > 0 && !take_any[r] && mono - last_pass[r] >= limit;
     endfunction
 
     function void expire(int r);
       take_any[r] = 1'b1;
-      expired[r]  = 1'b1;
       stat[r][SDR_RF_RESETS]++;
     endfunction
 
@@ -305,9 +317,7 @@ package sdr_frer_tb_pkg;
     function sdr_drop_e pass(int r, longint mono);
       stat[r][SDR_RF_PASSED]++;
       latent_passed[r]++;
-      pass_seen[r] = 1'b1;
       last_pass[r] = mono;
-      expired[r]   = 1'b0;
       return SDR_DROP_NONE;
     endfunction
 
@@ -330,6 +340,7 @@ package sdr_frer_tb_pkg;
       verdict.reason = SDR_DROP_NONE;
       if (in.desc.token) begin
         for (int r = 0; r < NUM_RCVY; r++) if (take_any[r]) verdict.fresh.push_back(r);
+        foreach (switched[i]) verdict.fresh.push_back(switched[i]);
         return verdict;
       end
       if (!in.stream.handle_valid || in.stream.drop) return verdict;
