@@ -363,6 +363,13 @@ module sdr_frer_tb;
       foreach (seqs[i]) send(handle, seqs[i], 1'b1, port);
     endfunction
 
+    // a numbered frame whose last beat was at a given monotonic time
+    function void send_at(int handle, int seq, longint mono);
+      sdr_cdesc_t item = frame(handle, 1'b1, seq);
+      item.desc.rx_mono = 64'(mono);
+      in_queue.push_back(item);
+    endfunction
+
     function void stage_entry(int tbl, int index, bit [127:0] data);
       sdr_stage_t entry;
       entry.marker = 1'b0;
@@ -474,6 +481,45 @@ module sdr_frer_tb;
       if (data[15:0] != model.next_seq[g]) begin
         error($sformatf(
               "generator %0d reads NEXT_SEQ %0d, expected %0d", g, data[15:0], model.next_seq[g]));
+      end
+    endtask
+
+    // Counters of one function as worked out by hand from 6.6, against the
+    // model and the unit. A value of -1 is not checked.
+    task expect_counts(string part, int r, longint expected[NUM_STATS]);
+      drain();
+      wait_cycles(32);
+      for (int i = 0; i < NUM_STATS; i++) begin
+        if (expected[i] < 0) continue;
+        if (model.stat[r][i] != expected[i] || stat_seen[r][i] != expected[i]) begin
+          error($sformatf(
+                "%s: function %0d counter %0d counts %0d (model %0d), expected %0d",
+                part,
+                r,
+                i,
+                stat_seen[r][i],
+                model.stat[r][i],
+                expected[i]
+                ));
+        end
+      end
+    endtask
+
+    // RECOV_SEQ and TAKE_ANY read back against values worked out by hand
+    task expect_state(string part, int r, bit take_any, int recov_seq);
+      bit [127:0] data;
+      check_state(r);
+      read_entry(int'(SDR_TBL_RECOVERY), r, data);
+      if (data[112] != take_any || (!take_any && data[111:96] != 16'(recov_seq))) begin
+        error($sformatf(
+              "%s: function %0d reads RECOV_SEQ %0d TAKE_ANY %0b, expected %0d %0b",
+              part,
+              r,
+              data[111:96],
+              data[112],
+              recov_seq,
+              take_any
+              ));
       end
     endtask
 
@@ -898,6 +944,150 @@ module sdr_frer_tb;
       check_counters();
     endtask
 
+
+    // ===========================================================================
+    // Cases found by the recovery models
+    // ===========================================================================
+
+    // Vector to match: a number vector recovery passed out of order passes
+    // again under match recovery, and the way back marks the history seen.
+    task test_match_switch();
+      frer_rcvy_cfg_t cfg = vector(3);
+      set_rcvy(30, cfg);
+      set_map(40, map_rcvy(30));
+      set_map(41, map_rcvy(30));
+      commit();
+      send_seqs(40, '{1, 0});
+      expect_counts("before the switch", 30, '{2, 0, 0, 0, 1, 0, 0, 0});
+
+      cfg.match   = 1'b1;
+      cfg.history = 1;
+      set_rcvy(30, cfg);
+      commit();
+      send_seqs(41, '{0});
+      expect_state("after the switch to match", 30, 1'b0, 0);
+      expect_counts("after the switch to match", 30, '{3, 0, 0, 0, 2, 0, 0, 0});
+      send_seqs(41, '{0});
+      expect_counts("same number under match", 30, '{3, 1, 0, 0, 2, 0, 0, 0});
+
+      set_rcvy(30, vector(3));
+      commit();
+      send_seqs(40, '{0, 65535, 65534, 1});
+      expect_state("after the switch to vector", 30, 1'b0, 1);
+      expect_counts("after the switch to vector", 30, '{4, 4, 0, 0, 2, 0, 0, 0});
+    endtask
+
+    // Match to vector: every position counts as seen after the switch.
+    task test_vector_switch();
+      frer_rcvy_cfg_t cfg = match();
+      cfg.history = 4;
+      set_rcvy(31, cfg);
+      set_map(42, map_rcvy(31));
+      commit();
+      send_seqs(42, '{10, 12});
+      expect_state("match", 31, 1'b0, 12);
+      set_rcvy(31, vector(4));
+      commit();
+      send_seqs(42, '{11, 9, 12, 13});
+      expect_state("after the switch", 31, 1'b0, 13);
+      expect_counts("after the switch", 31, '{3, 3, 0, 0, 1, 0, 0, 0});
+    endtask
+
+    // A function that takes any number after a commit is not reset by its
+    // timeout, from the scan or from a frame.
+    task test_idle_take_any();
+      set_rcvy(32, vector(8, 5));
+      set_map(43, map_rcvy(32));
+      commit();
+      send_seqs(43, '{1});
+      drain();
+      set_map(43, map_rcvy(-1));
+      commit();
+      drain();
+      set_map(43, map_rcvy(32));
+      commit();
+      expect_state("mapped again", 32, 1'b1, 0);
+      idle_us(20);
+      send_seqs(43, '{7});
+      expect_state("after the idle time", 32, 1'b0, 7);
+      expect_counts("after the idle time", 32, '{2, 0, 0, 0, 0, 0, 0, 0});
+
+      // the timeout runs again once a frame has passed
+      idle_us(6);
+      wait_cycles(SCAN_CYCLES);
+      model.scan(mono_ns());
+      expect_state("after the timeout", 32, 1'b1, 0);
+      expect_counts("after the timeout", 32, '{2, 0, 0, 0, 0, 0, 1, 0});
+    endtask
+
+    // Individual recovery on one handle and sequence recovery on another,
+    // both on one function, back to back.
+    task test_lanes();
+      set_rcvy(33, vector(8));
+      set_map(44, map_rcvy(-1, 33));
+      set_map(45, map_rcvy(33));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      send(44, 5);
+      send(45, 5);
+      send(44, 6);
+      send(45, 6);
+      send(45, 6);
+      expect_counts("lanes", 33, '{2, 3, 0, 1, 0, 0, 0, 0});
+      if (model.drops[0][int'(SDR_DROP_FRER_DUP)] != 3) begin
+        error($sformatf(
+              "lanes: model counts %0d duplicates at port 0, expected 3",
+              model.drops[0][int'(SDR_DROP_FRER_DUP)]
+              ));
+      end
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // IND and RCVY on one function: a frame passed by the first finds its
+    // own number in the second.
+    task test_same_function();
+      set_rcvy(34, vector(8));
+      set_map(46, map_rcvy(34, 34));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      send_seqs(46, '{3, 4});
+      send(46, 5, 1'b0);
+      expect_counts("same function", 34, '{2, 2, 0, 1, 0, 2, 0, 0});
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // Rogue frames behind other traffic reach a function just as its
+    // timeout runs out, while the scan may visit it. Either the first frame
+    // or the scan resets it, and the reset is counted once.
+    task test_scan_race();
+      longint passed_ns;
+      set_rcvy(35, vector(8, 2));
+      set_map(47, map_rcvy(35));
+      set_map(48, map_rcvy(-1));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      passed_ns         = mono_ns();
+      send_at(47, 100, passed_ns);
+      drain();
+      while (mono_ns() < passed_ns + 2_003) @(posedge clk);
+      for (int k = 0; k < 130; k++) begin
+        send(47, 150 + 50 * k);
+        for (int i = 0; i < 3; i++) send(48, k);
+        wait_cycles(8);
+      end
+      expect_counts("scan race", 35, '{2, 0, 129, 0, 0, 0, 1, 0});
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
   endclass
 
   // ===========================================================================
@@ -934,22 +1124,28 @@ module sdr_frer_tb;
 
     tests = new();
     case (test_name)
-      "vector":       tests.test_vector();
-      "match":        tests.test_match();
-      "history":      tests.test_history();
-      "wrap":         tests.test_wrap();
-      "take_any":     tests.test_take_any();
-      "timeout":      tests.test_timeout();
-      "scan":         tests.test_scan();
-      "latent":       tests.test_latent();
-      "individual":   tests.test_individual();
-      "generate":     tests.test_generate();
-      "split":        tests.test_split();
-      "back_to_back": tests.test_back_to_back();
-      "commit":       tests.test_commit();
-      "stage_drop":   tests.test_stage_drop();
-      "random":       tests.test_random();
-      default:        error($sformatf("unknown test %s", test_name));
+      "vector":        tests.test_vector();
+      "match":         tests.test_match();
+      "history":       tests.test_history();
+      "wrap":          tests.test_wrap();
+      "take_any":      tests.test_take_any();
+      "timeout":       tests.test_timeout();
+      "scan":          tests.test_scan();
+      "latent":        tests.test_latent();
+      "individual":    tests.test_individual();
+      "generate":      tests.test_generate();
+      "split":         tests.test_split();
+      "back_to_back":  tests.test_back_to_back();
+      "commit":        tests.test_commit();
+      "stage_drop":    tests.test_stage_drop();
+      "random":        tests.test_random();
+      "match_switch":  tests.test_match_switch();
+      "vector_switch": tests.test_vector_switch();
+      "idle_take_any": tests.test_idle_take_any();
+      "lanes":         tests.test_lanes();
+      "same_function": tests.test_same_function();
+      "scan_race":     tests.test_scan_race();
+      default:         error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
     finish();
