@@ -945,6 +945,37 @@ module sdr_frer_tb;
     endtask
 
 
+    // Every table reads its reset value after a reset from random state, and
+    // every function takes any number when it is first mapped.
+    task test_init();
+      bit [127:0] data;
+      for (int h = 0; h < NUM_HANDLES; h++) begin
+        read_entry(int'(SDR_TBL_FRER_MAP), h, data);
+        if (data != '0) error($sformatf("map entry %0d reads %032h after reset", h, data));
+      end
+      for (int g = 0; g < NUM_GEN; g++) begin
+        read_entry(int'(SDR_TBL_SEQGEN), g, data);
+        if (data[15:0] != '0)
+          error($sformatf("generator %0d reads %0d after reset", g, data[15:0]));
+      end
+      for (int r = 0; r < NUM_RCVY; r++) begin
+        read_entry(int'(SDR_TBL_RECOVERY), r, data);
+        if (data[95:0] != '0 || !data[112]) begin
+          error($sformatf("recovery function %0d reads %032h after reset", r, data));
+        end
+      end
+
+      // every function mapped once, 32 functions a commit
+      for (int r = 0; r < NUM_RCVY; r++) begin
+        set_rcvy(r, vector(4, 20));
+        set_map(r, map_rcvy(r));
+        if (r % 32 == 31) commit();
+      end
+      for (int r = 0; r < NUM_RCVY; r++) send_seqs(r, '{r * 7, r * 7, r * 7 + 1});
+      drain();
+      for (int r = 0; r < NUM_RCVY; r += 17) check_state(r);
+    endtask
+
     // ===========================================================================
     // Cases found by the recovery models
     // ===========================================================================
@@ -1145,6 +1176,7 @@ module sdr_frer_tb;
       "lanes":         tests.test_lanes();
       "same_function": tests.test_same_function();
       "scan_race":     tests.test_scan_race();
+      "init":          tests.test_init();
       default:         error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
