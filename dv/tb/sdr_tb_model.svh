@@ -387,6 +387,7 @@ class sdr_tb_model;
       outcome.handle_valid = stream.lookup(1'b0, frame.da(), frame.sa(), vid, outcome.handle);
       stream_result(frame, outcome);
       frame.outcomes.push_back(outcome);
+      stream.take_alternatives(frame);
       if (commit_open) begin
         outcome = forward(frame, hit_new, entry_new, ptp, pcp);
         outcome.handle_valid = stream.lookup(1'b1, frame.da(), frame.sa(), vid, outcome.handle);
@@ -413,12 +414,7 @@ class sdr_tb_model;
   function void stream_result(sdr_tb_frame frame, sdr_tb_outcome outcome);
     int        offset = rtag_offset(frame.data);
     bit [15:0] seq = offset < 0 ? 16'h0 : {frame.data[offset+4], frame.data[offset+5]};
-    longint    mono = longint'(real'(frame.last_cycle - stream.zero_cycle) * TB_INCR_NS);
-    // schedule time equals monotonic time while the time base is not stepped
-    stream.psfp_apply(frame, outcome, mono, mono);
-    if (outcome.drop != SDR_DROP_NONE && outcome.drop != SDR_DROP_NO_DEST) return;
-    stream.frer_apply(outcome, frame.src_port, offset >= 0, seq,
-                      longint'(real'(frame.last_cycle) * TB_INCR_NS));
+    stream.apply(frame, outcome, offset >= 0, seq);
   endfunction
 
   function void copy_stream_result(sdr_tb_outcome from, sdr_tb_outcome to);

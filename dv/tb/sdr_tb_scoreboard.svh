@@ -219,6 +219,10 @@ class sdr_tb_scoreboard;
     end
     last_order[key_context][port][key_class] = frame.order;
 
+    if (frame.delivered == '0) begin
+      string complaint = model.stream.recovery_delivered(frame.id);
+      if (complaint != "") report.error(complaint);
+    end
     frame.delivered[port] = 1'b1;
     model.delivered(frame, port, bytes.size());
     latency = first_cycle - frame.last_cycle;

@@ -26,18 +26,19 @@ endclass
 
 // one stream gate list with its parameters
 class sdr_tb_stream_gate;
-  bit              enable;
-  bit              open = 1'b1;
-  bit              ipv_valid;
-  bit     [   2:0] ipv;
-  longint          base_ns;
-  longint          cycle_ns;
-  bit              entry_open     [$];
-  bit              entry_ipv_valid[$];
-  bit     [   2:0] entry_ipv      [$];
-  longint          entry_ns       [$];
+  bit           enable;
+  bit           open                = 1'b1;
+  bit           ipv_valid;
+  bit     [2:0] ipv;
+  longint       base_ns;
+  longint       cycle_ns;
+  bit           entry_open     [$];
+  bit           entry_ipv_valid[$];
+  bit     [2:0] entry_ipv      [$];
+  longint       entry_ns       [$];
 
-  // state and IPV at schedule time t, at or after the base time
+  // state and IPV at schedule time t, counted in whole cycles from the base
+  // time in both directions
   function void state(longint t, output bit is_open, output bit has_ipv, output bit [2:0] value);
     longint offset;
     longint start = 0;
@@ -46,6 +47,7 @@ class sdr_tb_stream_gate;
     value   = ipv;
     if (!enable || entry_ns.size() == 0) return;
     offset = (t - base_ns) % cycle_ns;
+    if (offset < 0) offset += cycle_ns;
     foreach (entry_ns[i]) begin
       if (start >= cycle_ns || offset < start) break;
       is_open = entry_open[i];
@@ -84,28 +86,51 @@ class sdr_tb_stream_model;
   // A frame whose colour or gate state changes within this many ns of its
   // last beat is accepted with either result, because the testbench knows
   // the cycle of the last beat only to a few cycles of the core's stamp.
-  longint                             tolerance_ns    = 16;
-  longint                             zero_cycle;
+  longint                     tolerance_ns                           = 16;
+  longint                     zero_cycle;
 
-  bit                         [127:0] filter_word     [NUM_FILTERS];
-  bit                                 filter_blocked  [NUM_FILTERS];
-  bit                         [127:0] meter_word      [NUM_FILTERS];
-  longint                             meter_tc        [NUM_FILTERS];
-  longint                             meter_te        [NUM_FILTERS];
-  longint                             meter_last      [NUM_FILTERS];
-  bit                                 meter_red       [NUM_FILTERS];
-  int                                 psfp_tbl        [          $];
-  int                                 psfp_index      [          $];
-  bit                         [127:0] psfp_data       [          $];
-  int                                 psfp_owned_tbl  [          $];
-  int                                 psfp_owned_index[          $];
-  bit                         [127:0] psfp_owned_data [          $];
-  sdr_tb_stream_gate                  gate_oper       [        int];
-  sdr_tb_stream_gate                  gate_next       [        int];
-  longint                             gate_change_ns  [        int];
-  longint                             filter_cnt      [NUM_FILTERS] [6];
-  int                                 ambiguous;
-  bit                                 blocked_event;
+  bit                 [127:0] filter_word         [NUM_FILTERS];
+  bit                         filter_blocked      [NUM_FILTERS];
+  bit                 [127:0] meter_word          [NUM_FILTERS];
+  longint                     meter_tc            [NUM_FILTERS];
+  longint                     meter_te            [NUM_FILTERS];
+  longint                     meter_last          [NUM_FILTERS];
+  bit                         meter_red           [NUM_FILTERS];
+  int                         psfp_tbl            [          $];
+  int                         psfp_index          [          $];
+  bit                 [127:0] psfp_data           [          $];
+  int                         psfp_owned_tbl      [          $];
+  int                         psfp_owned_index    [          $];
+  bit                 [127:0] psfp_owned_data     [          $];
+  sdr_tb_stream_gate          gate_oper[int];
+  sdr_tb_stream_gate          gate_next[int];
+  longint                     gate_change_ns[int];
+  longint                     filter_cnt          [NUM_FILTERS] [6];
+  int                         ambiguous;
+  bit                         blocked_event;
+
+  // Schedule time under steps, and the cycles in which a gate record may be
+  // stale after a step. A frame met there may also take the outcomes listed
+  // in alternatives.
+  sdr_tb_stream_clock         clock;
+  longint                     stale_from          [          $];
+  longint                     stale_to            [          $];
+  sdr_tb_outcome              alternatives        [          $];
+
+  // ===========================================================================
+  // Numbers passed by sequence recovery
+  // ===========================================================================
+
+  // Each frame met by a vector recovery function is recorded with the take-
+  // any epoch of the function, and a number may leave the switch once per
+  // epoch. Numbers move at most HISTORY - 1 per pass, so two passes of one
+  // number fewer than PASS_SPAN passes apart are always a duplicate.
+  localparam longint PASS_SPAN = 1024;
+  int          rcvy_epoch[int];
+  longint      rcvy_passes[int];
+  string       pass_key[int unsigned];
+  longint      pass_seen[string];
+  int unsigned pass_frame[string];
 
   function new();
     frer = new();
@@ -143,6 +168,14 @@ class sdr_tb_stream_model;
     gate_change_ns.delete();
     ambiguous     = 0;
     blocked_event = 1'b0;
+    stale_from.delete();
+    stale_to.delete();
+    alternatives.delete();
+    rcvy_epoch.delete();
+    rcvy_passes.delete();
+    pass_key.delete();
+    pass_seen.delete();
+    pass_frame.delete();
   endfunction
 
   function void reset_host();
@@ -199,6 +232,7 @@ class sdr_tb_stream_model;
     foreach (frer_owned_tbl[i])
     frer.stage(frer_owned_tbl[i], frer_owned_index[i], frer_owned_data[i]);
     frer.commit();
+    foreach (frer.switched[i]) rcvy_epoch[frer.switched[i]]++;
     foreach (later_tbl[i]) frer.stage(later_tbl[i], later_index[i], later_data[i]);
     frer_owned_tbl.delete();
     frer_owned_index.delete();
@@ -211,10 +245,18 @@ class sdr_tb_stream_model;
         filter_word[index]    = psfp_owned_data[i];
         filter_blocked[index] = 1'b0;
       end else begin
+        // a meter made valid starts full, a valid one keeps its buckets
+        longint cbs = longint'(psfp_owned_data[i][87:64]) * UNITS_PER_BYTE;
+        longint ebs = longint'(psfp_owned_data[i][119:96]) * UNITS_PER_BYTE;
+        if (!meter_word[index][31]) begin
+          meter_tc[index]   = cbs;
+          meter_te[index]   = ebs;
+          meter_last[index] = 0;
+        end else begin
+          if (meter_tc[index] > cbs) meter_tc[index] = cbs;
+          if (meter_te[index] > ebs) meter_te[index] = ebs;
+        end
         meter_word[index] = psfp_owned_data[i];
-        meter_tc[index]   = longint'(psfp_owned_data[i][87:64]) * UNITS_PER_BYTE;
-        meter_te[index]   = longint'(psfp_owned_data[i][119:96]) * UNITS_PER_BYTE;
-        meter_last[index] = 0;
         meter_red[index]  = 1'b0;
       end
     end
@@ -304,8 +346,11 @@ class sdr_tb_stream_model;
     sdr_tb_stream_gate bank;
     if (!gate_oper.exists(gate)) gate_oper[gate] = new();
     bank = gate_oper[gate];
-    if (gate_next.exists(gate) && gate_change_ns.exists(gate) && gate_change_ns[gate] >= 0 &&
-        t >= gate_change_ns[gate]) begin
+    if (gate_next.exists(
+            gate
+        ) && gate_change_ns.exists(
+            gate
+        ) && gate_change_ns[gate] >= 0 && t >= gate_change_ns[gate]) begin
       bank = gate_next[gate];
     end
     bank.state(t, is_open, has_ipv, value);
@@ -354,7 +399,7 @@ class sdr_tb_stream_model;
   // frame whose result would change within the band is counted as ambiguous
   // and takes the result at the nominal time.
   function void psfp_apply(sdr_tb_frame frame, sdr_tb_outcome outcome, longint mono_ns,
-                           longint sched_ns);
+                           longint sched_ns, longint sched_low = sched_ns, bit stale = 1'b0);
     int                    h;
     bit            [127:0] word;
     sdr_drop_e             reason = SDR_DROP_NONE;
@@ -400,6 +445,16 @@ class sdr_tb_stream_model;
       gate_state(gate, sched_ns - tolerance_ns, open_early, ipv_early, value_early);
       gate_state(gate, sched_ns + tolerance_ns, open_late, ipv_early, value_early);
       if (open_early != is_open || open_late != is_open) ambiguous++;
+      gate_alternative(outcome, gate, sched_low - tolerance_ns);
+      gate_alternative(outcome, gate, sched_ns + tolerance_ns);
+      if (sched_low != sched_ns) ambiguous++;
+      if (stale) begin
+        second = new();
+        copy_outcome(outcome, second);
+        psfp_drop(second, SDR_DROP_GATE_REALIGN);
+        alternatives.push_back(second);
+        ambiguous++;
+      end
       if (!is_open) begin
         filter_cnt[h][3]++;
         psfp_drop(outcome, SDR_DROP_GATE_CLOSED);
@@ -442,13 +497,71 @@ class sdr_tb_stream_model;
     outcome.deliver = '0;
   endfunction
 
+  function void copy_outcome(sdr_tb_outcome from, sdr_tb_outcome to);
+    to.dest         = from.dest;
+    to.deliver      = from.deliver;
+    to.cls          = from.cls;
+    to.reason       = from.reason;
+    to.drop         = from.drop;
+    to.refused      = from.refused;
+    to.handle_valid = from.handle_valid;
+    to.handle       = from.handle;
+  endfunction
+
+  // the gate state at the other end of a step window, when it differs
+  function void gate_alternative(sdr_tb_outcome outcome, int gate, longint sched_ns);
+    sdr_tb_outcome       other = new();
+    bit                  is_open;
+    bit                  has_ipv;
+    bit            [2:0] value;
+    copy_outcome(outcome, other);
+    gate_state(gate, sched_ns, is_open, has_ipv, value);
+    if (!is_open) psfp_drop(other, SDR_DROP_GATE_CLOSED);
+    else if (has_ipv) other.cls = int'(value);
+    alternatives.push_back(other);
+  endfunction
+
+  // ===========================================================================
+  // One frame through the stream units
+  // ===========================================================================
+
+  // A gate met within a stale window may also drop the frame as realigning.
+  function bit in_stale_window(longint cycle);
+    foreach (stale_from[i]) if (cycle >= stale_from[i] && cycle <= stale_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Filter, gate, meter and FRER of a frame, in arrival order. The schedule
+  // time follows the clock model when a test steps the time.
+  function void apply(sdr_tb_frame frame, sdr_tb_outcome outcome, bit rtag, bit [15:0] seq);
+    longint mono = longint'(real'(frame.last_cycle - zero_cycle) * TB_INCR_NS);
+    longint sched_low = mono;
+    longint sched_high = mono;
+    alternatives.delete();
+    if (clock != null) clock.bounds(frame.last_cycle, sched_low, sched_high);
+    psfp_apply(frame, outcome, mono, sched_high, sched_low, in_stale_window(frame.last_cycle));
+    if (outcome.drop != SDR_DROP_NONE && outcome.drop != SDR_DROP_NO_DEST) return;
+    frer_apply(outcome, frame.src_port, rtag, seq, mono, frame.id);
+  endfunction
+
+  // alternatives that differ from the outcome already pushed
+  function void take_alternatives(sdr_tb_frame frame);
+    foreach (alternatives[i]) begin
+      bit known = 1'b0;
+      foreach (frame.outcomes[k]) known |= frame.outcomes[k].same(alternatives[i]);
+      if (!known) frame.outcomes.push_back(alternatives[i]);
+    end
+    alternatives.delete();
+  endfunction
+
   // ===========================================================================
   // FRER
   // ===========================================================================
 
   // Recovery, generation, tag action and split of a frame with a handle, in
   // the order the frames reach the unit. The outcome takes the result.
-  function void frer_apply(sdr_tb_outcome outcome, int src, bit rtag, bit [15:0] seq, longint mono);
+  function void frer_apply(sdr_tb_outcome outcome, int src, bit rtag, bit [15:0] seq, longint mono,
+                           int unsigned id = 0);
     sdr_cdesc_t                   item;
     sdr_frer_tb_pkg::frer_verdict verdict;
     if (!outcome.handle_valid) return;
@@ -460,6 +573,10 @@ class sdr_tb_stream_model;
     item.stream.handle_valid = 1'b1;
     item.stream.handle       = outcome.handle;
     verdict                  = frer.process(item);
+    if (rtag && verdict.rcvy >= 0) begin
+      if (verdict.restart) rcvy_epoch[verdict.rcvy]++;
+      pass_key[id] = $sformatf("%0d/%0d/%0d", verdict.rcvy, rcvy_epoch[verdict.rcvy], seq);
+    end
     if (verdict.drop) begin
       outcome.drop    = verdict.reason;
       outcome.dest    = '0;
@@ -476,6 +593,32 @@ class sdr_tb_stream_model;
       outcome.deliver = outcome.dest;
       outcome.drop    = outcome.dest == '0 ? SDR_DROP_NO_DEST : SDR_DROP_NONE;
     end
+  endfunction
+
+  // The first copy of a frame to leave the switch passed recovery. Returns
+  // a complaint when its number already passed the function in this epoch.
+  function string recovery_delivered(int unsigned id);
+    string key;
+    int    r;
+    if (!pass_key.exists(id)) return "";
+    key = pass_key[id];
+    r   = key.atoi();
+    pass_key.delete(id);
+    if (!rcvy_passes.exists(r)) rcvy_passes[r] = 0;
+    if (pass_seen.exists(
+            key
+        ) && pass_frame[key] != id && rcvy_passes[r] - pass_seen[key] < PASS_SPAN) begin
+      return $sformatf(
+          "frame %0d: number %s (function/epoch/number) already passed recovery with frame %0d",
+          id,
+          key,
+          pass_frame[key]
+      );
+    end
+    rcvy_passes[r]++;
+    pass_seen[key]  = rcvy_passes[r];
+    pass_frame[key] = id;
+    return "";
   endfunction
 
 endclass
