@@ -69,7 +69,7 @@ findings are listed below.
      - Stream gates and meters are evaluated at the frame's own reception
        time. Gate records keep the previous state, and the descriptor age
        at the gate is bounded below the minimum stream gate interval.
-     - sdr_psfp unit testbench (psfp all, seeds 1 to 3: meters at rx_mono and gate records at rx_sched across commits); top-level test stream_psfp.
+     - sdr_psfp unit testbench (psfp all, seeds 1 to 3: meters at rx_mono and gate records at rx_sched across commits); top-level tests stream_psfp and stream_commit_edges (commits of 64 staged entries in stream identification and PSFP every few microseconds, frames 300 ns inside and outside every stream gate edge, and a stream at exactly CIR, both builds).
    * - 6
      - A new list closes an always-open class at the first boundary after a
        short lead. A 1,522-byte frame dispatched under the old list ran about
@@ -110,7 +110,7 @@ findings are listed below.
        mapped handle before the commit starts with take-any, and software
        moves a stream to a fresh function by unmapping it in one commit and
        mapping it in a later one.
-     - sdr_frer unit test commit and the recovery model of make model (second review, case 1).
+     - sdr_frer unit test commit, the recovery model of make model (second review, case 1), and top-level test stream_recovery (a new stream mapped onto a function at 40,000 is rogue, and moved to a function never mapped before it takes any number, both builds).
    * - 10
      - A time step of -300 us with a stream gate at phase 100 us of a 1 ms
        cycle. The gate record said open until its next change, so frames
@@ -120,7 +120,7 @@ findings are listed below.
      - A step marks every stream gate record stale, and frames that meet a
        stale gate are dropped and counted as gate-realigning. All gates
        realign within 32,768 cycles (57 us).
-     - Port gates: top-level test gate_step (steps backward and forward while lists run, both builds) and sdr_gcl unit test step. Stream gates: sdr_psfp unit testbench (a backward step on a running gate). The realignment bound of all 256 stream gates is not measured.
+     - Port gates: top-level test gate_step (steps backward and forward while lists run, both builds) and sdr_gcl unit test step. Stream gates: sdr_psfp unit testbench (a backward step on a running gate) and top-level tests stream_gate_step (a step of -300 us at phase 100 us of a 1 ms cycle, then one of +250 us, with the realignment time read from STATUS.STREAM_REALIGN against 32,768 cycles) and stream_drops (GATE_REALIGN drops after a step), both builds.
    * - 11
      - Ten zone ports start express frames in one cycle. Round-robin express
        reads delayed the last first beat by 9 cycles, and a preemptable frame
@@ -159,7 +159,7 @@ the test plan (doc/test_plan.rst).
      - A function keeps its history of seen numbers through any change of
        its handles or parameters. Only a function that had no mapped handle
        before the commit starts by taking any number.
-     - sdr_frer unit test commit (a function gains a handle and keeps its history) and the recovery model of make model.
+     - sdr_frer unit test commit (a function gains a handle and keeps its history), the recovery model of make model, and top-level test stream_recovery (copies of passed numbers on the second handle are discarded after a commit adds a third, both builds).
    * - 2
      - Meters refilled by ingress time in schedule time. After a backward
        step of 10 s every frame looked older than the meter's last update, so
@@ -168,7 +168,7 @@ the test plan (doc/test_plan.rst).
      - high
      - Meters refill by a monotonic time that steps and sets never change,
        carried in the descriptor (rx_mono).
-     - sdr_psfp unit testbench (meters refilled by rx_mono). A backward step with meters running is not yet tested.
+     - sdr_psfp unit testbench (meters refilled by rx_mono) and top-level test stream_gate_step (a stream of 200 Mb/s under a meter of 250 Mb/s stays green across a step of -10 s, both builds).
    * - 3
      - A committed port gate list waits in its admin bank for a base time
        1 s ahead. Host writes to the bank were accepted again after the
@@ -188,7 +188,10 @@ the test plan (doc/test_plan.rst).
      - A second time is sampled at the last beat (rx_sched, rx_mono) and used
        for stream gates and meters. PTP timestamps keep the first-beat time.
      - sdr_psfp unit testbench (gate records and meters evaluated at the
-       descriptor's rx_sched and rx_mono); top-level test stream_psfp.
+       descriptor's rx_sched and rx_mono); top-level tests stream_psfp and
+       stream_drops (1,500-byte frames whose first and last bytes fall in
+       intervals of different state take the state and IPV of the last
+       byte, both builds).
    * - 5
      - A core reset cut a frame in reception. After the reset the context
        took the next beat of the cut frame as a new frame start, parsed

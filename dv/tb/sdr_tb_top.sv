@@ -263,6 +263,41 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_id_spill": begin
+        sdr_tb_test_stream_id_spill t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_drops": begin
+        sdr_tb_test_stream_drops t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_meter": begin
+        sdr_tb_test_stream_meter t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_commit_edges": begin
+        sdr_tb_test_stream_commit_edges t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_step": begin
+        sdr_tb_test_stream_gate_step t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_recovery": begin
+        sdr_tb_test_stream_recovery t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_latent": begin
+        sdr_tb_test_stream_latent t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
