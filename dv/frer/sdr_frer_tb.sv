@@ -976,6 +976,40 @@ module sdr_frer_tb;
       for (int r = 0; r < NUM_RCVY; r += 17) check_state(r);
     endtask
 
+    // A reset in mid-traffic leaves every table and function as after the
+    // first reset, whatever state the functions had.
+    task test_reset_mid();
+      for (int r = 0; r < 32; r++) begin
+        set_rcvy(r, vector(8, 50));
+        set_map(r, map_rcvy(r));
+      end
+      commit();
+      for (int r = 0; r < 32; r++) set_gen(r, 1000 + r);
+      for (int r = 0; r < 32; r++) set_map(100 + r, map_rcvy(r, r));
+      commit();
+      for (int i = 0; i < 300; i++) send(i % 32 + 100 * (i % 2), 500 + i / 4);
+      wait_cycles(400);
+
+      rst_n <= 1'b0;
+      in_queue.delete();
+      stage_queue.delete();
+      read_queue.delete();
+      wait_cycles(4);
+      sent_desc.delete();
+      sent_verdict.delete();
+      read_data.delete();
+      reads_open = 0;
+      model.reset();
+      foreach (stat_seen[r, i]) stat_seen[r][i] = 0;
+      foreach (drops_seen[p, d]) drops_seen[p][d] = 0;
+      foreach (passed_once[r]) passed_once[r].delete();
+      rst_n <= 1'b1;
+      wait_cycles(2);
+      for (int i = 0; i < INIT_LIMIT && init_done !== 1'b1; i++) @(posedge clk);
+      if (init_done !== 1'b1) error("init_done did not rise after the second reset");
+      test_init();
+    endtask
+
     // ===========================================================================
     // Cases found by the recovery models
     // ===========================================================================
@@ -1177,6 +1211,7 @@ module sdr_frer_tb;
       "same_function": tests.test_same_function();
       "scan_race":     tests.test_scan_race();
       "init":          tests.test_init();
+      "reset_mid":     tests.test_reset_mid();
       default:         error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
