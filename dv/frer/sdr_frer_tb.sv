@@ -893,9 +893,21 @@ module sdr_frer_tb;
       check_state(20);
     endtask
 
+    // Mixed runs switch functions between vector and match recovery and add
+    // individual recovery by a neighbouring function.
+    function frer_rcvy_cfg_t pick_config(int f, bit mixed);
+      if (mixed) return $urandom_range(2, 0) == 0 ? match() : vector($urandom_range(32, 1));
+      return f % 3 == 2 ? match() : vector($urandom_range(32, 2));
+    endfunction
+
+    function frer_map_t pick_map(int f, int functions[4], bit mixed);
+      if (mixed && $urandom_range(1, 0)) return map_rcvy(functions[f], functions[(f+1)%4]);
+      return map_rcvy(functions[f]);
+    endfunction
+
     // Numbered frames on up to four paths, with delays, duplicates and losses,
     // while commits rewrite the functions and the map.
-    task test_random();
+    task test_random(bit mixed = 1'b0);
       int functions[4] = '{21, 22, 23, 24};
       int next[4];
       out_stall_percent = 30;
@@ -932,8 +944,8 @@ module sdr_frer_tb;
           case ($urandom_range(
               2, 0
           ))
-            0: set_rcvy(functions[f], f % 3 == 2 ? match() : vector($urandom_range(32, 2)));
-            1: set_map(32 + 3 * f + $urandom_range(2, 0), map_rcvy(functions[f]));
+            0: set_rcvy(functions[f], pick_config(f, mixed));
+            1: set_map(32 + 3 * f + $urandom_range(2, 0), pick_map(f, functions, mixed));
             default: set_map(32 + 3 * f + 2, map_rcvy($urandom_range(1, 0) ? functions[f] : -1));
           endcase
           commit();
@@ -1204,6 +1216,7 @@ module sdr_frer_tb;
       "commit":        tests.test_commit();
       "stage_drop":    tests.test_stage_drop();
       "random":        tests.test_random();
+      "random_mixed":  tests.test_random(1'b1);
       "match_switch":  tests.test_match_switch();
       "vector_switch": tests.test_vector_switch();
       "idle_take_any": tests.test_idle_take_any();
