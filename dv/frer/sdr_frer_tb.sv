@@ -100,6 +100,8 @@ module sdr_frer_tb;
   int                      out_stall_percent;
   longint                  frames_checked;
   longint                  last_out_cycle;
+  bit                      stat_last_valid;
+  longint                  stat_adjacent;
 
   longint                  stat_seen         [     NUM_RCVY] [    NUM_STATS];
   longint                  drops_seen        [SDR_MAX_PORTS] [SDR_NUM_DROPS];
@@ -191,6 +193,8 @@ module sdr_frer_tb;
       end
 
       // counters
+      if (rf_stat.valid && stat_last_valid) stat_adjacent++;
+      stat_last_valid = rf_stat.valid;
       if (rf_stat.valid) begin
         if (int'(rf_stat.index) >= NUM_RCVY) begin
           error($sformatf("recovery statistic for function %0d", rf_stat.index));
@@ -1022,6 +1026,94 @@ module sdr_frer_tb;
       test_init();
     endtask
 
+    // Recovery events of back-to-back frames on two functions meet, at one
+    // millisecond boundary, the reset and latent test of every other function.
+    // Every counter must still match, with no two events in adjacent cycles.
+    task test_stat_catchup();
+      frer_rcvy_cfg_t cfg;
+      longint         boundary_ns;
+      int             seq = 0;
+
+      cfg                  = vector(8, 20);
+      cfg.latent_en        = 1'b1;
+      cfg.latent_diff      = 0;
+      cfg.latent_period_ms = 1;
+      set_rcvy(0, vector(8));
+      set_rcvy(1, vector(16));
+      set_map(300, map_rcvy(1, 0));
+      for (int r = 2; r < NUM_RCVY; r++) begin
+        set_rcvy(r, cfg);
+        set_map(r, map_rcvy(r));
+        if (r % 32 == 31) commit();
+      end
+      commit();
+      drain();
+      boundary_ns = (mono_ns() / 1_000_000 + 1) * 1_000_000;
+
+      // one frame on every other function, so each times out at the boundary
+      while (mono_ns() < boundary_ns - 20_000 - 2_000) @(posedge clk);
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      for (int r = 2; r < NUM_RCVY; r++) send(r, 9000 + r);
+      drain();
+      while (mono_ns() < boundary_ns - 10_000) @(posedge clk);
+      stat_adjacent = 0;
+
+      // frames on functions 0 and 1 across the boundary, one every 4 cycles
+      while (mono_ns() < boundary_ns + 30_000) begin
+        if (in_queue.size() < 4) begin
+          send(300, seq);
+          seq++;
+        end
+        @(posedge clk);
+      end
+      drain();
+      idle_us(20);
+      model.scan(mono_ns());
+      for (int r = 2; r < NUM_RCVY; r++) model.latent_test(r);
+      check_counters();
+      if (stat_adjacent != 0) begin
+        error($sformatf("rf_stat carried events in adjacent cycles %0d times", stat_adjacent));
+      end
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // The first latent test falls on the LATENT_PERIOD-th millisecond
+    // boundary after the commit, and later tests every period after that.
+    task test_latent_first();
+      frer_rcvy_cfg_t cfg;
+      longint         boundary_ns;
+
+      cfg                  = vector(8);
+      cfg.latent_en        = 1'b1;
+      cfg.latent_diff      = 0;
+      cfg.latent_period_ms = 1;
+      set_rcvy(40, cfg);
+      set_map(40, map_rcvy(40));
+      cfg.latent_period_ms = 2;
+      set_rcvy(41, cfg);
+      set_map(41, map_rcvy(41));
+      commit();
+      drain();
+      boundary_ns = (mono_ns() / 1_000_000 + 1) * 1_000_000;
+
+      // one frame each before the first boundary: D = 1 at the first test
+      while (mono_ns() < boundary_ns - 50_000) @(posedge clk);
+      send(40, 7);
+      send(41, 7);
+      while (mono_ns() < boundary_ns + 10_000) @(posedge clk);
+      model.latent_test(40);
+      check_counters();
+
+      // function 41 has its first test one period later, and function 40
+      // finds nothing new at its second
+      while (mono_ns() < boundary_ns + 1_010_000) @(posedge clk);
+      model.latent_test(40);
+      model.latent_test(41);
+      check_counters();
+    endtask
+
     // ===========================================================================
     // Cases found by the recovery models
     // ===========================================================================
@@ -1225,6 +1317,8 @@ module sdr_frer_tb;
       "scan_race":     tests.test_scan_race();
       "init":          tests.test_init();
       "reset_mid":     tests.test_reset_mid();
+      "stat_catchup":  tests.test_stat_catchup();
+      "latent_first":  tests.test_latent_first();
       default:         error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
