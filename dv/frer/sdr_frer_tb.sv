@@ -100,6 +100,8 @@ module sdr_frer_tb;
   int                      out_stall_percent;
   longint                  frames_checked;
   longint                  last_out_cycle;
+  bit                      stat_last_valid;
+  longint                  stat_adjacent;
 
   longint                  stat_seen         [     NUM_RCVY] [    NUM_STATS];
   longint                  drops_seen        [SDR_MAX_PORTS] [SDR_NUM_DROPS];
@@ -191,6 +193,8 @@ module sdr_frer_tb;
       end
 
       // counters
+      if (rf_stat.valid && stat_last_valid) stat_adjacent++;
+      stat_last_valid = rf_stat.valid;
       if (rf_stat.valid) begin
         if (int'(rf_stat.index) >= NUM_RCVY) begin
           error($sformatf("recovery statistic for function %0d", rf_stat.index));
@@ -363,6 +367,13 @@ module sdr_frer_tb;
       foreach (seqs[i]) send(handle, seqs[i], 1'b1, port);
     endfunction
 
+    // a numbered frame whose last beat was at a given monotonic time
+    function void send_at(int handle, int seq, longint mono);
+      sdr_cdesc_t item = frame(handle, 1'b1, seq);
+      item.desc.rx_mono = 64'(mono);
+      in_queue.push_back(item);
+    endfunction
+
     function void stage_entry(int tbl, int index, bit [127:0] data);
       sdr_stage_t entry;
       entry.marker = 1'b0;
@@ -415,6 +426,7 @@ module sdr_frer_tb;
       sdr_cdesc_t token;
       marker.marker = 1'b1;
       stage_queue.push_back(marker);
+      model.mark();
       while (stage_queue.size() > 0) @(posedge clk);
       token = frame(0, 1'b0, 0, 0, 1'b0);
       token.desc.token = 1'b1;
@@ -473,6 +485,45 @@ module sdr_frer_tb;
       if (data[15:0] != model.next_seq[g]) begin
         error($sformatf(
               "generator %0d reads NEXT_SEQ %0d, expected %0d", g, data[15:0], model.next_seq[g]));
+      end
+    endtask
+
+    // Counters of one function as worked out by hand from 6.6, against the
+    // model and the unit. A value of -1 is not checked.
+    task expect_counts(string part, int r, longint expected[NUM_STATS]);
+      drain();
+      wait_cycles(32);
+      for (int i = 0; i < NUM_STATS; i++) begin
+        if (expected[i] < 0) continue;
+        if (model.stat[r][i] != expected[i] || stat_seen[r][i] != expected[i]) begin
+          error($sformatf(
+                "%s: function %0d counter %0d counts %0d (model %0d), expected %0d",
+                part,
+                r,
+                i,
+                stat_seen[r][i],
+                model.stat[r][i],
+                expected[i]
+                ));
+        end
+      end
+    endtask
+
+    // RECOV_SEQ and TAKE_ANY read back against values worked out by hand
+    task expect_state(string part, int r, bit take_any, int recov_seq);
+      bit [127:0] data;
+      check_state(r);
+      read_entry(int'(SDR_TBL_RECOVERY), r, data);
+      if (data[112] != take_any || (!take_any && data[111:96] != 16'(recov_seq))) begin
+        error($sformatf(
+              "%s: function %0d reads RECOV_SEQ %0d TAKE_ANY %0b, expected %0d %0b",
+              part,
+              r,
+              data[111:96],
+              data[112],
+              recov_seq,
+              take_any
+              ));
       end
     endtask
 
@@ -834,9 +885,9 @@ module sdr_frer_tb;
       set_gen(2, 999);
       while (stage_queue.size() > 0) @(posedge clk);
       @(posedge clk);
-      stage_drop = 1'b1;
+      stage_drop <= 1'b1;
       @(posedge clk);
-      stage_drop = 1'b0;
+      stage_drop <= 1'b0;
       model.drop_staged();
       set_gen(3, 55);
       commit();
@@ -846,9 +897,21 @@ module sdr_frer_tb;
       check_state(20);
     endtask
 
+    // Mixed runs switch functions between vector and match recovery and add
+    // individual recovery by a neighbouring function.
+    function frer_rcvy_cfg_t pick_config(int f, bit mixed);
+      if (mixed) return $urandom_range(2, 0) == 0 ? match() : vector($urandom_range(32, 1));
+      return f % 3 == 2 ? match() : vector($urandom_range(32, 2));
+    endfunction
+
+    function frer_map_t pick_map(int f, int functions[4], bit mixed);
+      if (mixed && $urandom_range(1, 0)) return map_rcvy(functions[f], functions[(f+1)%4]);
+      return map_rcvy(functions[f]);
+    endfunction
+
     // Numbered frames on up to four paths, with delays, duplicates and losses,
     // while commits rewrite the functions and the map.
-    task test_random();
+    task test_random(bit mixed = 1'b0);
       int functions[4] = '{21, 22, 23, 24};
       int next[4];
       out_stall_percent = 30;
@@ -885,8 +948,8 @@ module sdr_frer_tb;
           case ($urandom_range(
               2, 0
           ))
-            0: set_rcvy(functions[f], f % 3 == 2 ? match() : vector($urandom_range(32, 2)));
-            1: set_map(32 + 3 * f + $urandom_range(2, 0), map_rcvy(functions[f]));
+            0: set_rcvy(functions[f], pick_config(f, mixed));
+            1: set_map(32 + 3 * f + $urandom_range(2, 0), pick_map(f, functions, mixed));
             default: set_map(32 + 3 * f + 2, map_rcvy($urandom_range(1, 0) ? functions[f] : -1));
           endcase
           commit();
@@ -895,6 +958,303 @@ module sdr_frer_tb;
       end
       for (int f = 0; f < 4; f++) check_state(functions[f]);
       check_counters();
+    endtask
+
+
+    // Every table reads its reset value after a reset from random state, and
+    // every function takes any number when it is first mapped.
+    task test_init();
+      bit [127:0] data;
+      for (int h = 0; h < NUM_HANDLES; h++) begin
+        read_entry(int'(SDR_TBL_FRER_MAP), h, data);
+        if (data != '0) error($sformatf("map entry %0d reads %032h after reset", h, data));
+      end
+      for (int g = 0; g < NUM_GEN; g++) begin
+        read_entry(int'(SDR_TBL_SEQGEN), g, data);
+        if (data[15:0] != '0)
+          error($sformatf("generator %0d reads %0d after reset", g, data[15:0]));
+      end
+      for (int r = 0; r < NUM_RCVY; r++) begin
+        read_entry(int'(SDR_TBL_RECOVERY), r, data);
+        if (data[95:0] != '0 || !data[112]) begin
+          error($sformatf("recovery function %0d reads %032h after reset", r, data));
+        end
+      end
+
+      // every function mapped once, 32 functions a commit
+      for (int r = 0; r < NUM_RCVY; r++) begin
+        set_rcvy(r, vector(4, 20));
+        set_map(r, map_rcvy(r));
+        if (r % 32 == 31) commit();
+      end
+      for (int r = 0; r < NUM_RCVY; r++) send_seqs(r, '{r * 7, r * 7, r * 7 + 1});
+      drain();
+      for (int r = 0; r < NUM_RCVY; r += 17) check_state(r);
+    endtask
+
+    // A reset in mid-traffic leaves every table and function as after the
+    // first reset, whatever state the functions had.
+    task test_reset_mid();
+      for (int r = 0; r < 32; r++) begin
+        set_rcvy(r, vector(8, 50));
+        set_map(r, map_rcvy(r));
+      end
+      commit();
+      for (int r = 0; r < 32; r++) set_gen(r, 1000 + r);
+      for (int r = 0; r < 32; r++) set_map(100 + r, map_rcvy(r, r));
+      commit();
+      for (int i = 0; i < 300; i++) send(i % 32 + 100 * (i % 2), 500 + i / 4);
+      wait_cycles(400);
+
+      rst_n <= 1'b0;
+      in_queue.delete();
+      stage_queue.delete();
+      read_queue.delete();
+      wait_cycles(4);
+      sent_desc.delete();
+      sent_verdict.delete();
+      read_data.delete();
+      reads_open = 0;
+      model.reset();
+      foreach (stat_seen[r, i]) stat_seen[r][i] = 0;
+      foreach (drops_seen[p, d]) drops_seen[p][d] = 0;
+      foreach (passed_once[r]) passed_once[r].delete();
+      rst_n <= 1'b1;
+      wait_cycles(2);
+      for (int i = 0; i < INIT_LIMIT && init_done !== 1'b1; i++) @(posedge clk);
+      if (init_done !== 1'b1) error("init_done did not rise after the second reset");
+      test_init();
+    endtask
+
+    // Recovery events of back-to-back frames on two functions meet, at one
+    // millisecond boundary, the reset and latent test of every other function.
+    // Every counter must still match, with no two events in adjacent cycles.
+    task test_stat_catchup();
+      frer_rcvy_cfg_t cfg;
+      longint         boundary_ns;
+      int             seq = 0;
+
+      cfg                  = vector(8, 20);
+      cfg.latent_en        = 1'b1;
+      cfg.latent_diff      = 0;
+      cfg.latent_period_ms = 1;
+      set_rcvy(0, vector(8));
+      set_rcvy(1, vector(16));
+      set_map(300, map_rcvy(1, 0));
+      for (int r = 2; r < NUM_RCVY; r++) begin
+        set_rcvy(r, cfg);
+        set_map(r, map_rcvy(r));
+        if (r % 32 == 31) commit();
+      end
+      commit();
+      drain();
+      boundary_ns = (mono_ns() / 1_000_000 + 1) * 1_000_000;
+
+      // one frame on every other function, so each times out at the boundary
+      while (mono_ns() < boundary_ns - 20_000 - 2_000) @(posedge clk);
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      for (int r = 2; r < NUM_RCVY; r++) send(r, 9000 + r);
+      drain();
+      while (mono_ns() < boundary_ns - 10_000) @(posedge clk);
+      stat_adjacent = 0;
+
+      // frames on functions 0 and 1 across the boundary, one every 4 cycles
+      while (mono_ns() < boundary_ns + 30_000) begin
+        if (in_queue.size() < 4) begin
+          send(300, seq);
+          seq++;
+        end
+        @(posedge clk);
+      end
+      drain();
+      idle_us(20);
+      model.scan(mono_ns());
+      for (int r = 2; r < NUM_RCVY; r++) model.latent_test(r);
+      check_counters();
+      if (stat_adjacent != 0) begin
+        error($sformatf("rf_stat carried events in adjacent cycles %0d times", stat_adjacent));
+      end
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // The first latent test falls on the LATENT_PERIOD-th millisecond
+    // boundary after the commit, and later tests every period after that.
+    task test_latent_first();
+      frer_rcvy_cfg_t cfg;
+      longint         boundary_ns;
+
+      cfg                  = vector(8);
+      cfg.latent_en        = 1'b1;
+      cfg.latent_diff      = 0;
+      cfg.latent_period_ms = 1;
+      set_rcvy(40, cfg);
+      set_map(40, map_rcvy(40));
+      cfg.latent_period_ms = 2;
+      set_rcvy(41, cfg);
+      set_map(41, map_rcvy(41));
+      commit();
+      drain();
+      boundary_ns = (mono_ns() / 1_000_000 + 1) * 1_000_000;
+
+      // one frame each before the first boundary: D = 1 at the first test
+      while (mono_ns() < boundary_ns - 50_000) @(posedge clk);
+      send(40, 7);
+      send(41, 7);
+      while (mono_ns() < boundary_ns + 10_000) @(posedge clk);
+      model.latent_test(40);
+      check_counters();
+
+      // function 41 has its first test one period later, and function 40
+      // finds nothing new at its second
+      while (mono_ns() < boundary_ns + 1_010_000) @(posedge clk);
+      model.latent_test(40);
+      model.latent_test(41);
+      check_counters();
+    endtask
+
+    // ===========================================================================
+    // Cases found by the recovery models
+    // ===========================================================================
+
+    // Vector to match: a number vector recovery passed out of order passes
+    // again under match recovery, and the way back marks the history seen.
+    task test_match_switch();
+      frer_rcvy_cfg_t cfg = vector(3);
+      set_rcvy(30, cfg);
+      set_map(40, map_rcvy(30));
+      set_map(41, map_rcvy(30));
+      commit();
+      send_seqs(40, '{1, 0});
+      expect_counts("before the switch", 30, '{2, 0, 0, 0, 1, 0, 0, 0});
+
+      cfg.match   = 1'b1;
+      cfg.history = 1;
+      set_rcvy(30, cfg);
+      commit();
+      send_seqs(41, '{0});
+      expect_state("after the switch to match", 30, 1'b0, 0);
+      expect_counts("after the switch to match", 30, '{3, 0, 0, 0, 2, 0, 0, 0});
+      send_seqs(41, '{0});
+      expect_counts("same number under match", 30, '{3, 1, 0, 0, 2, 0, 0, 0});
+
+      set_rcvy(30, vector(3));
+      commit();
+      send_seqs(40, '{0, 65535, 65534, 1});
+      expect_state("after the switch to vector", 30, 1'b0, 1);
+      expect_counts("after the switch to vector", 30, '{4, 4, 0, 0, 2, 0, 0, 0});
+    endtask
+
+    // Match to vector: every position counts as seen after the switch.
+    task test_vector_switch();
+      frer_rcvy_cfg_t cfg = match();
+      cfg.history = 4;
+      set_rcvy(31, cfg);
+      set_map(42, map_rcvy(31));
+      commit();
+      send_seqs(42, '{10, 12});
+      expect_state("match", 31, 1'b0, 12);
+      set_rcvy(31, vector(4));
+      commit();
+      send_seqs(42, '{11, 9, 12, 13});
+      expect_state("after the switch", 31, 1'b0, 13);
+      expect_counts("after the switch", 31, '{3, 3, 0, 0, 1, 0, 0, 0});
+    endtask
+
+    // A function that takes any number after a commit is not reset by its
+    // timeout, from the scan or from a frame.
+    task test_idle_take_any();
+      set_rcvy(32, vector(8, 5));
+      set_map(43, map_rcvy(32));
+      commit();
+      send_seqs(43, '{1});
+      drain();
+      set_map(43, map_rcvy(-1));
+      commit();
+      drain();
+      set_map(43, map_rcvy(32));
+      commit();
+      expect_state("mapped again", 32, 1'b1, 0);
+      idle_us(20);
+      send_seqs(43, '{7});
+      expect_state("after the idle time", 32, 1'b0, 7);
+      expect_counts("after the idle time", 32, '{2, 0, 0, 0, 0, 0, 0, 0});
+
+      // the timeout runs again once a frame has passed
+      idle_us(6);
+      wait_cycles(SCAN_CYCLES);
+      model.scan(mono_ns());
+      expect_state("after the timeout", 32, 1'b1, 0);
+      expect_counts("after the timeout", 32, '{2, 0, 0, 0, 0, 0, 1, 0});
+    endtask
+
+    // Individual recovery on one handle and sequence recovery on another,
+    // both on one function, back to back.
+    task test_lanes();
+      set_rcvy(33, vector(8));
+      set_map(44, map_rcvy(-1, 33));
+      set_map(45, map_rcvy(33));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      send(44, 5);
+      send(45, 5);
+      send(44, 6);
+      send(45, 6);
+      send(45, 6);
+      expect_counts("lanes", 33, '{2, 3, 0, 1, 0, 0, 0, 0});
+      if (model.drops[0][int'(SDR_DROP_FRER_DUP)] != 3) begin
+        error($sformatf(
+              "lanes: model counts %0d duplicates at port 0, expected 3",
+              model.drops[0][int'(SDR_DROP_FRER_DUP)]
+              ));
+      end
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // IND and RCVY on one function: a frame passed by the first finds its
+    // own number in the second.
+    task test_same_function();
+      set_rcvy(34, vector(8));
+      set_map(46, map_rcvy(34, 34));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      send_seqs(46, '{3, 4});
+      send(46, 5, 1'b0);
+      expect_counts("same function", 34, '{2, 2, 0, 1, 0, 2, 0, 0});
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
+    endtask
+
+    // Rogue frames behind other traffic reach a function just as its
+    // timeout runs out, while the scan may visit it. Either the first frame
+    // or the scan resets it, and the reset is counted once.
+    task test_scan_race();
+      longint passed_ns;
+      set_rcvy(35, vector(8, 2));
+      set_map(47, map_rcvy(35));
+      set_map(48, map_rcvy(-1));
+      commit();
+      drain();
+      in_gap_percent    = 0;
+      out_stall_percent = 0;
+      passed_ns         = mono_ns();
+      send_at(47, 100, passed_ns);
+      drain();
+      while (mono_ns() < passed_ns + 2_003) @(posedge clk);
+      for (int k = 0; k < 130; k++) begin
+        send(47, 150 + 50 * k);
+        for (int i = 0; i < 3; i++) send(48, k);
+        wait_cycles(8);
+      end
+      expect_counts("scan race", 35, '{2, 0, 129, 0, 0, 0, 1, 0});
+      in_gap_percent    = 20;
+      out_stall_percent = 20;
     endtask
 
   endclass
@@ -933,22 +1293,33 @@ module sdr_frer_tb;
 
     tests = new();
     case (test_name)
-      "vector":       tests.test_vector();
-      "match":        tests.test_match();
-      "history":      tests.test_history();
-      "wrap":         tests.test_wrap();
-      "take_any":     tests.test_take_any();
-      "timeout":      tests.test_timeout();
-      "scan":         tests.test_scan();
-      "latent":       tests.test_latent();
-      "individual":   tests.test_individual();
-      "generate":     tests.test_generate();
-      "split":        tests.test_split();
-      "back_to_back": tests.test_back_to_back();
-      "commit":       tests.test_commit();
-      "stage_drop":   tests.test_stage_drop();
-      "random":       tests.test_random();
-      default:        error($sformatf("unknown test %s", test_name));
+      "vector":        tests.test_vector();
+      "match":         tests.test_match();
+      "history":       tests.test_history();
+      "wrap":          tests.test_wrap();
+      "take_any":      tests.test_take_any();
+      "timeout":       tests.test_timeout();
+      "scan":          tests.test_scan();
+      "latent":        tests.test_latent();
+      "individual":    tests.test_individual();
+      "generate":      tests.test_generate();
+      "split":         tests.test_split();
+      "back_to_back":  tests.test_back_to_back();
+      "commit":        tests.test_commit();
+      "stage_drop":    tests.test_stage_drop();
+      "random":        tests.test_random();
+      "random_mixed":  tests.test_random(1'b1);
+      "match_switch":  tests.test_match_switch();
+      "vector_switch": tests.test_vector_switch();
+      "idle_take_any": tests.test_idle_take_any();
+      "lanes":         tests.test_lanes();
+      "same_function": tests.test_same_function();
+      "scan_race":     tests.test_scan_race();
+      "init":          tests.test_init();
+      "reset_mid":     tests.test_reset_mid();
+      "stat_catchup":  tests.test_stat_catchup();
+      "latent_first":  tests.test_latent_first();
+      default:         error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
     finish();
