@@ -635,9 +635,14 @@ frame's end. While pmac_active_i is high and a preemptable frame is in flight
 and not held, an express frame is therefore dispatched only when the
 preemptable frame still fits its own class close after the delay:
 E_p + T(L_e) + T(0) <= close_p, where E_p is the end of the preemptable frame
-on the wire without preemption and T(0) covers the mCRC, preamble and
-interframe gap that a preemption adds. Otherwise the express frame waits
-until the preemptable frame has ended.
+on the wire without this preemption and T(0) covers the mCRC, preamble and
+interframe gap that a preemption adds. E_p counts the express frames
+already dispatched while it was in flight, each with its T(0). With several preemptable frames in
+flight, E_p is the end of the last of them and close_p the earliest of their
+class closes. Otherwise the express frame waits until the preemptable frame
+has ended (its last beat accepted). While it waits it stays the highest
+eligible express class, so no lower express class overtakes it and the
+preemptable dispatcher starts no frame.
 
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
