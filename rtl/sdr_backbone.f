@@ -41,6 +41,7 @@ rtl/sdr_buf_alloc.sv
 rtl/sdr_buf_rd.sv
 rtl/sdr_buf.sv
 rtl/sdr_sched_cbs.sv
+rtl/sdr_sched_guard.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv

@@ -57,27 +57,25 @@ module sdr_sched_port
   // (124 bytes), plus FCS, preamble and gap.
   localparam int unsigned TAIL_BYTES = 124 + SDR_WIRE_OVERHEAD;
 
-  // A dispatch reaches the fit check of the next one through the time unit,
-  // the wire update, the base, the sum and the eligibility registers. The
-  // port waits that long before it dispatches again.
-  localparam logic [COOL_W-1:0] COOL_CYCLES = COOL_W'(12);
+  // A dispatch reaches the fit checks of the next one through the wire
+  // update, wire end, time left, base, sum or slack, fit and eligibility
+  // registers. Both sides of the port wait that long before they dispatch
+  // again. A frame dispatched before its own time was known waits for the
+  // time unit as well.
+  localparam logic [COOL_W-1:0] COOL_CYCLES = COOL_W'(6);
+  localparam logic [COOL_W-1:0] COOL_SLOW = COOL_W'(11);
 
-  // A preemptable dispatch adds the uncut tail to the express base through
-  // the in-flight count, base, sum, fit and eligibility registers, so express
-  // dispatch waits until eligibility has seen it.
-  localparam logic [COOL_W-1:0] COOL_OTHER = COOL_W'(4);
-
-  typedef enum logic [1:0] {
-    OP_QUEUE  = 2'd0,
-    OP_COMMIT = 2'd1,
-    OP_MAX    = 2'd2,
-    OP_TAIL   = 2'd3
+  typedef enum logic [2:0] {
+    OP_QUEUE  = 3'd0,
+    OP_COMMIT = 3'd1,
+    OP_MAX    = 3'd2,
+    OP_TAIL   = 3'd3,
+    OP_GAP    = 3'd4
   } op_e;
 
   typedef struct packed {
     op_e kind;
     logic [SDR_CLASS_W-1:0] cls;
-    logic pre;
     logic [SDR_LEN_W-1:0] bytes;
   } op_tag_t;
 
@@ -252,27 +250,6 @@ module sdr_sched_port
     end
   end
 
-  // dispatch spacing
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cool_q <= '0;
-    end else begin
-      for (int s = 0; s < 2; s++) begin
-        if (cool_q[s] != '0) begin
-          cool_q[s] <= cool_q[s] - COOL_W'(1);
-        end
-      end
-      if (load[EXP] || (|map_update) || pmac_change) begin
-        cool_q[EXP] <= COOL_CYCLES;
-      end else if (load[PRE] && cool_q[EXP] < COOL_OTHER) begin
-        cool_q[EXP] <= COOL_OTHER;
-      end
-      if (load_any || (|map_update) || pmac_change) begin
-        cool_q[PRE] <= COOL_CYCLES;
-      end
-    end
-  end
-
   // request to the port arbiter, express first
   always_comb begin
     req_valid_o = 1'b0;
@@ -325,6 +302,7 @@ module sdr_sched_port
   logic [NCLS-1:0] calc_stale_q;
   logic [TX_W-1:0] max_ns_q;
   logic [TX_W-1:0] tail_ns_q;
+  logic [TX_W-1:0] gap_ns_q;
   logic [3:0] refresh_q;
 
   logic op_valid;
@@ -345,26 +323,30 @@ module sdr_sched_port
   always_comb begin
     op_valid = 1'b0;
     op_bytes = wire_bytes_q[load_class];
-    op_tag   = '{kind: OP_COMMIT, cls: load_class, pre: load[PRE], bytes: op_bytes};
+    op_tag   = '{kind: OP_COMMIT, cls: load_class, bytes: op_bytes};
     if (load_any) begin
       op_valid = 1'b1;
     end else if (need != '0) begin
       op_valid = 1'b1;
       op_bytes = wire_bytes_q[top_class(need)];
-      op_tag   = '{kind: OP_QUEUE, cls: top_class(need), pre: 1'b0, bytes: op_bytes};
+      op_tag   = '{kind: OP_QUEUE, cls: top_class(need), bytes: op_bytes};
     end else if (refresh_q == 4'd8) begin
       op_valid = 1'b1;
       op_bytes = max_bytes_q;
-      op_tag   = '{kind: OP_MAX, cls: '0, pre: 1'b0, bytes: op_bytes};
+      op_tag   = '{kind: OP_MAX, cls: '0, bytes: op_bytes};
     end else if (refresh_q == 4'd9) begin
       op_valid = 1'b1;
       op_bytes = SDR_LEN_W'(TAIL_BYTES);
-      op_tag   = '{kind: OP_TAIL, cls: '0, pre: 1'b0, bytes: op_bytes};
+      op_tag   = '{kind: OP_TAIL, cls: '0, bytes: op_bytes};
+    end else if (refresh_q == 4'd10) begin
+      op_valid = 1'b1;
+      op_bytes = SDR_LEN_W'(SDR_WIRE_OVERHEAD);
+      op_tag   = '{kind: OP_GAP, cls: '0, bytes: op_bytes};
     end else if (hoq_valid_i[refresh_q[2:0]] && head_seen_q[refresh_q[2:0]]
         && !calc_busy_q[refresh_q[2:0]]) begin
       op_valid = 1'b1;
       op_bytes = wire_bytes_q[refresh_q[2:0]];
-      op_tag   = '{kind: OP_QUEUE, cls: refresh_q[2:0], pre: 1'b0, bytes: op_bytes};
+      op_tag   = '{kind: OP_QUEUE, cls: refresh_q[2:0], bytes: op_bytes};
     end
   end
 
@@ -394,10 +376,11 @@ module sdr_sched_port
       calc_stale_q <= '0;
       max_ns_q     <= '1;
       tail_ns_q    <= '1;
+      gap_ns_q     <= '1;
       refresh_q    <= '0;
     end else begin
       if (!load_any && need == '0) begin
-        refresh_q <= (refresh_q == 4'd9) ? '0 : refresh_q + 4'd1;
+        refresh_q <= (refresh_q == 4'd10) ? '0 : refresh_q + 4'd1;
       end
       for (int c = 0; c < NCLS; c++) begin
         if (calc_busy_q[c] && !hoq_valid_i[c]) begin
@@ -422,6 +405,9 @@ module sdr_sched_port
       end
       if (res_valid && res_tag.kind == OP_TAIL) begin
         tail_ns_q <= res_ns;
+      end
+      if (res_valid && res_tag.kind == OP_GAP) begin
+        gap_ns_q <= res_ns;
       end
     end
   end
@@ -452,9 +438,28 @@ module sdr_sched_port
   logic [1:0][WIRE_W-1:0] left_q;
   logic [1:0] commit_q;
   logic [TX_W-1:0] commit_ns_q;
-  logic [1:0] res_wire;
+  logic commit_gap_q;
+  logic [1:0] defer_q;
+  logic defer_gap_q;
+  logic load_known;
+  // the guard inputs are left unread on a port without a preemptable side
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LAT_W-1:0] lat_gap_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pre_busy;
+  logic pre_guard;
 
-  assign res_wire = {res_commit && !res_tag.pre, res_commit};
+  // the preemptable side adds its uncut tail unless idle or held
+  assign pre_busy   = (inflight[PRE] != '0) && !hold_q;
+
+  // A frame whose own time is known goes onto the wire ends at once. One
+  // dispatched on the longest frame time waits for the result of the time
+  // unit, so that no wire end carries more than the frame.
+  assign load_known = tx_valid_q[load_class];
+
+  // Express frames that preempt a preemptable frame in flight delay its end
+  // by T(L_e) + T(0).
+  assign pre_guard  = pmac_active_q && pre_busy;
 
   always_comb begin
     for (int w = 0; w < 2; w++) begin
@@ -464,27 +469,45 @@ module sdr_sched_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q       <= '0;
-      nowlat_q    <= '0;
-      lat_q       <= '0;
-      lat_tail_q  <= '0;
-      wire_end_q  <= '0;
-      start_q     <= '0;
-      left_q      <= '0;
-      commit_q    <= '0;
-      commit_ns_q <= '0;
+      now_q        <= '0;
+      nowlat_q     <= '0;
+      lat_q        <= '0;
+      lat_tail_q   <= '0;
+      wire_end_q   <= '0;
+      start_q      <= '0;
+      left_q       <= '0;
+      commit_q     <= '0;
+      commit_ns_q  <= '0;
+      commit_gap_q <= 1'b0;
+      defer_q      <= '0;
+      defer_gap_q  <= 1'b0;
+      lat_gap_q    <= '0;
     end else begin
-      now_q       <= now_q + WIRE_W'(elapsed_ns_i);
-      lat_q       <= LAT_W'(DISPATCH_NS) + LAT_W'(port_cfg_i.tx_latency_ns);
-      lat_tail_q  <= lat_q + LAT_W'(tail_ns_q);
-      nowlat_q    <= now_q + WIRE_W'(lat_q);
-      commit_q    <= res_wire;
-      commit_ns_q <= res_ns;
+      now_q        <= now_q + WIRE_W'(elapsed_ns_i);
+      lat_q        <= LAT_W'(DISPATCH_NS) + LAT_W'(port_cfg_i.tx_latency_ns);
+      lat_tail_q   <= lat_q + LAT_W'(tail_ns_q);
+      nowlat_q     <= now_q + WIRE_W'(lat_q);
+      lat_gap_q    <= lat_q + LAT_W'(gap_ns_q);
+      commit_q     <= '0;
+      commit_ns_q  <= tx_ns_q[load_class];
+      commit_gap_q <= load[EXP] && pre_guard;
+      if (load_any && load_known) begin
+        commit_q <= {load[EXP], load_any};
+      end else if (load_any) begin
+        defer_q     <= {load[EXP], load_any};
+        defer_gap_q <= load[EXP] && pre_guard;
+      end else if (res_commit && defer_q != '0) begin
+        commit_q     <= defer_q;
+        commit_ns_q  <= res_ns;
+        commit_gap_q <= defer_gap_q;
+        defer_q      <= '0;
+      end
       for (int w = 0; w < 2; w++) begin
         start_q[w] <= wire_diff[w][WIRE_W-1] ? nowlat_q : wire_end_q[w];
         left_q[w]  <= wire_diff[w][WIRE_W-1] ? '0 : wire_diff[w];
         if (commit_q[w]) begin
-          wire_end_q[w] <= start_q[w] + WIRE_W'(commit_ns_q);
+          wire_end_q[w] <= start_q[w] + WIRE_W'(commit_ns_q)
+              + ((w == ALL && commit_gap_q) ? WIRE_W'(gap_ns_q) : '0);
         end else if (wire_diff[w][WIRE_W-1]) begin
           // An idle wire end follows now, not now plus the latency, so that a
           // lowered TX_LATENCY applies at once; following at all keeps the
@@ -513,10 +536,6 @@ module sdr_sched_port
   logic [NCLS-1:0] fit_part_q;
   logic [NCLS-1:0] elig_q;
   logic [NCLS-1:0] credit_ok;
-  logic pre_busy;
-
-  // the preemptable side adds its uncut tail unless idle or held
-  assign pre_busy = (inflight[PRE] != '0) && !hold_q;
 
   // Partial fit at a set-and-hold close: a preemptable frame needs only
   // T(min(L_e, 124)) before the close, because the hold stops the rest. The
@@ -598,8 +617,62 @@ module sdr_sched_port
   );
 
   // ===========================================================================
+  // Express guard for preemptable closes
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NCLS-1:0] pre_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NCLS-1:0] exp_pre_ok;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      pre_mask[c] = map_q[c] && (cls_cnt_q[c] != '0);
+    end
+  end
+
+  if (HAS_PRE) begin : g_guard
+    sdr_sched_guard #(
+        .WIRE_W(WIRE_W),
+        .LAT_W (LAT_W)
+    ) u_guard (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .open_i    (gate_i.open),
+        .ttc_i     (gate_i.ttc),
+        .pre_mask_i(pre_mask),
+        .lat_gap_i (lat_gap_q),
+        .left_i    (left_q[ALL]),
+        .tx_valid_i(tx_valid_q),
+        .tx_ns_i   (tx_ns_q),
+        .max_ns_i  (max_ns_q),
+        .ok_o      (exp_pre_ok)
+    );
+  end else begin : g_no_guard
+    assign exp_pre_ok = '1;
+  end
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
+
+  // dispatch spacing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cool_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (cool_q[s] != '0) begin
+          cool_q[s] <= cool_q[s] - COOL_W'(1);
+        end
+      end
+      if (load_any) begin
+        cool_q <= '{default: load_known ? COOL_CYCLES : COOL_SLOW};
+      end else if (((|map_update) || pmac_change) && cool_q[EXP] < COOL_CYCLES) begin
+        cool_q <= '{default: COOL_CYCLES};
+      end
+    end
+  end
 
   logic [NCLS-1:0] exp_cand;
   logic [NCLS-1:0] pre_cand;
@@ -625,7 +698,8 @@ module sdr_sched_port
   always_comb begin
     load = '0;
     if (pmac_active_q) begin
-      load[EXP] = (exp_cand != '0) && side_free[EXP];
+      load[EXP] = (exp_cand != '0) && side_free[EXP] &&
+          (!pre_guard || exp_pre_ok[top_class(exp_cand)]);
       load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !hold_q
           && side_free[PRE];
     end else if (elig_q != '0) begin
@@ -651,10 +725,16 @@ module sdr_sched_port
   a_pre_held :
   assert property (@(posedge clk) disable iff (!rst_n) pmac_active_q && hold_q |-> !load[PRE])
   else $error("sdr_sched_port: preemptable dispatch during hold");
-  a_exp_after_pre :
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) load_any |=> !load_any [* COOL_CYCLES])
+  else $error("sdr_sched_port: dispatch before the previous one reached the fit checks");
+  a_defer_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) defer_q != '0 |-> !load_any)
+  else $error("sdr_sched_port: dispatch while the wire end of the last one is pending");
+  a_exp_guard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load[PRE] |=> !load[EXP] ##1 !load[EXP] ##1 !load[EXP] ##1 !load[EXP])
-  else $error("sdr_sched_port: express dispatch before the preemptable tail reached its fit");
+      load[EXP] && pre_guard |-> exp_pre_ok[load_class])
+  else $error("sdr_sched_port: express dispatch that pushes a preemptable frame past its close");
   a_accept_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept_i |-> slot_valid_q[accept_pre_i] && slot_granted_q[accept_pre_i])

@@ -138,8 +138,10 @@ module sdr_sched_tb;
   bit                         trial_done;
   longint                     trial_fit;
 
-  // gate windows of the one_at_a_time test
+  // gate windows of the one_at_a_time and pre_close tests
   bit                         gate_cycling;
+  bit                         windows_pre_only;
+  bit                         check_pre_close;
   longint                     win_reopen       [ NMAC];
 
   // set-and-hold closes and the hold level
@@ -488,7 +490,7 @@ module sdr_sched_tb;
     if (class_order[port][rec.cls].size() == 0 || class_order[port][rec.cls][0] != rec.id)
       fail($sformatf("port %0d class %0d frame %0d left out of order", port, rec.cls, rec.id));
     void'(class_order[port][rec.cls].pop_front());
-    if (!rec.pmac && rec.close_ns >= 0) begin
+    if ((!rec.pmac || check_pre_close) && rec.close_ns >= 0) begin
       longint end_ns;
       end_ns = SCHED_BASE + (rec.end_ps + 999) / 1000;
       if (end_ns > rec.close_ns + MARGIN_NS)
@@ -508,9 +510,10 @@ module sdr_sched_tb;
     sdr_sched_tb_flight_t rec;
     rec = flight[ctx][0];
     if (rec.paused) begin
+      // the new fragment adds a preamble, and the cut one its mCRC and gap
       rec.paused = 1'b0;
       rec.seg_start_ps = time_ps;
-      rec.end_ps = time_ps + rec.remaining_ps;
+      rec.end_ps = time_ps + rec.remaining_ps + 1000 * tx_ns(0, ps_per_byte(port));
     end else begin
       rec.started = 1'b1;
       rec.seg_start_ps = (rec.present_ps > wire_free_ps[port]) ? rec.present_ps : wire_free_ps[port];
@@ -788,6 +791,8 @@ module sdr_sched_tb;
     trial_done = 1'b0;
     trial_required = 1'b0;
     gate_cycling = 1'b0;
+    windows_pre_only = 1'b0;
+    check_pre_close = 1'b0;
     win_low_ps = 0;
     win_high_ps = 0;
     for (int q = 0; q < NQ; q++) begin
@@ -981,7 +986,6 @@ module sdr_sched_tb;
           tick();
           if (cycle - ahead_start > 400) fail($sformatf("port %0d long preemptable frame not sent", port));
         end
-        gate_enable[port][0] = 1'b0;
         run(8);
         tail_seen++;
       end
@@ -1071,6 +1075,7 @@ module sdr_sched_tb;
       gate_enable[port][cls] = 1'b0;
       gate_close[port][cls] = -1;
       hold_close_in[port][cls] = 1'b0;
+      gate_enable[port][0] = gate_enable[port][0] && !pre_ahead;
       idle_at[port] = time_ps + 1000 * (fit + 300);
       trials++;
     end
@@ -1139,12 +1144,14 @@ module sdr_sched_tb;
   task automatic step_windows();
     for (int p = 0; p < NMAC; p++) begin
       if (now_ns >= win_reopen[p]) begin
-        longint open_len, closed_len;
-        open_len   = model_rand(3000, 8000);
-        closed_len = model_rand(300, 1500);
+        longint open_len, closed_len, scale;
+        scale      = windows_pre_only ? ps_per_byte(p) / 800 : 1;
+        open_len   = scale * model_rand(3000, 8000);
+        closed_len = scale * model_rand(300, 1500);
         for (int c = 0; c < 8; c++) begin
           gate_enable[p][c] = 1'b1;
           gate_close[p][c]  = now_ns + open_len;
+          if (windows_pre_only && !rcfg.port[p].preempt_map[c]) gate_close[p][c] = -1;
         end
         win_reopen[p] = now_ns + open_len + closed_len;
       end
@@ -1195,6 +1202,39 @@ module sdr_sched_tb;
     end
     drain(40_000);
     if (express_over_pre == 0) fail("no express frame dispatched over a preemptable one");
+  endtask
+
+  // ===========================================================================
+  // Test: pre_close
+  // ===========================================================================
+
+  // Preemptable classes run in gate windows while express classes stay open,
+  // so express frames keep arriving while preemptable frames near their
+  // close. No preemptable frame may be pushed past its close.
+  task automatic test_pre_close();
+    watchdog  = 150_000;
+    ready_pct = 90;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = 16'($urandom_range(0, 150));
+      rcfg.port[p].preempt_map = 8'h0F;
+      pmac_active[p] = 1'b1;
+    end
+    reset_all();
+    gates_all_open();
+    windows_pre_only = 1'b1;
+    check_pre_close = 1'b1;
+    for (int p = 0; p < NMAC; p++) win_reopen[p] = now_ns + $urandom_range(0, 2000);
+    gate_cycling = 1'b1;
+    repeat (1600) begin
+      run(60);
+      load_ports(6, 60, 400, 300, 1500);
+    end
+    gate_cycling = 1'b0;
+    drain(40_000);
+    if (express_over_pre < 50)
+      fail($sformatf("only %0d express frames dispatched over a preemptable one", express_over_pre
+           ));
+    $display("pre_close: %0d express frames dispatched over a preemptable one", express_over_pre);
   endtask
 
   // ===========================================================================
@@ -1402,6 +1442,7 @@ module sdr_sched_tb;
       "txl_change": test_txl_change();
       "one_at_a_time": test_one_at_a_time();
       "class_map": test_class_map();
+      "pre_close": test_pre_close();
       "rate": test_rate();
       default: fail("unknown test");
     endcase
