@@ -52,27 +52,24 @@ module sdr_sched_cbs
   // ===========================================================================
 
   // The growth of a cycle counts only the ns after a hold ends, so a hold
-  // that ends inside a cycle costs no credit.
+  // that ends inside a cycle costs no credit. The ns are registered ahead of
+  // the multiply, which puts the growth two cycles behind the time.
   logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
+  logic [NCLS-1:0][7:0] grow_ns_q;
   logic [NCLS-1:0][INC_W-1:0] inc_q;
-  logic [NCLS-1:0][7:0] grow_ns;
-
-  always_comb begin
-    for (int c = 0; c < NCLS; c++) begin
-      if (quiet_q[c][QUIET_W-1:8] != '0 || quiet_q[c][7:0] >= elapsed_ns_i) begin
-        grow_ns[c] = '0;
-      end else begin
-        grow_ns[c] = elapsed_ns_i - quiet_q[c][7:0];
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_q <= '0;
+      grow_ns_q <= '0;
+      inc_q     <= '0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
-        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(grow_ns[c]);
+        if (quiet_q[c][QUIET_W-1:8] != '0 || quiet_q[c][7:0] >= elapsed_ns_i) begin
+          grow_ns_q[c] <= '0;
+        end else begin
+          grow_ns_q[c] <= elapsed_ns_i - quiet_q[c][7:0];
+        end
+        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(grow_ns_q[c]);
       end
     end
   end
@@ -149,7 +146,8 @@ module sdr_sched_cbs
   // A dispatched class holds its credit from the dispatch until its charge is
   // applied (busy), then for the rest of its transmission time (quiet),
   // because the charge already contains the growth over the frame. Growth is
-  // applied a cycle late, so the hold counts from the dispatch cycle itself.
+  // applied two cycles late, so the hold drops the growth of the dispatch
+  // cycle and of the one before it.
 
   logic [NCLS-1:0] busy_q;
   logic [NCLS-1:0][SINCE_W-1:0] since_q;
