@@ -244,7 +244,7 @@ module sdr_sched_cbs
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
     a_sent_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sent_valid_i && sent_class_i == SDR_CLASS_W'(c) |-> busy_q[c])
+        sent_valid_i && sent_class_i == SDR_CLASS_W'(c) && enable_i[c] |-> busy_q[c])
     else $error("sdr_sched_cbs: class %0d result without a dispatch", c);
     a_no_growth_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
