@@ -157,7 +157,8 @@ dispatch charge IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits is formed over four
 registered stages (two 12 x 19-bit partial products), and the credit is held
 from the dispatch until T(L_e) has passed, because the charge already contains
 the growth over the frame. A class is eligible only with no charge pending and
-a credit that is not negative. hold_req_o is gate_i.hold through one flop.
+a credit that is not negative. hold_req_o is gate_i.hold itself, with no
+flop between, so the pin changes in the cycle of the gate engine's event.
 
 The egress context edits tags, unpacks to 64 bits and presents beats to the
 MAC. The beat FIFO holds only data and the first and last flags. The edit

@@ -109,7 +109,7 @@ module sdr_sched_port
   logic [NCLS-1:0] head_seen_q;
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
   logic [NCLS-1:0] hold_close_q;
-  logic hold_q;
+  logic held;
   logic pmac_active_q;
   logic pmac_change;
 
@@ -120,7 +120,6 @@ module sdr_sched_port
       head_seen_q   <= '0;
       ttc_q         <= '0;
       hold_close_q  <= '0;
-      hold_q        <= 1'b0;
       pmac_active_q <= 1'b0;
     end else begin
       open_q        <= gate_i.open;
@@ -128,12 +127,14 @@ module sdr_sched_port
       head_seen_q   <= hoq_valid_i;
       ttc_q         <= gate_i.ttc;
       hold_close_q  <= gate_i.hold_close;
-      hold_q        <= gate_i.hold;
       pmac_active_q <= pmac_active_i && HAS_PRE;
     end
   end
 
-  assign hold_o = hold_q;
+  // The hold level goes to the pin in the cycle the gate engine changes it,
+  // and the dispatchers see it in the same cycle.
+  assign held = gate_i.hold && HAS_PRE;
+  assign hold_o = held;
   assign pmac_change = (pmac_active_i && HAS_PRE) != pmac_active_q;
 
   // ===========================================================================
@@ -450,7 +451,7 @@ module sdr_sched_port
   logic pre_guard;
 
   // the preemptable side adds its uncut tail unless idle or held
-  assign pre_busy   = (inflight[PRE] != '0) && !hold_q;
+  assign pre_busy   = (inflight[PRE] != '0) && !held;
 
   // A frame whose own time is known goes onto the wire ends at once. One
   // dispatched on the longest frame time waits for the result of the time
@@ -700,8 +701,7 @@ module sdr_sched_port
     if (pmac_active_q) begin
       load[EXP] = (exp_cand != '0) && side_free[EXP] &&
           (!pre_guard || exp_pre_ok[top_class(exp_cand)]);
-      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !hold_q
-          && side_free[PRE];
+      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && side_free[PRE];
     end else if (elig_q != '0) begin
       load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
       load[PRE] = top_pre && side_free[PRE] && side_quiet[EXP];
@@ -723,7 +723,7 @@ module sdr_sched_port
     else $error("sdr_sched_port: preemptable dispatch on a port without one");
   end
   a_pre_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pmac_active_q && hold_q |-> !load[PRE])
+  assert property (@(posedge clk) disable iff (!rst_n) pmac_active_q && held |-> !load[PRE])
   else $error("sdr_sched_port: preemptable dispatch during hold");
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) load_any |=> !load_any [* COOL_CYCLES])

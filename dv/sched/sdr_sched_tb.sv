@@ -147,7 +147,6 @@ module sdr_sched_tb;
   // set-and-hold closes and the hold level
   bit                         hold_close_in    [ NMAC] [8];
   bit                         hold_drv1        [ NMAC];
-  bit                         hold_drv2        [ NMAC];
   int unsigned                pre_held_starts;
   int unsigned                pre_free_starts;
 
@@ -682,9 +681,9 @@ module sdr_sched_tb;
     cbs_step();
     for (int p = 0; p < NMAC; p++) begin
       if (!rst_n && hold_req[p]) fail($sformatf("port %0d hold request high in reset", p));
-      if (running && cycle > 4 && hold_req[p] != hold_drv2[p])
+      if (running && cycle > 4 && hold_req[p] != hold_drv1[p])
         fail($sformatf("port %0d hold request %0d against a gate hold of %0d", p, hold_req[p],
-                       hold_drv2[p]));
+                       hold_drv1[p]));
     end
     if (running) begin
       if (pend_valid && !(deq_valid && deq == pend_deq))
@@ -713,7 +712,6 @@ module sdr_sched_tb;
       trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
     drive();
     for (int p = 0; p < NMAC; p++) begin
-      hold_drv2[p] = hold_drv1[p];
       hold_drv1[p] = hold_in[p];
     end
   endtask
@@ -831,7 +829,6 @@ module sdr_sched_tb;
     for (int p = 0; p < NMAC; p++) begin
       hold_in[p]  = 1'b0;
       hold_drv1[p] = 1'b0;
-      hold_drv2[p] = 1'b0;
       for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
       hold_run[p] = 0;
       map_seen[p] = rcfg.port[p].preempt_map;
