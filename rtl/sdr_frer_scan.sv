@@ -41,15 +41,24 @@ module sdr_frer_scan
   // ===========================================================================
 
   // The 64-bit compare is split into halves registered a cycle ahead, and a
-  // tick adds 10^6 to the next boundary over two cycles.
+  // tick adds 10^6 to the next boundary over two cycles. The compare is
+  // taken again only after a cycle on the new boundary, because a compare
+  // registered against the old one would count the boundary twice.
   localparam logic [SDR_TIME_W-1:0] MS_NS = SDR_TIME_W'(1_000_000);
 
+  typedef enum logic [1:0] {
+    MS_WATCH,
+    MS_LOW,
+    MS_HIGH,
+    MS_SETTLE
+  } ms_step_e;
+
+  ms_step_e ms_step_q;
   logic [FRER_MS_W-1:0] ms_q;
   logic [SDR_TIME_W-1:0] next_ms_q;
   logic hi_gt_q;
   logic hi_eq_q;
   logic lo_ge_q;
-  logic tick_q;
   logic carry_q;
   logic [32:0] lo_sum;
 
@@ -57,28 +66,37 @@ module sdr_frer_scan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ms_step_q <= MS_WATCH;
       next_ms_q <= MS_NS;
       hi_gt_q   <= 1'b0;
       hi_eq_q   <= 1'b0;
       lo_ge_q   <= 1'b0;
-      tick_q    <= 1'b0;
       carry_q   <= 1'b0;
       ms_q      <= '0;
     end else begin
       hi_gt_q <= mono_i[63:32] > next_ms_q[63:32];
       hi_eq_q <= mono_i[63:32] == next_ms_q[63:32];
       lo_ge_q <= mono_i[31:0] >= next_ms_q[31:0];
-      tick_q  <= 1'b0;
-      carry_q <= 1'b0;
-      if (tick_q) begin
-        next_ms_q[31:0] <= lo_sum[31:0];
-        carry_q         <= lo_sum[32];
-      end else if (carry_q) begin
-        next_ms_q[63:32] <= next_ms_q[63:32] + 32'd1;
-      end else if (hi_gt_q || (hi_eq_q && lo_ge_q)) begin
-        tick_q <= 1'b1;
-        ms_q   <= ms_q + FRER_MS_W'(1);
-      end
+      unique case (ms_step_q)
+        MS_LOW: begin
+          next_ms_q[31:0] <= lo_sum[31:0];
+          carry_q         <= lo_sum[32];
+          ms_step_q       <= MS_HIGH;
+        end
+        MS_HIGH: begin
+          next_ms_q[63:32] <= next_ms_q[63:32] + 32'(carry_q);
+          ms_step_q        <= MS_SETTLE;
+        end
+        MS_SETTLE: begin
+          ms_step_q <= MS_WATCH;
+        end
+        default: begin
+          if (hi_gt_q || (hi_eq_q && lo_ge_q)) begin
+            ms_q      <= ms_q + FRER_MS_W'(1);
+            ms_step_q <= MS_LOW;
+          end
+        end
+      endcase
     end
   end
 
