@@ -64,56 +64,37 @@ module sdr_frer
   localparam logic [1:0] AT_USE = 2'd1;
   localparam logic [1:0] AT_LAST = 2'd3;
 
-  typedef enum logic [1:0] {
-    MODE_INIT,
-    MODE_RUN,
-    MODE_DRAIN,
-    MODE_COMMIT
-  } mode_e;
-
   // ===========================================================================
   // Mode
   // ===========================================================================
 
-  mode_e mode_q;
-  logic [HANDLE_W-1:0] init_index_q;
+  logic sweep;
+  logic [HANDLE_W-1:0] init_index;
+  logic mode_run;
+  logic mode_drain;
+  logic mode_commit;
   logic pipe_busy;
   logic commit_end;
   logic token_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_q       <= MODE_INIT;
-      init_index_q <= '0;
-    end else begin
-      unique case (mode_q)
-        MODE_INIT: begin
-          init_index_q <= init_index_q + HANDLE_W'(1);
-          if (init_index_q == HANDLE_W'(HANDLES - 1)) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        MODE_RUN: begin
-          if (token_take) begin
-            mode_q <= MODE_DRAIN;
-          end
-        end
-        MODE_DRAIN: begin
-          if (!pipe_busy) begin
-            mode_q <= MODE_COMMIT;
-          end
-        end
-        MODE_COMMIT: begin
-          if (commit_end) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        default: mode_q <= MODE_INIT;
-      endcase
-    end
-  end
-
-  assign init_done_o = (mode_q != MODE_INIT);
+  sdr_table_mode #(
+      .SWEEP   (HANDLES),
+      .INTERVAL(CFG.desc_interval)
+  ) u_mode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_ready_i (1'b1),
+      .token_i      (token_take),
+      .pipe_busy_i  (pipe_busy),
+      .commit_end_i (commit_end),
+      .sweep_o      (sweep),
+      .sweep_index_o(init_index),
+      .ready_o      (init_done_o),
+      .run_o        (mode_run),
+      .drain_o      (mode_drain),
+      .commit_o     (mode_commit),
+      .phase_o      ()
+  );
 
   // ===========================================================================
   // Input
@@ -134,7 +115,7 @@ module sdr_frer
 
   assign a_last = a_valid_q && (a_stage_q == AT_LAST);
   assign credit_ok = (32'(out_count) + 32'(a_valid_q) + 32'(b_valid_q)) < OUT_DEPTH;
-  assign in_ready_o = (mode_q == MODE_RUN) && (!a_valid_q || a_last) && credit_ok;
+  assign in_ready_o = (mode_run) && (!a_valid_q || a_last) && credit_ok;
   assign accept = in_valid_i && in_ready_o;
   assign token_take = accept && in_i.desc.token;
   assign frame_take = accept && !in_i.desc.token;
@@ -265,7 +246,7 @@ module sdr_frer
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done_i    (init_done_o),
-      .open_i         ((mode_q == MODE_RUN) || (mode_q == MODE_DRAIN)),
+      .open_i         (mode_run || mode_drain),
       .map_free_i     (!map_take),
       .gen_free_i     (!read_gen),
       .func_free_i    (bank_free),
@@ -307,10 +288,10 @@ module sdr_frer
   ) u_commit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .init_i       (mode_q == MODE_INIT),
-      .init_index_i (init_index_q[FUNC_W-1:0]),
-      .start_i      ((mode_q == MODE_DRAIN) && !pipe_busy),
-      .active_i     (mode_q == MODE_COMMIT),
+      .init_i       (sweep),
+      .init_index_i (init_index[FUNC_W-1:0]),
+      .start_i      (mode_drain && !pipe_busy),
+      .active_i     (mode_commit),
       .stage_valid_i(stage_head_valid),
       .stage_i      (stage_head),
       .stage_pop_o  (stage_pop),
@@ -344,10 +325,10 @@ module sdr_frer
     map_we    = 1'b0;
     map_addr  = in_i.stream.handle[HANDLE_W-1:0];
     map_wdata = '0;
-    if (mode_q == MODE_INIT) begin
+    if (sweep) begin
       map_req  = 1'b1;
       map_we   = 1'b1;
-      map_addr = init_index_q;
+      map_addr = init_index;
     end else if (map_take) begin
       map_req = 1'b1;
     end else if (hrd_map) begin
@@ -402,9 +383,9 @@ module sdr_frer
     gen_we    = 1'b0;
     gen_waddr = b_map_q.gen;
     gen_wdata = b_gen_q + SDR_SEQ_W'(1);
-    if (mode_q == MODE_INIT) begin
+    if (sweep) begin
       gen_we    = 1'b1;
-      gen_waddr = init_index_q[GEN_W-1:0];
+      gen_waddr = init_index[GEN_W-1:0];
       gen_wdata = '0;
     end else if (cm_gen_write) begin
       gen_we    = 1'b1;
@@ -499,15 +480,15 @@ module sdr_frer
   ) u_state (
       .clk             (clk),
       .rst_n           (rst_n),
-      .init_i          ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
-      .init_index_i    (init_index_q[FUNC_W-1:0]),
+      .init_i          (sweep && !init_index[HANDLE_W-1]),
+      .init_index_i    (init_index[FUNC_W-1:0]),
       .cm_read_i       (cm_func_read),
       .cm_write_i      (cm_func_write),
       .cm_index_i      (stage_head.index[FUNC_W-1:0]),
       .cm_word_i       (cm_word),
       .cm_fresh_i      (cm_fresh),
       .mapped_i        (mapped),
-      .commit_i        (mode_q == MODE_COMMIT),
+      .commit_i        (mode_commit),
       .read_ind_i      (read_ind),
       .read_rcvy_i     (read_rcvy),
       .read_ind_func_i (map_word.ind),
@@ -569,9 +550,9 @@ module sdr_frer
   sdr_frer_scan u_scan (
       .clk          (clk),
       .rst_n        (rst_n),
-      .run_i        (mode_q == MODE_RUN),
-      .init_i       ((mode_q == MODE_INIT) && !init_index_q[HANDLE_W-1]),
-      .init_index_i (init_index_q[FUNC_W-1:0]),
+      .run_i        (mode_run),
+      .init_i       (sweep && !init_index[HANDLE_W-1]),
+      .init_index_i (init_index[FUNC_W-1:0]),
       .cm_write_i   (cm_func_write),
       .cm_index_i   (stage_head.index[FUNC_W-1:0]),
       .cm_scan_i    (cm_scan),
@@ -699,7 +680,7 @@ module sdr_frer
   else $error("sdr_frer: descriptor changed while held");
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_COMMIT) |-> !pipe_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) (mode_commit) |-> !pipe_busy)
   else $error("sdr_frer: frame or scan in flight during a commit");
 
   a_token_alone :
@@ -707,7 +688,7 @@ module sdr_frer
   else $error("sdr_frer: token and frame at the output together");
 
   a_no_stage_during_init :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_q == MODE_COMMIT))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_commit))
   else $error("sdr_frer: staged entry applied outside a commit");
 
   a_gen_write_once :
