@@ -67,13 +67,6 @@ module sdr_psfp
   localparam int unsigned ST_DONE = 7;
   localparam int unsigned DEPTH = ST_DONE;
 
-  typedef enum logic [1:0] {
-    MODE_INIT,
-    MODE_RUN,
-    MODE_DRAIN,
-    MODE_COMMIT
-  } mode_e;
-
   typedef struct packed {
     logic valid;
     logic meter_en;
@@ -124,9 +117,11 @@ module sdr_psfp
   // Mode
   // ===========================================================================
 
-  mode_e mode_q;
-  logic [FILTER_W-1:0] init_index_q;
-  logic init_sweep_q;
+  logic mode_run;
+  logic mode_drain;
+  logic mode_commit;
+  logic init_sweep;
+  logic [FILTER_W-1:0] init_index;
   logic meter_init_done;
   logic gate_init_done;
   logic meter_busy;
@@ -134,44 +129,26 @@ module sdr_psfp
   logic token_go;
   logic commit_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_q       <= MODE_INIT;
-      init_index_q <= '0;
-      init_sweep_q <= 1'b1;
-    end else begin
-      unique case (mode_q)
-        MODE_INIT: begin
-          if (init_sweep_q) begin
-            init_index_q <= init_index_q + FILTER_W'(1);
-            if (init_index_q == FILTER_W'(FILTERS - 1)) begin
-              init_sweep_q <= 1'b0;
-            end
-          end else if (meter_init_done && gate_init_done) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        MODE_RUN: begin
-          if (token_go) begin
-            mode_q <= MODE_DRAIN;
-          end
-        end
-        MODE_DRAIN: begin
-          if (!pipe_busy) begin
-            mode_q <= MODE_COMMIT;
-          end
-        end
-        MODE_COMMIT: begin
-          if (commit_end) begin
-            mode_q <= MODE_RUN;
-          end
-        end
-        default: mode_q <= MODE_INIT;
-      endcase
-    end
-  end
-
-  assign init_done_o = (mode_q != MODE_INIT);
+  // the filter RAM is swept here and the meters and gates sweep their own;
+  // frames take no slot phase
+  sdr_table_mode #(
+      .SWEEP   (FILTERS),
+      .INTERVAL(1)
+  ) u_mode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_ready_i (meter_init_done && gate_init_done),
+      .token_i      (token_go),
+      .pipe_busy_i  (pipe_busy),
+      .commit_end_i (commit_end),
+      .sweep_o      (init_sweep),
+      .sweep_index_o(init_index),
+      .ready_o      (init_done_o),
+      .run_o        (mode_run),
+      .drain_o      (mode_drain),
+      .commit_o     (mode_commit),
+      .phase_o      ()
+  );
 
   // ===========================================================================
   // Descriptor input and output FIFOs
@@ -199,7 +176,7 @@ module sdr_psfp
 
   // one descriptor every four cycles, and none while a host read takes the
   // filter RAM
-  assign in_ready_o = (mode_q == MODE_RUN) && (stage_q[2:0] == '0) && desc_ready && !hrd_filter_go;
+  assign in_ready_o = mode_run && (stage_q[2:0] == '0) && desc_ready && !hrd_filter_go;
   assign in_take = in_valid_i && in_ready_o;
   assign issue = in_take && !in_i.desc.token;
   assign token_go = in_take && in_i.desc.token;
@@ -293,11 +270,11 @@ module sdr_psfp
 
   // entries are applied one a cycle, and the token leaves once the meter
   // write behind the marker has landed
-  assign filter_cw = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker &&
+  assign filter_cw = mode_commit && stage_head_valid && !stage_head.marker &&
       (stage_head.tbl == SDR_TBL_FILTER);
-  assign meter_cw = (mode_q == MODE_COMMIT) && stage_head_valid && !stage_head.marker &&
+  assign meter_cw = mode_commit && stage_head_valid && !stage_head.marker &&
       (stage_head.tbl == SDR_TBL_METER) && meter_cw_ready;
-  assign commit_end = (mode_q == MODE_COMMIT) && stage_head_valid && stage_head.marker &&
+  assign commit_end = mode_commit && stage_head_valid && stage_head.marker &&
       !meter_busy && desc_ready && verdict_ready;
   assign stage_pop = filter_cw || meter_cw || commit_end;
 
@@ -315,12 +292,11 @@ module sdr_psfp
   logic rsp_valid_q;
   rd_rsp_t rsp_q;
 
-  assign hrd_ready_o = init_done_o && !hrd_valid_q;
+  assign hrd_ready_o   = init_done_o && !hrd_valid_q;
   // a filter read holds the descriptor input for a cycle, a meter read waits
   // while a frame reads the meter configuration
-  assign hrd_filter_go = hrd_valid_q && !hrd_meter_q && (mode_q == MODE_RUN || mode_q == MODE_DRAIN);
-  assign hrd_meter_go = hrd_valid_q && hrd_meter_q && !stage_q[0] &&
-      (mode_q == MODE_RUN || mode_q == MODE_DRAIN);
+  assign hrd_filter_go = hrd_valid_q && !hrd_meter_q && (mode_run || mode_drain);
+  assign hrd_meter_go  = hrd_valid_q && hrd_meter_q && !stage_q[0] && (mode_run || mode_drain);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,10 +344,10 @@ module sdr_psfp
     flt_we    = 1'b0;
     flt_addr  = in_i.stream.handle[FILTER_W-1:0];
     flt_wdata = filter_of(stage_head.data);
-    if (mode_q == MODE_INIT) begin
-      flt_req   = init_sweep_q;
+    if (!init_done_o) begin
+      flt_req   = init_sweep;
       flt_we    = 1'b1;
-      flt_addr  = init_index_q;
+      flt_addr  = init_index;
       flt_wdata = '0;
     end else if (filter_cw) begin
       flt_req  = 1'b1;
@@ -695,7 +671,7 @@ module sdr_psfp
   else $error("sdr_psfp: two filter RAM accesses in one cycle");
 
   a_token_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_COMMIT) |-> (stage_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) mode_commit |-> (stage_q == '0))
   else $error("sdr_psfp: frames in flight during a commit");
 
   a_known_ctl :

@@ -5,6 +5,7 @@ rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
+rtl/sdr_table_mode.sv
 rtl/sdr_gate_cc.sv
 rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
