@@ -354,7 +354,10 @@ module sdr_gcl_port
   logic hold_known;
   logic hold_set_q;
   logic [SDR_TIME_W-1:0] hold_at_q;
+  logic hold_take_q;
   logic hold_calc_q;
+  logic [SDR_TIME_W-1:0] hold_ev_at_q;
+  logic [31:0] hold_adv_q;
   logic [31:0] hold_low_q;
   logic hold_borrow_q;
   logic [31:0] hold_high_q;
@@ -400,7 +403,7 @@ module sdr_gcl_port
       .due_o  (pace_due)
   );
 
-  assign walk_ev_ready[W_HOLD] = !hold_valid_q && !hold_calc_q && pace_due;
+  assign walk_ev_ready[W_HOLD] = !hold_valid_q && !hold_take_q && !hold_calc_q && pace_due;
   assign hold_load = hold_calc_q;
 
   // like the gates, the hold level changes in the cycle of its event
@@ -893,8 +896,9 @@ module sdr_gcl_port
   assign gate_settled = (slot_valid_q[head_q] && slot_known[head_q] && !slot_due[head_q]) ||
       (!slot_valid_q[head_q] && !walk_ev_valid[W_GATE] && !walk_busy[W_GATE]);
   assign hold_settled = (hold_valid_q && hold_known && !hold_due) ||
-      (!hold_valid_q && !hold_calc_q && pace_known && !pace_due) ||
-      (!hold_valid_q && !hold_calc_q && !walk_ev_valid[W_HOLD] && !walk_busy[W_HOLD]);
+      (!hold_valid_q && !hold_take_q && !hold_calc_q && pace_known && !pace_due) ||
+      (!hold_valid_q && !hold_take_q && !hold_calc_q && !walk_ev_valid[W_HOLD] &&
+       !walk_busy[W_HOLD]);
   assign realign_end = realign_walking_q && gate_settled && hold_settled && !realign_walk;
 
   always_comb begin
@@ -1003,6 +1007,7 @@ module sdr_gcl_port
       hold_level_q <= 1'b0;
       hold_out_q <= 1'b0;
       hold_valid_q <= 1'b0;
+      hold_take_q <= 1'b0;
       hold_calc_q <= 1'b0;
       hold_skip_q <= 1'b0;
       hold_first_q <= 1'b0;
@@ -1042,8 +1047,9 @@ module sdr_gcl_port
       // hold events
       pace_valid_q <= walk_ev_valid[W_HOLD] && !walk_ev_ready[W_HOLD] && !walk_restart[W_HOLD] &&
           !walk_stop[W_HOLD];
-      hold_calc_q <= walk_ev_valid[W_HOLD] && walk_ev_ready[W_HOLD] &&
+      hold_take_q <= walk_ev_valid[W_HOLD] && walk_ev_ready[W_HOLD] &&
           (walk_ev[W_HOLD].op != GCL_OP_SET);
+      hold_calc_q <= hold_take_q;
       if (hold_calc_q) begin
         hold_valid_q <= 1'b1;
         hold_first_q <= 1'b1;
@@ -1061,6 +1067,7 @@ module sdr_gcl_port
       end
       if (cut_q == CUT_APPLY) begin
         hold_valid_q <= 1'b0;
+        hold_take_q  <= 1'b0;
         hold_calc_q  <= 1'b0;
         hold_skip_q  <= 1'b1;
       end
@@ -1080,6 +1087,7 @@ module sdr_gcl_port
         realign_walking_q <= 1'b0;
         slot_valid_q <= '0;
         hold_valid_q <= 1'b0;
+        hold_take_q <= 1'b0;
         hold_calc_q <= 1'b0;
         if (!oper_q.enable) begin
           gates_q <= oper_q.gates;
@@ -1107,10 +1115,16 @@ module sdr_gcl_port
       end
     end
 
+    // the event and its advance are registered ahead of the subtraction,
+    // because the advance comes through the bank multiplexers
     if (walk_ev_valid[W_HOLD] && walk_ev_ready[W_HOLD]) begin
-      hold_high_q <= walk_ev[W_HOLD].at[63:32];
+      hold_ev_at_q <= walk_ev[W_HOLD].at;
+      hold_adv_q <= hold_adv;
       hold_op_q <= (walk_ev[W_HOLD].op == GCL_OP_HOLD);
-      {hold_borrow_q, hold_low_q} <= {1'b0, walk_ev[W_HOLD].at[31:0]} - {1'b0, hold_adv};
+    end
+    if (hold_take_q) begin
+      hold_high_q <= hold_ev_at_q[63:32];
+      {hold_borrow_q, hold_low_q} <= {1'b0, hold_ev_at_q[31:0]} - {1'b0, hold_adv_q};
     end
     if (hold_calc_q) begin
       hold_at_q  <= {hold_high_q - 32'(hold_borrow_q), hold_low_q};

@@ -312,11 +312,17 @@ module sdr_gcl_walk
     end
   end
 
+  // the payload follows the state alone, so the bank multiplexers that decide
+  // a park event stay off the event time
+  logic parked;
+
+  assign parked = (state_q == WALK_PARK);
+
   always_comb begin
     ev_valid_o = emit || park_emit;
-    ev_o.at    = park_emit ? pos_q.start : time_q;
-    ev_o.gates = park_emit ? params.gates : entry.gates;
-    ev_o.op    = park_emit ? GCL_OP_SET : entry.op;
+    ev_o.at    = parked ? pos_q.start : time_q;
+    ev_o.gates = parked ? params.gates : entry.gates;
+    ev_o.op    = parked ? GCL_OP_SET : entry.op;
     ev_o.pos   = pos_q;
   end
 
