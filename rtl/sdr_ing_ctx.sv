@@ -42,6 +42,9 @@ module sdr_ing_ctx
     input  logic         [    SDR_CELL_W-1:0] free_cell_i,
     input  logic                              free_valid_i,
     input  logic                              room_i,
+    // the port's last cell may go to the other context, so wait a cycle
+    input  logic                              room_wait_i,
+    output logic                              need_cell_o,
     output logic                              open_o,
     output logic                              end_o,
     output logic         [   SDR_NCELL_W-1:0] end_cells_o,
@@ -74,12 +77,21 @@ module sdr_ing_ctx
   localparam int unsigned FIFO_BEATS = SLOW ? CFG.rx_fifo_beats_1g : CFG.rx_fifo_beats;
   localparam int unsigned WR_QUEUE = SLOW ? 1 : 2;
 
+  // a frame of at least 60 bytes has at least this many beats
+  localparam int unsigned STAMP_BEATS = (SDR_MIN_FRAME + SDR_MAC_KEEP_W - 1) / SDR_MAC_KEEP_W;
+  localparam int unsigned IN_BEAT_W = $clog2(STAMP_BEATS);
+
+  if (FIFO_BEATS >= STAMP_BEATS) begin : g_bad_fifo
+    $error("sdr_ing_ctx: the beat FIFO must be shorter than a minimum frame");
+  end
+
   typedef struct packed {
     logic [SDR_MAC_DATA_W-1:0] data;
     logic [SDR_MAC_KEEP_W-1:0] keep;
     logic last;
     logic sof;
     logic err;
+    logic stamped;
   } beat_t;
 
   // schedule and monotonic time of a last beat
@@ -95,6 +107,14 @@ module sdr_ing_ctx
     logic ts_req;
     logic [SDR_COOKIE_W-1:0] cookie;
   } meta_t;
+
+  // cell chain and length of an ended frame
+  typedef struct packed {
+    logic [SDR_CELL_W-1:0]  head;
+    logic [SDR_CELL_W-1:0]  tail;
+    logic [SDR_NCELL_W-1:0] ncells;
+    logic [SDR_LEN_W-1:0]   len;
+  } chain_t;
 
   typedef enum logic {
     ST_HUNT,
@@ -119,25 +139,44 @@ module sdr_ing_ctx
 
   beat_t in_beat;
   beat_t beat;
-  logic  fifo_ready;
-  logic  head_valid;
-  logic  head_pop;
-  logic  in_take;
-  stamp_t last_stamp;
-  logic stamp_ready;
-  logic stamp_valid;
-  logic stamp_pop;
+  logic fifo_ready;
+  logic head_valid;
+  logic head_pop;
+  logic in_take;
+  logic [IN_BEAT_W-1:0] in_beats_q;
+  logic [IN_BEAT_W-1:0] in_beats;
+  logic in_stamp;
+
+  // Only a last beat with at least a minimum frame of beats ahead of it
+  // can end a frame that is forwarded, so only such a beat takes a stamp.
+  assign in_beats = in_sof_i ? '0 : in_beats_q;
+  assign in_stamp = in_last_i && (32'(in_beats) == STAMP_BEATS - 1);
 
   assign in_beat = '{
           data: in_data_i,
           keep: in_keep_i,
           last: in_last_i,
           sof: in_sof_i,
-          err: in_err_i
+          err: in_err_i,
+          stamped: in_stamp
       };
 
-  assign in_ready_o = accept_i && fifo_ready && stamp_ready;
+  assign in_ready_o = accept_i && fifo_ready;
   assign in_take = in_valid_i && in_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beats_q <= '0;
+    end else if (in_take) begin
+      if (in_last_i) begin
+        in_beats_q <= '0;
+      end else if (32'(in_beats) != STAMP_BEATS - 1) begin
+        in_beats_q <= in_beats + IN_BEAT_W'(1);
+      end else begin
+        in_beats_q <= in_beats;
+      end
+    end
+  end
 
   sdr_fifo #(
       .T    (beat_t),
@@ -178,25 +217,15 @@ module sdr_ing_ctx
     end
   end
 
-  // Last-beat stamps queue up in order. Two frame ends inside the beat FIFO
-  // only occur with frames of one or two beats, which then wait for room.
-  sdr_fifo #(
-      .T    (stamp_t),
-      .DEPTH(2)
-  ) u_stamps (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (in_take && in_last_i),
-      .in_ready_o (stamp_ready),
-      .in_data_i  ('{sched: now_i.sched, mono: now_i.mono}),
-      .out_valid_o(stamp_valid),
-      .out_ready_i(stamp_pop),
-      .out_data_o (last_stamp),
-      .count_o    ()
-  );
+  // One last-beat stamp is enough, because two stamped beats are a minimum
+  // frame apart and the beat FIFO is shorter than that.
+  stamp_t last_stamp;
 
-  assign stamp_pop = head_pop && beat.last;
+  always_ff @(posedge clk) begin
+    if (in_take && in_stamp) begin
+      last_stamp <= '{sched: now_i.sched, mono: now_i.mono};
+    end
+  end
 
   // ===========================================================================
   // Frame tracking and packing decisions
@@ -222,6 +251,11 @@ module sdr_ing_ctx
   logic [WORD_W-1:0] word;
   logic [3:0] beat_bytes;
   logic [SDR_LEN_W:0] len_now;
+  logic [WORD_W-1:0] limit_word;
+  logic [2:0] limit_bytes;
+  logic word_past_q;
+  logic word_at_q;
+  logic tail_past;
   logic over_now;
   logic dropping;
   logic write_en;
@@ -253,7 +287,15 @@ module sdr_ing_ctx
   // the word count saturates, so an endless frame still reads as oversize
   assign beat_bytes = beat.last ? keep_bytes(beat.keep) : 4'd8;
   assign len_now = (SDR_LEN_W + 1)'({word, 3'b000}) + (SDR_LEN_W + 1)'(beat_bytes);
-  assign over_now = take && (len_now > (SDR_LEN_W + 1)'(max_len_i));
+
+  // The oversize check compares the word count with the limit a cycle ahead.
+  // With MAX = 8 x limit_word + limit_bytes, a beat passes the limit when its
+  // word is past limit_word, or at it with more than limit_bytes bytes.
+  assign limit_word = WORD_W'(max_len_i[SDR_LEN_W-1:3]);
+  assign limit_bytes = max_len_i[2:0];
+  assign tail_past = ({1'b0, beat_bytes} > {2'b00, limit_bytes});
+  assign over_now = take && (start ? ((limit_word == '0) && tail_past) :
+                                     (word_past_q || (word_at_q && tail_past)));
   assign dropping = !start && (nocell_q || over_q);
   assign write_en = take && !dropping && !over_now;
   assign need_cell = write_en && (word[2:0] == 3'd0);
@@ -263,7 +305,7 @@ module sdr_ing_ctx
 
   // stalls that do not depend on the cell decision
   assign stall = (write_en && word_full && !wq_ready) || (need_link && !lq_ready) ||
-      (ends && end_valid_q);
+      (ends && end_valid_q) || (need_cell && room_wait_i) || (SLOW && start && end_valid_q);
 
   // A missing spare while the pool still offers cells is a wait for the take
   // arbiter, not a drop.
@@ -304,6 +346,30 @@ module sdr_ing_ctx
     end
   end
 
+  // word flags for the next cycle, chosen late by go from compares of
+  // registers only
+  logic [WORD_W-1:0] word_step;
+  logic advance;
+
+  assign word_step = (word_q != '1) ? word_q + WORD_W'(1) : word_q;
+  assign advance   = go && take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_past_q <= 1'b0;
+      word_at_q   <= 1'b0;
+    end else if (!advance) begin
+      word_past_q <= (word_q > limit_word);
+      word_at_q   <= (word_q == limit_word);
+    end else if (start) begin
+      word_past_q <= (limit_word == '0);
+      word_at_q   <= (limit_word == WORD_W'(1));
+    end else begin
+      word_past_q <= (word_step > limit_word);
+      word_at_q   <= (word_step == limit_word);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (open) begin
       cur_q <= spare_q;
@@ -337,6 +403,7 @@ module sdr_ing_ctx
   end
 
   assign spare_req_o = !spare_valid_q;
+  assign need_cell_o = need_cell;
   assign open_o = open;
 
   // ===========================================================================
@@ -515,11 +582,12 @@ module sdr_ing_ctx
   // Frame end register
   // ===========================================================================
 
-  sdr_desc_t end_desc_q;
+  sdr_desc_t frame_desc;
+  sdr_desc_t end_view;
   sdr_drop_e end_reason_q;
   logic [OUT_W-1:0] wr_wait_q;
   logic [OUT_W-1:0] link_wait_q;
-  sdr_desc_t end_desc;
+  chain_t end_chain;
   sdr_drop_e end_reason;
   logic end_load;
   logic end_good;
@@ -546,47 +614,87 @@ module sdr_ing_ctx
     end
   end
 
+  // the fields held in the parser, time and stamp registers
   always_comb begin
-    end_desc = '0;
-    end_desc.src_port = PORT;
-    end_desc.src_pre = PREEMPTABLE;
+    frame_desc = '0;
+    frame_desc.src_port = PORT;
+    frame_desc.src_pre = PREEMPTABLE;
+    frame_desc.da = da_q;
+    frame_desc.sa = sa_q;
+    frame_desc.vlan_tagged = vlan_tagged_q;
+    frame_desc.vid = vid_q;
+    frame_desc.pcp = pcp_q;
+    frame_desc.rtag = rtag_q;
+    frame_desc.rtag_seq = seq_q;
+    frame_desc.etype = etype_q;
+    frame_desc.ptp = ptp_q;
+    frame_desc.cpu_directed = directed_q;
+    frame_desc.cpu_mask = dst_mask_q;
+    frame_desc.cpu_class = cls_q;
+    frame_desc.ts_req = ts_req_q;
+    frame_desc.cookie = cookie_q;
+    frame_desc.rx_ts = rx_ts_q;
+    frame_desc.rx_sched = last_stamp.sched;
+    frame_desc.rx_mono = last_stamp.mono;
+  end
+
+  always_comb begin
+    end_chain = '0;
     if (cut) begin
-      end_desc.head   = head_q;
-      end_desc.tail   = cur_q;
-      end_desc.ncells = ncells_q;
+      end_chain.head   = head_q;
+      end_chain.tail   = cur_q;
+      end_chain.ncells = ncells_q;
     end else if (take) begin
-      end_desc.head   = head_now;
-      end_desc.tail   = cell_now;
-      end_desc.ncells = ncells_now;
+      end_chain.head   = head_now;
+      end_chain.tail   = cell_now;
+      end_chain.ncells = ncells_now;
     end
-    end_desc.len = len_now[SDR_LEN_W-1:0];
-    end_desc.da = da_q;
-    end_desc.sa = sa_q;
-    end_desc.vlan_tagged = vlan_tagged_q;
-    end_desc.vid = vid_q;
-    end_desc.pcp = pcp_q;
-    end_desc.rtag = rtag_q;
-    end_desc.rtag_seq = seq_q;
-    end_desc.etype = etype_q;
-    end_desc.ptp = ptp_q;
-    end_desc.cpu_directed = directed_q;
-    end_desc.cpu_mask = dst_mask_q;
-    end_desc.cpu_class = cls_q;
-    end_desc.ts_req = ts_req_q;
-    end_desc.cookie = cookie_q;
-    end_desc.rx_ts = rx_ts_q;
-    end_desc.rx_sched = last_stamp.sched;
-    end_desc.rx_mono = last_stamp.mono;
+    end_chain.len = len_now[SDR_LEN_W-1:0];
   end
 
   assign end_o = end_load;
-  assign end_cells_o = end_desc.ncells;
+  assign end_cells_o = end_chain.ncells;
 
   always_ff @(posedge clk) begin
     if (end_load) begin
-      end_desc_q   <= end_desc;
       end_reason_q <= end_reason;
     end
+  end
+
+  // A 1 GbE context keeps only the cell chain and length of an ended frame.
+  // Its next frame waits to start until the end register is free, so the
+  // parser, time and stamp registers still hold the rest. At 1 Gb/s the gap
+  // and the beat FIFO in front of the next frame cover that wait.
+  if (SLOW) begin : g_end_chain
+    chain_t end_chain_q;
+
+    always_ff @(posedge clk) begin
+      if (end_load) begin
+        end_chain_q <= end_chain;
+      end
+    end
+
+    always_comb begin
+      end_view = frame_desc;
+      end_view.head = end_chain_q.head;
+      end_view.tail = end_chain_q.tail;
+      end_view.ncells = end_chain_q.ncells;
+      end_view.len = end_chain_q.len;
+    end
+  end else begin : g_end_whole
+    sdr_desc_t end_desc_q;
+
+    always_ff @(posedge clk) begin
+      if (end_load) begin
+        end_desc_q        <= frame_desc;
+        end_desc_q.head   <= end_chain.head;
+        end_desc_q.tail   <= end_chain.tail;
+        end_desc_q.ncells <= end_chain.ncells;
+        end_desc_q.len    <= end_chain.len;
+      end
+    end
+
+    assign end_view = end_desc_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -625,13 +733,13 @@ module sdr_ing_ctx
   logic quiet_drop;
   sdr_cnt_evt_t evt_in;
 
-  assign rel_valid_o = end_ready && !end_good && (end_desc_q.ncells != '0);
-  assign quiet_drop = end_ready && !end_good && (end_desc_q.ncells == '0);
+  assign rel_valid_o = end_ready && !end_good && (end_view.ncells != '0);
+  assign quiet_drop = end_ready && !end_good && (end_view.ncells == '0);
   assign retire = desc_push || (rel_valid_o && rel_ready_i) || quiet_drop;
 
-  assign rel_o.head = end_desc_q.head;
-  assign rel_o.tail = end_desc_q.tail;
-  assign rel_o.ncells = end_desc_q.ncells;
+  assign rel_o.head = end_view.head;
+  assign rel_o.tail = end_view.tail;
+  assign rel_o.ncells = end_view.ncells;
 
   always_comb begin
     evt_in = '0;
@@ -640,7 +748,7 @@ module sdr_ing_ctx
     if (end_good) begin
       evt_in.kind  = SDR_EVT_RX;
       evt_in.drop  = SDR_DROP_NONE;
-      evt_in.bytes = end_desc_q.len;
+      evt_in.bytes = end_view.len;
     end else begin
       evt_in.kind = SDR_EVT_DROP;
       evt_in.drop = end_reason_q;
@@ -652,7 +760,7 @@ module sdr_ing_ctx
   // arbiter round, so there the end register is offered directly.
   if (SLOW) begin : g_desc_direct
     assign desc_valid_o = end_ready && end_good;
-    assign desc_o = end_desc_q;
+    assign desc_o = end_view;
     assign desc_push = desc_valid_o && desc_ready_i;
   end else begin : g_desc_slot
     logic desc_slot_q;
@@ -672,7 +780,7 @@ module sdr_ing_ctx
 
     always_ff @(posedge clk) begin
       if (desc_push) begin
-        desc_slot_data_q <= end_desc_q;
+        desc_slot_data_q <= end_view;
       end
     end
 
@@ -747,12 +855,33 @@ module sdr_ing_ctx
   else $error("sdr_ing_ctx: too many cells for one frame");
   a_desc_only_good :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_push |-> (end_desc_q.len >= SDR_LEN_W'(SDR_MIN_FRAME)) &&
-      (end_desc_q.len <= SDR_LEN_W'(SDR_MAX_FRAME)))
+      desc_push |-> (end_view.len >= SDR_LEN_W'(SDR_MIN_FRAME)) &&
+      (end_view.len <= SDR_LEN_W'(SDR_MAX_FRAME)))
   else $error("sdr_ing_ctx: descriptor for a frame out of length range");
-  a_stamp_present :
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_valid)
-  else $error("sdr_ing_ctx: last beat without its stamp");
+  // stamped last beats taken and not yet left the beat FIFO
+  logic [2:0] stamps_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamps_held_q <= '0;
+    end else begin
+      stamps_held_q <= stamps_held_q + 3'(in_take && in_stamp) -
+          3'(head_pop && beat.last && beat.stamped);
+    end
+  end
+
+  a_one_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) stamps_held_q <= 3'd1)
+  else $error("sdr_ing_ctx: last-beat stamp overwritten before its frame ended");
+  if (SLOW) begin : g_frame_held
+    a_frame_held :
+    assert property (@(posedge clk) disable iff (!rst_n) end_valid_q |-> !(go && start))
+    else $error("sdr_ing_ctx: next frame started while the ended one still needs its fields");
+  end
+  a_good_stamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_load && (end_reason == SDR_DROP_NONE) |-> beat.stamped)
+  else $error("sdr_ing_ctx: forwarded frame without a last-beat stamp");
   a_desc_pop :
   assert property (@(posedge clk) disable iff (!rst_n) desc_ready_i |-> desc_valid_o)
   else $error("sdr_ing_ctx: descriptor popped while empty");

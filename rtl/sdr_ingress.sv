@@ -97,6 +97,8 @@ module sdr_ingress
   logic [NCTX-1:0] spare_req;
   logic [NCTX-1:0] spare_gnt;
   logic [NCTX-1:0] room;
+  logic [NCTX-1:0] room_wait;
+  logic [NCTX-1:0] need_cell;
   logic [NCTX-1:0] open;
   logic [NCTX-1:0] frame_end;
   logic [NCTX-1:0][SDR_NCELL_W-1:0] end_cells;
@@ -203,6 +205,8 @@ module sdr_ingress
         .free_cell_i    (free_cell_i),
         .free_valid_i   (free_valid_i),
         .room_i         (room[c]),
+        .room_wait_i    (room_wait[c]),
+        .need_cell_o    (need_cell[c]),
         .open_o         (open[c]),
         .end_o          (frame_end[c]),
         .end_cells_o    (end_cells[c]),
@@ -231,11 +235,14 @@ module sdr_ingress
   // ===========================================================================
 
   // Both contexts of a port share one count of cells held by frames in
-  // reception. The express context is checked first in a cycle, and the
-  // preemptable one sees the express cell, so the limit is never passed. The
-  // room checks read a registered slack (limit minus held cells), so no
-  // compare sits between the count and the cell decisions. Cells of a frame
-  // that ended are released from the count one cycle later.
+  // reception. The room checks read a registered slack (limit minus held
+  // cells), so no compare sits between the count and the cell decisions.
+  // When only one cell is left and the express context asks for it, the
+  // preemptable context waits a cycle instead of seeing the express
+  // decision, which keeps the two contexts' decisions parallel. The slack
+  // for each possible number of opened cells is formed from registers, and
+  // the opens only pick one. Cells of a frame that ended are released from
+  // the count one cycle later.
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     localparam int unsigned EXP = (p == int'(CFG.cpu_port)) ? NCTX - 1 : 2 * p;
     localparam bit HAS_PRE = (p != int'(CFG.cpu_port));
@@ -247,25 +254,27 @@ module sdr_ingress
     logic signed [SLACK_W-1:0] base;
     logic [SDR_CELL_CNT_W-1:0] limit;
     logic [SDR_CELL_CNT_W-1:0] limit_q;
-    logic [SDR_CELL_CNT_W-1:0] add;
     logic [SDR_CELL_CNT_W-1:0] sub;
     logic [SDR_CELL_CNT_W-1:0] kept;
+    logic [1:0] add;
     logic room_one;
 
     assign limit = rcfg_i.port[p].ingress_limit;
     assign room_one = (slack_q > SLACK_W'(0));
     assign room[EXP] = room_one;
+    assign room_wait[EXP] = 1'b0;
 
     if (HAS_PRE) begin : g_pre
       logic room_two;
 
       assign room_two = (slack_q > SLACK_W'(1));
-      assign room[EXP+1] = open[EXP] ? room_two : room_one;
-      assign add = SDR_CELL_CNT_W'(open[EXP]) + SDR_CELL_CNT_W'(open[EXP+1]);
+      assign room[EXP+1] = room_two || (room_one && !need_cell[EXP]);
+      assign room_wait[EXP+1] = room_one && !room_two && need_cell[EXP];
+      assign add = 2'(open[EXP]) + 2'(open[EXP+1]);
       assign sub = (frame_end[EXP] ? SDR_CELL_CNT_W'(end_cells[EXP]) : '0) +
           (frame_end[EXP+1] ? SDR_CELL_CNT_W'(end_cells[EXP+1]) : '0);
     end else begin : g_single
-      assign add = SDR_CELL_CNT_W'(open[EXP]);
+      assign add = 2'(open[EXP]);
       assign sub = frame_end[EXP] ? SDR_CELL_CNT_W'(end_cells[EXP]) : '0;
     end
 
@@ -280,9 +289,21 @@ module sdr_ingress
         slack_q <= '0;
         limit_q <= '0;
       end else begin
-        held_q  <= kept + add;
+        unique case (add)
+          2'd0: begin
+            held_q  <= kept;
+            slack_q <= base;
+          end
+          2'd1: begin
+            held_q  <= kept + SDR_CELL_CNT_W'(1);
+            slack_q <= base - SLACK_W'(1);
+          end
+          default: begin
+            held_q  <= kept + SDR_CELL_CNT_W'(2);
+            slack_q <= base - SLACK_W'(2);
+          end
+        endcase
         sub_q   <= sub;
-        slack_q <= base - signed'({1'b0, add});
         limit_q <= limit;
       end
     end
