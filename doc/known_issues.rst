@@ -301,8 +301,11 @@ or by reasoning. None of them fails a test today.
    * - sdr_ingress
      - A frame shorter than the beat FIFO can take the first-beat time and
        CPU metadata of the frame behind it. Such a frame is always a runt
-       and is dropped. Two frame ends inside the beat FIFO (frames of one or
-       two beats) make the context wait with tready low.
+       and is dropped. A 1 GbE context starts its next frame only when the
+       ended one has left for the descriptor arbiter, which the gap and the
+       beat FIFO cover at line rate but not for frames offered faster. With
+       one cell of INGRESS_LIMIT left, the preemptable context of a port
+       waits while the express context asks for a cell.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
