@@ -182,7 +182,8 @@ module sdr_buf_port
 
   // The data RAM is built from groups of eight 256 x 256 macros. Request and
   // write enable are registered once per group, so no single flop drives
-  // the enables of all 64 macros.
+  // the enables of all 64 macros. Each enable is qualified by its group, so
+  // synthesis cannot merge the copies back into one flop.
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned GROUP_DEPTH = 8 * MACRO_DEPTH;
   localparam int unsigned GROUPS = DEPTH / GROUP_DEPTH;
@@ -211,7 +212,7 @@ module sdr_buf_port
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
         ram_req_q[g] <= (wr_go || rd_go) && (access_group == GROUP_W'(g));
-        ram_we_q[g]  <= wr_go;
+        ram_we_q[g]  <= wr_go && (access_group == GROUP_W'(g));
       end
     end
   end
@@ -314,9 +315,9 @@ module sdr_buf_port
   a_one_group :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_req_q))
   else $error("sdr_buf_port: two macro groups accessed in one cycle");
-  a_enables_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_we_q == '0) || (ram_we_q == '1))
-  else $error("sdr_buf_port: group write enables out of step");
+  a_write_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_we_q & ~ram_req_q) == '0)
+  else $error("sdr_buf_port: write enable outside the accessed group");
   a_gnt_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_gnt_o))
   else $error("sdr_buf_port: more than one read granted");
