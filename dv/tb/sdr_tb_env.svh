@@ -130,7 +130,9 @@ class sdr_tb_env;
     for (int p = 0; p < NP; p++) rx[p].core_reset();
     sb.time_known      = 1'b1;
     // the times hold 0 until the eighth edge after the pin rises (9.1)
-    sb.time_zero_cycle = cycle + 7;
+    // The pin rises at a falling edge, where this task can run before step()
+    // counts the cycle, so the cycle is taken from the simulation time.
+    sb.time_zero_cycle = longint'($time / TB_PERIOD_PS) + 7;
     gm.reset_core(sb.time_zero_cycle);
   endfunction
 
