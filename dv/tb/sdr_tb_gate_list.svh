@@ -84,6 +84,23 @@ class sdr_tb_gate_list;
     return gates[entry_at(phase)];
   endfunction
 
+  // A list runs from one cycle before its base. Earlier times, which only a
+  // backward step reaches, keep every gate closed.
+  function longint first_start();
+    return base() - cycle_time;
+  endfunction
+
+  function bit [7:0] gates_at_time(longint t);
+    if (!enable) return idle_gates;
+    if (t < first_start()) return 8'h00;
+    return gates_at_phase((t - first_start()) % cycle_time);
+  endfunction
+
+  // start of the cycle that holds t, for t at or after first_start()
+  function longint cycle_start_at(longint t);
+    return first_start() + ((t - first_start()) / cycle_time) * cycle_time;
+  endfunction
+
   // first cycle boundary at or after t
   function longint boundary_at_or_after(longint t);
     longint b = base();

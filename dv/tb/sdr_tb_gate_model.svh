@@ -23,7 +23,7 @@ class sdr_tb_gate_span;
   function bit [7:0] gates_at(longint t);
     if (!list.enable) return list.idle_gates;
     if (stretch_from >= 0 && t >= stretch_from) return stretch_gates;
-    return list.gates_at_phase((t - list.base()) % list.cycle_time);
+    return list.gates_at_time(t);
   endfunction
 
 endclass
@@ -34,6 +34,7 @@ class sdr_tb_gate_model;
   localparam longint INCR_FP = 64'h1_BD37_A6F5;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam longint STEP_WINDOW = 64 + 1024 + 64;
+  localparam longint STEP_LATE = 96;
   localparam longint HOLD_SLACK_NS = 5_100;
   localparam real OVERRUN_SLACK_NS = 2.0;
   localparam longint TTC_HORIZON = 200_000;
@@ -55,6 +56,7 @@ class sdr_tb_gate_model;
   sdr_tb_gate_list          admin             [NMAC];
   bit                       written           [NMAC];
   bit                       pending           [NMAC];
+  longint                   alt_change        [NMAC];
   longint                   config_lead;
 
   // observations
@@ -102,6 +104,7 @@ class sdr_tb_gate_model;
       admin[p]   = idle.copy();
       written[p] = 1'b0;
       pending[p] = 1'b0;
+      alt_change[p] = -1;
       hold_cycle[p].delete();
       hold_value[p].delete();
       hold_last[p] = 1'b0;
@@ -158,10 +161,13 @@ class sdr_tb_gate_model;
       current.commit_sched = -1;
       spans[p].delete();
       spans[p].push_back(current);
+      alt_change[p] = -1;
       if (changing) begin
         last.commit_sched = 0;
         spans[p].push_back(last);
-        retime(p, last, sched_of_cycle(write_cycle + 64) + config_lead);
+        retime(p, last, sched_of_cycle(write_cycle + STEP_LATE) + config_lead);
+        alt_change[p] = last.list.boundary_at_or_after(now + amount_ns + config_lead);
+        if (alt_change[p] == last.start) alt_change[p] = -1;
       end
     end
   endfunction
@@ -238,6 +244,15 @@ class sdr_tb_gate_model;
     spans[port].push_back(span);
   endfunction
 
+  // The step lands within 64 cycles of its write, so a boundary in that
+  // window may or may not be the new change time. The one read is kept.
+  function bit adopt_change(int port, longint seen);
+    if (alt_change[port] < 0 || seen != alt_change[port]) return 1'b0;
+    retime(port, spans[port][$], seen);
+    alt_change[port] = -1;
+    return 1'b1;
+  endfunction
+
   function void cancel(int port, longint now);
     if (spans[port].size() > 1 && spans[port][$].start > now) begin
       void'(spans[port].pop_back());
@@ -282,8 +297,11 @@ class sdr_tb_gate_model;
       if (lo >= hi) continue;
       if (span.start >= from) times.push_back(span.start);
       if (!span.list.enable) continue;
-      cycle_start = span.list.base() +
-          ((lo - span.list.base()) / span.list.cycle_time) * span.list.cycle_time;
+      if (lo < span.list.first_start()) begin
+        if (span.list.first_start() < hi) times.push_back(span.list.first_start());
+        lo = span.list.first_start();
+      end
+      cycle_start = span.list.cycle_start_at(lo);
       while (cycle_start < hi) begin
         for (int i = 0; i < span.list.length(); i++) begin
           longint offset = span.list.entry_start(i);
@@ -329,8 +347,8 @@ class sdr_tb_gate_model;
       longint          lo = span.start > from ? span.start : from;
       longint          cycle_start;
       if (!span.list.enable || lo >= span.stop) continue;
-      cycle_start = span.list.base() +
-          ((lo - span.list.base()) / span.list.cycle_time) * span.list.cycle_time;
+      if (lo < span.list.first_start()) lo = span.list.first_start();
+      cycle_start = span.list.cycle_start_at(lo);
       while (cycle_start < span.stop && cycle_start < to + 10_000) begin
         for (int i = 0; i < span.list.length(); i++) begin
           longint offset = span.list.entry_start(i);
@@ -375,9 +393,11 @@ class sdr_tb_gate_model;
   // Every fragment of a frame must lie inside an open window of its class,
   // and no frame started under one list may reach past the change time.
   function void frame_on_wire(int port, sdr_tb_frame frame, bit preemptable, longint starts[$],
-                              longint ends[$], longint first_seen, int length);
+                              longint ends[$], longint first_seen, longint present_seen,
+                              int length);
     int     cls = frame.cls;
     longint first_cycle = first_seen - 1;
+    longint present = present_seen - 1;
     bit     opened;
     if (port < NMAC) begin
       sent_class[port].push_back(cls);
@@ -385,25 +405,26 @@ class sdr_tb_gate_model;
       sent_length[port].push_back(length);
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
-    if (exempt_range(first_cycle - 2, first_seen + 2)) begin
+    if (exempt_range(present - 2, first_seen + 2)) begin
       skipped++;
       return;
     end
     frames_checked++;
 
+    // the first beat is judged when it was offered, as the MAC may take it later
     opened = 1'b0;
-    for (longint c = first_cycle - 1; c <= first_cycle + 1; c++) begin
+    for (longint c = present - 1; c <= present + 1; c++) begin
       opened |= gates_at(port, sched_of_cycle(c))[cls];
     end
     if (!opened) begin
       early_starts++;
       report.error($sformatf(
-                   "port %0d: first beat of %s (class %0d) at schedule time %0d ns, gates %02h",
+                   "port %0d: first beat of %s (class %0d) offered at schedule time %0d ns, gates %02h",
                    port,
                    frame.describe(),
                    cls,
-                   sched_of_cycle(first_cycle),
-                   gates_at(port, sched_of_cycle(first_cycle))
+                   sched_of_cycle(present),
+                   gates_at(port, sched_of_cycle(present))
                    ));
     end
 

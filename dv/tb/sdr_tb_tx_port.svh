@@ -34,6 +34,7 @@ class sdr_tb_tx_port;
   byte unsigned     bytes             [2] [$];
   bit               open              [2];
   longint           first_cycle       [2];
+  longint           present_cycle     [2];
   longint           frag_start        [2] [$];
   longint           frag_end          [2] [$];
   sdr_cpu_tx_user_t user;
@@ -68,6 +69,11 @@ class sdr_tb_tx_port;
   longint           frames_out;
   int               max_fragments;
 
+  // copies sent with a timestamp request, by first beat
+  bit     [   15:0] ts_cookie         [$];
+  longint           ts_cycle          [$];
+  bit               ts_preemptable    [$];
+
   function new(sdr_tb_vif vif, sdr_tb_report report, sdr_tb_scoreboard sb, int port);
     this.vif               = vif;
     this.report            = report;
@@ -78,6 +84,7 @@ class sdr_tb_tx_port;
     this.exp_present_cycle = -1;
     this.cut_at            = -1;
     this.expected_len      = -1;
+    this.present_cycle     = '{-1, -1};
   endfunction
 
   function bit idle();
@@ -108,6 +115,7 @@ class sdr_tb_tx_port;
     cut_at        = -1;
     exp_waiting   = 1'b0;
     pre_frame     = null;
+    present_cycle = '{-1, -1};
   endfunction
 
   function int min_fragment();
@@ -138,6 +146,8 @@ class sdr_tb_tx_port;
              vif.cpu_tx_seen.tuser.sof, vif.cpu_tx_seen.tuser.err);
       end
     end else begin
+      note_present(EXP, vif.tx_exp_seen[port]);
+      note_present(PRE, vif.tx_pre_seen[port]);
       if (vif.tx_exp_fire[port]) begin
         take(EXP, accept_ps, vif.tx_exp_seen[port].tdata, vif.tx_exp_seen[port].tkeep,
              vif.tx_exp_seen[port].tlast, vif.tx_exp_seen[port].tuser.sof,
@@ -152,6 +162,13 @@ class sdr_tb_tx_port;
     end
     watch_underrun(now_ps);
     drive_ready(now_ps);
+  endfunction
+
+  // the cycle a first beat was first offered, which may come before the MAC takes it
+  function void note_present(int side, sdr_mac_beat_t beat);
+    if (!open[side] && beat.tvalid && beat.tuser.sof && present_cycle[side] < 0) begin
+      present_cycle[side] = cycle;
+    end
   endfunction
 
   function void open_fragment(int side, longint now_ps);
@@ -183,6 +200,7 @@ class sdr_tb_tx_port;
       open[side]          = 1'b1;
       underrun_seen[side] = 1'b0;
       first_cycle[side]   = cycle;
+      if (present_cycle[side] < 0 || is_cpu) present_cycle[side] = cycle;
       bytes[side].delete();
       frag_start[side].delete();
       frag_end[side].delete();
@@ -251,10 +269,16 @@ class sdr_tb_tx_port;
     sdr_tb_frame frame = sb.lookup(bytes[side]);
     if (frag_start[side].size() > max_fragments) max_fragments = frag_start[side].size();
     sb.tx_done(port, side == PRE, bytes[side], user, first_cycle[side], cycle);
+    if (frame != null && frame.ts_req && !is_cpu) begin
+      ts_cookie.push_back(frame.cookie);
+      ts_cycle.push_back(first_cycle[side]);
+      ts_preemptable.push_back(side == PRE);
+    end
     if (frame != null && gm != null) begin
       gm.frame_on_wire(port, frame, side == PRE, frag_start[side], frag_end[side],
-                       first_cycle[side], bytes[side].size());
+                       first_cycle[side], present_cycle[side], bytes[side].size());
     end
+    present_cycle[side] = -1;
   endfunction
 
   // ===========================================================================
