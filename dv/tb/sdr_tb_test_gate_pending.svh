@@ -25,11 +25,11 @@ class sdr_tb_test_gate_pending extends sdr_tb_test_sched;
     bit [31:0] status;
     resp = locked ? SDR_RESP_SLVERR : SDR_RESP_OKAY;
     env.write_reg(TB_REG_ERR_STATUS, 32'h7F);
-    write_entry(port, 1, 8'h55, 0, 5_000, resp);
+    write_entry(port, 1, 8'hFF, 0, 5_000, resp);
     env.expect_write(gate_reg(port, GATE_ADMIN_CYCLE_TIME), 32'(env.gm.admin[port].cycle_time),
                      resp);
     if (!locked) begin
-      env.gm.admin[port].gates[1]    = 8'h55;
+      env.gm.admin[port].gates[1]    = 8'hFF;
       env.gm.admin[port].op[1]       = 0;
       env.gm.admin[port].interval[1] = 5_000;
       env.gm.bank_written(port);
@@ -43,6 +43,34 @@ class sdr_tb_test_gate_pending extends sdr_tb_test_sched;
     if (status[STATUS_PENDING] != locked) begin
       env.report.error($sformatf("port %0d: GATE_STATUS.PENDING reads %0b, expected %0b", port,
                                  status[STATUS_PENDING], locked));
+    end
+  endtask
+
+  // A word 1 write refused by a latched bank, or for an interval below 32 ns,
+  // leaves the shared holding register alone, so the next word 0 write to a
+  // free bank still takes the interval written before them.
+  task check_holding(int free_port, int latched_port);
+    bit [19:0] entry = gate_reg(free_port, GATE_ADMIN_LIST) + 20'h8;
+    bit [19:0] locked = gate_reg(latched_port, GATE_ADMIN_LIST);
+    bit [31:0] data;
+    env.expect_write(entry + 20'h4, 32'd7_000, SDR_RESP_OKAY);
+    env.expect_write(locked + 20'h4, 32'd5_000, SDR_RESP_SLVERR);
+    env.expect_write(locked + 20'h8 * 20'd255 + 20'h4, 32'd6_000, SDR_RESP_SLVERR);
+    env.expect_write(entry + 20'h4, 32'd31, SDR_RESP_SLVERR);
+    env.expect_write(entry, 32'h0000_00FF, SDR_RESP_OKAY);
+    env.gm.admin[free_port].gates[1]    = 8'hFF;
+    env.gm.admin[free_port].op[1]       = 0;
+    env.gm.admin[free_port].interval[1] = 7_000;
+    env.gm.bank_written(free_port);
+    env.read_reg(entry + 20'h4, data);
+    if (data != 32'd7_000) begin
+      env.report.error($sformatf("port %0d: admin entry 1 holds INTERVAL %0d ns, expected 7000 ns",
+                                 free_port, data));
+    end
+    env.read_reg(entry, data);
+    if (data[9:0] != 10'h0FF) begin
+      env.report.error($sformatf("port %0d: admin entry 1 word 0 reads %08h, expected 000000ff",
+                                 free_port, data));
     end
   endtask
 
@@ -87,6 +115,7 @@ class sdr_tb_test_gate_pending extends sdr_tb_test_sched;
     wait_takeover_port(near_port);
     expect_locked(near_port, 1'b0);
     expect_locked(far_port, 1'b1);
+    check_holding(near_port, far_port);
     env.wait_cycles(5_000);
     cancel(far_port);
     expect_locked(far_port, 1'b0);
