@@ -39,12 +39,15 @@ class sdr_tb_test_gate_express_window extends sdr_tb_test_sched;
     wait_takeover();
 
     // Preemptable frames are at least 120 bytes, so the MAC merge can cut
-    // every one of them within a minimum fragment.
+    // every one of them within a minimum fragment. They enter through the
+    // preemptable receive contexts of the MAC ports, so a class 7 frame
+    // waits at its source for one of them at most, which at 1 GbE is kept
+    // short enough to land before the window opens.
     first_open = (now_sched() / CYCLE_NS + 2) * CYCLE_NS - EXPRESS_NS;
-    for (int p = 0; p < TB_NPORTS; p++) begin
-      int high = TB_CFG.port_10g[p] ? 1518 : 1400;
+    for (int p = 0; p < TB_NMAC; p++) begin
+      int high = TB_CFG.port_10g[p] ? 1518 : 500;
       offer_classes(p, peer(p, 1), frames_for(p, CYCLE_NS * WINDOWS, 45, 700), 45, 120, high,
-                    8'h0F);
+                    8'h0F, -1, 1'b1);
     end
 
     // two express frames per window and port, received before it opens

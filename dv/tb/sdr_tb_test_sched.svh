@@ -190,6 +190,10 @@ class sdr_tb_test_sched extends sdr_tb_test;
     issue = env.cycle;
     env.write_reg(REG_TIME_CMD, 32'h1);
     env.gm.time_step(issue, amount_ns);
+
+    // ingress timestamps follow the step as well
+    if (env.sb.clock == null) env.sb.clock = new(env.sb.time_zero_cycle);
+    env.sb.clock.step(env.cycle, amount_ns);
     env.wait_cycles(80);
     sched_prior = now_sched();
     read_sched(seen);
@@ -251,14 +255,14 @@ class sdr_tb_test_sched extends sdr_tb_test;
   // frames of the given classes from src to the station of dst at a share of
   // the line rate, starting at a chosen time
   function void offer_classes(int src, int dst, int count, int load_percent, int low, int high,
-                              bit [7:0] classes, longint start_ps = -1);
+                              bit [7:0] classes, longint start_ps = -1, bit preemptable = 1'b0);
     longint at = start_ps < 0 ? env.now_ps : start_ps;
     int     choices[$];
     for (int c = 0; c < 8; c++) if (classes[c]) choices.push_back(c);
     for (int i = 0; i < count; i++) begin
       int          length = pick_length(low, high);
       int          cls = choices[$urandom_range(choices.size() - 1, 0)];
-      sdr_tb_frame frame = env.make(src, env.station[dst], length, cls, 1'b1);
+      sdr_tb_frame frame = env.make(src, env.station[dst], length, cls, 1'b1, 12'd1, preemptable);
       frame.ready_ps = at;
       at += longint'(length + SDR_WIRE_OVERHEAD) * byte_ps(src) * 100 / load_percent;
       env.send(frame);
