@@ -223,6 +223,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "egress_ts": begin
+        sdr_tb_test_egress_ts t;
+        t    = new(env);
+        test = t;
+      end
       "cbs_slope": begin
         sdr_tb_test_cbs_slope t;
         t    = new(env);
