@@ -117,8 +117,10 @@ last byte before the FCS.
 Each receive context accepts one beat per cycle. tready is low only while the
 core domain is in reset, until STATUS.READY rises after it, and while the
 context's own beat FIFO is full. At every port at its line rate the FIFO is
-never full, so tready stays high in normal operation. The MAC must not rely on
-this and must hold a beat while tready is low.
+never full, so tready stays high in normal operation. Frames offered faster
+than the line rate, such as runts in back-to-back cycles, fill it while their
+counter events wait, and no event is lost. The MAC must not rely on tready
+staying high and must hold a beat while tready is low.
 
 After a core reset a receive context discards beats until a beat with sof = 1
 arrives. A frame discarded this way whose remainder ends with tlast is
@@ -493,8 +495,13 @@ were set, and RESETS counts one. A frame with an rx_mono before the last-pass
 time never does. A background scan also resets idle functions and counts
 RESETS, within 3.6 us after the timeout, measured against the monotonic time
 of its visit. A commit pauses the scan, so the bound grows by the time the
-commit holds the pipeline. A function that already takes any number is not
-reset again, so each expiry is counted once.
+commit holds the pipeline. The scan also pauses while more than eight
+recovery counter events wait in sdr_frer, which happens only when
+descriptors come faster than the line rates give on average (as in the
+catch-up after a commit hold), and the bound grows by that pause as well. A function
+that already takes any number is not reset again, so each expiry is counted
+once. The RESETS and LATENT_ERRORS that one visit finds for a function reach
+the counters together.
 
 Latent error detection runs on functions with VALID, LATENT_EN and
 LATENT_PERIOD > 0. Tests fall on millisecond boundaries of the monotonic
@@ -519,12 +526,18 @@ frer_recovery   sequence space of 8, history 1 to   vector recovery never passes
                 frame in flight each trailing by    recovery never passes its last number
                 up to 2 numbers, one replay, one    again, and every run ends
                 commit or timeout per run
-frer_pipeline   2 functions, 2 numbers, every       no state is lost between a read and
-                stage and RAM slot of the unit,     its write, each bank takes one access
-                individual recovery on function 0   a cycle, the scan never resets a
-                only                                function in use, latent counts are
-                                                    conserved, and a commit drains
+frer_pipeline   2 functions, 2 numbers,             no state is lost between a read and
+                descriptors taken in any cycle at   its write, every write is made before
+                least four apart, every stage and   the next result, the scan never
+                bank slot of the unit, a scan       resets a function in use, latent
+                visit started in any free cycle,    counts are conserved, and a commit
+                individual recovery, scan and       drains
+                commit on function 0 only
 ==============  ==================================  ======================================
+
+The pipeline model leaves out the FRER map, the generators, host reads and
+the queue of counter events, and it starts a scan visit in any free cycle
+rather than every eighth.
 
 The recovery model found that a commit switching a function from vector to
 match recovery passes again a number that vector recovery had passed out of
@@ -635,9 +648,14 @@ frame's end. While pmac_active_i is high and a preemptable frame is in flight
 and not held, an express frame is therefore dispatched only when the
 preemptable frame still fits its own class close after the delay:
 E_p + T(L_e) + T(0) <= close_p, where E_p is the end of the preemptable frame
-on the wire without preemption and T(0) covers the mCRC, preamble and
-interframe gap that a preemption adds. Otherwise the express frame waits
-until the preemptable frame has ended.
+on the wire without this preemption and T(0) covers the mCRC, preamble and
+interframe gap that a preemption adds. E_p counts the express frames
+already dispatched while it was in flight, each with its T(0). With several preemptable frames in
+flight, E_p is the end of the last of them and close_p the earliest of their
+class closes. Otherwise the express frame waits until the preemptable frame
+has ended (its last beat accepted). While it waits it stays the highest
+eligible express class, so no lower express class overtakes it and the
+preemptable dispatcher starts no frame.
 
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
