@@ -471,13 +471,14 @@ class sdr_tb_gate_model;
     if (!probe_seen) return;
     for (int p = 0; p < NMAC; p++) begin
 
-      // every observed change lands within a cycle of a programmed one
+      // every observed change lands on a programmed one or a cycle after it,
+      // never ahead of it
       foreach (sdr_tb_gate_probe_log::change_cycle[p][i]) begin
         longint   seen_cycle = sdr_tb_gate_probe_log::change_cycle[p][i];
         bit [7:0] seen = sdr_tb_gate_probe_log::change_gates[p][i];
         bit       ok = 1'b0;
         if (seen_cycle < first || seen_cycle > last || exempt(seen_cycle)) continue;
-        for (longint c = seen_cycle - 1; c <= seen_cycle + 1; c++) begin
+        for (longint c = seen_cycle - 1; c <= seen_cycle; c++) begin
           if (gates_at(p, sched_of_cycle(c)) == seen) ok = 1'b1;
         end
         if (!ok) gate_error(p, seen_cycle, seen, gates_at(p, sched_of_cycle(seen_cycle)));
