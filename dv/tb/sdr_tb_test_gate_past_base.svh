@@ -16,9 +16,11 @@ class sdr_tb_test_gate_past_base extends sdr_tb_test_sched;
     return request >= 3 * cycle ? request - 3 * cycle : request % cycle;
   endfunction
 
-  // The first commit measures how long a commit takes. Later ones place the
-  // base on the expected commit time, with a cycle of a quarter of the lead,
-  // so a boundary falls on the reference time or within a few ns of it.
+  // The first commit measures how long the bank writes and the commit take.
+  // Later ones place the base on the expected commit time, with a cycle of a
+  // quarter of the lead, so a boundary falls on the reference time or within
+  // a few ns of it. Each commit is made with the switch idle, which keeps its
+  // duration the same from trial to trial, and traffic starts after it.
   virtual task body();
     longint latency = 0;
     longint lead = TB_CFG.config_change_lead_ns;
@@ -30,9 +32,6 @@ class sdr_tb_test_gate_past_base extends sdr_tb_test_sched;
     for (int trial = 0; trial < TRIALS; trial++) begin
       longint request = now_sched();
       longint estimate = request + latency + longint'($urandom_range(8, 0)) - 4;
-      for (int p = 0; p < TB_NPORTS; p++) begin
-        offer_classes(p, peer(p), TB_CFG.port_10g[p] ? 40 : 6, 50, 60, 1518, 8'hFF);
-      end
       for (int p = 0; p < TB_NMAC; p++) begin
         sdr_tb_gate_list list = new();
         longint          cycle = lead / 4;
@@ -47,6 +46,9 @@ class sdr_tb_test_gate_past_base extends sdr_tb_test_sched;
       end
       commit_gates();
       latency = env.gm.spans[0][$].commit_sched - request;
+      for (int p = 0; p < TB_NPORTS; p++) begin
+        offer_classes(p, peer(p), TB_CFG.port_10g[p] ? 40 : 6, 50, 60, 1518, 8'hFF);
+      end
       for (int p = 0; p < TB_NMAC; p++) begin
         longint reference = env.gm.spans[p][$].commit_sched + lead;
         longint change = env.gm.change_time(p);
