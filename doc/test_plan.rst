@@ -193,15 +193,21 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        the MAC ports, with their counters
    * - gate_pending, gate_past_base, gate_change_lead, gate_cycle_ext,
        gate_step
-     - a commit with a base 1 s ahead (SLVERR, cancel), a past base on the
-       commit, a frame in flight across a change, the cycle-time extension
-       and time steps, against the gate model and the gate_o probe
+     - a commit with a base 1 s ahead (SLVERR on every word of the latched
+       bank, holding register kept, cancel), a past base on the commit, a
+       frame in flight across a change, the cycle-time extension and time
+       steps (one back to before the base), against the gate model and the
+       gate_o probe
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
        traffic, with no byte past a close
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold
+   * - egress_ts
+     - egress timestamps of CPU frames on both sides of every MAC port while
+       the servo steps and steers the time base, their FIFO order, cookies,
+       overflow and interrupts
 
 3 Cases without a test yet
 ==========================
