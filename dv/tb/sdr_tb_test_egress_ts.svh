@@ -21,6 +21,7 @@ class sdr_tb_test_egress_ts extends sdr_tb_test_sched;
   sdr_tb_stream_servo servo;
   int                 tx_latency  [TB_NMAC];
   bit                 popping;
+  bit                 sweeping;
   bit                 pop_stop;
   bit          [15:0] next_cookie;
 
@@ -129,7 +130,11 @@ class sdr_tb_test_egress_ts extends sdr_tb_test_sched;
 
   task pop_loop();
     while (!pop_stop) begin
-      if (popping) for (int p = 0; p < TB_NMAC; p++) pop_port(p, FIFO_DEPTH);
+      if (popping) begin
+        sweeping = 1'b1;
+        for (int p = 0; p < TB_NMAC; p++) pop_port(p, FIFO_DEPTH);
+        sweeping = 1'b0;
+      end
       env.wait_cycles(32);
     end
   endtask
@@ -257,8 +262,10 @@ class sdr_tb_test_egress_ts extends sdr_tb_test_sched;
     end
     env.wait_drain();
     env.wait_cycles(400);
+
+    // TS_NS and TS_SEC hold the last pop of a port, so pops never interleave
     popping = 1'b0;
-    env.wait_cycles(400);
+    while (sweeping) env.wait_cycles(1);
     for (int p = 0; p < TB_NMAC; p++) pop_port(p, FIFO_DEPTH);
     expect_bits(TB_REG_IRQ_STATUS, IRQ_TS_READY | IRQ_TS_OVERFLOW, IRQ_TS_READY, "IRQ_STATUS");
     for (int p = 0; p < TB_NMAC; p++) begin
