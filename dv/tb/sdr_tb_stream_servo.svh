@@ -50,7 +50,7 @@ class sdr_tb_stream_servo;
   // Steps go backward only while the time stays well above zero, since a
   // negative PTP time is outside the model.
   task run();
-    step(5_000_000_000);
+    step(64'd5_000_000_000);
     while (!stop) begin
       env.wait_cycles($urandom_range(8_000, 2_000));
       if (stop) break;
