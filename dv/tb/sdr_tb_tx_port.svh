@@ -267,6 +267,19 @@ class sdr_tb_tx_port;
     pre_frame = sb.lookup(bytes[PRE]);
     if (pre_frame == null) return;
     sb.model.edit(pre_frame, port, expected);
+
+    // tag edits of the first outcome for this port that the bytes so far match
+    foreach (pre_frame.outcomes[i]) begin
+      byte unsigned edited[$];
+      bit           same = 1'b1;
+      if (!pre_frame.outcomes[i].deliver[port]) continue;
+      sb.model.edit(pre_frame, port, edited, pre_frame.outcomes[i]);
+      foreach (bytes[PRE][k]) if (k >= edited.size() || bytes[PRE][k] != edited[k]) same = 1'b0;
+      if (same) begin
+        expected = edited;
+        break;
+      end
+    end
     expected_len = expected.size();
   endfunction
 
