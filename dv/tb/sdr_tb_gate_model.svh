@@ -50,6 +50,11 @@ class sdr_tb_gate_model;
   longint                   exempt_from       [$];
   longint                   exempt_to         [$];
 
+  // increments set by a servo: from rate_cycle on, 32.32 ns per cycle
+  longint                   rate_cycle        [$];
+  longint                   rate_incr         [$];
+  longint                   rate_base_fp      [$];
+
   // lists in operation and the admin banks
   sdr_tb_gate_span          spans             [NMAC] [$];
   sdr_tb_gate_list          admin             [NMAC];
@@ -94,6 +99,9 @@ class sdr_tb_gate_model;
     step_ns.delete();
     exempt_from.delete();
     exempt_to.delete();
+    rate_cycle.delete();
+    rate_incr.delete();
+    rate_base_fp.delete();
     for (int p = 0; p < NMAC; p++) begin
       sdr_tb_gate_list idle = new();
       sdr_tb_gate_span first = new(idle, 0);
@@ -116,7 +124,27 @@ class sdr_tb_gate_model;
     return offset;
   endfunction
 
+  // the segment of the rate changes that holds a cycle, or -1
+  function int rate_segment(longint cycle);
+    for (int i = rate_cycle.size() - 1; i >= 0; i--) if (cycle >= rate_cycle[i]) return i;
+    return -1;
+  endfunction
+
+  // time since the zero cycle without steps, in 32.32 ns
+  function longint free_fp(longint cycle);
+    int i = rate_segment(cycle);
+    if (i < 0) return (cycle - zero_cycle) * INCR_FP;
+    return rate_base_fp[i] + (cycle - rate_cycle[i]) * rate_incr[i];
+  endfunction
+
+  function void rate_change(longint cycle, longint incr_fp);
+    rate_base_fp.push_back(free_fp(cycle));
+    rate_cycle.push_back(cycle);
+    rate_incr.push_back(incr_fp);
+  endfunction
+
   function longint sched_of_cycle(longint cycle);
+    if (rate_cycle.size() > 0) return (free_fp(cycle) >>> 32) + offset_at(cycle);
     return ((cycle - zero_cycle) * INCR_FP >>> 32) + offset_at(cycle);
   endfunction
 
@@ -124,12 +152,23 @@ class sdr_tb_gate_model;
   function real sched_of_ps(longint ps);
     real cycles = real'(ps) / TB_MONO_PS;
     longint cycle = longint'($floor(cycles));
+    int segment = rate_segment(cycle);
+    if (segment >= 0) begin
+      return (real'(free_fp(cycle)) + (cycles - real'(cycle)) * real'(rate_incr[segment])) /
+          4294967296.0 + real'(offset_at(cycle));
+    end
     return (cycles - real'(zero_cycle)) * real'(INCR_FP) / 4294967296.0 + real'(offset_at(cycle));
   endfunction
 
   function longint cycle_of_sched(longint t, longint hint);
     longint cycle = hint;
-    repeat (3) cycle = zero_cycle + ((t - offset_at(cycle)) <<< 32) / INCR_FP;
+    repeat (3) begin
+      int segment = rate_segment(cycle);
+      if (segment < 0) cycle = zero_cycle + ((t - offset_at(cycle)) <<< 32) / INCR_FP;
+      else
+        cycle = rate_cycle[segment] +
+            (((t - offset_at(cycle)) <<< 32) - rate_base_fp[segment]) / rate_incr[segment];
+    end
     while (sched_of_cycle(cycle) >= t && cycle > zero_cycle) cycle--;
     while (sched_of_cycle(cycle) < t) cycle++;
     return cycle;
