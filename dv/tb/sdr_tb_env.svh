@@ -463,7 +463,8 @@ class sdr_tb_env;
       foreach (ids[i]) begin
         read_counter(p, ids[i], value);
         seen[p][ids[i]] = value;
-        if (value != model.cnt[p][ids[i]]) begin
+        if (value < model.cnt[p][ids[i]] ||
+            value > model.cnt[p][ids[i]] + model.cnt_either[p][ids[i]]) begin
           report.error($sformatf(
                        "counter %s of port %0d reads %0d, expected %0d",
                        counter_name(

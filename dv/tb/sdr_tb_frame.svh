@@ -41,6 +41,7 @@ class sdr_tb_frame;
   sdr_tb_outcome                          outcomes     [$];
   bit                 [SDR_MAX_PORTS-1:0] delivered;
   bit                 [SDR_MAX_PORTS-1:0] stored;
+  bit                 [             31:0] fits         = '1;
 
   function new();
     id = next_id++;

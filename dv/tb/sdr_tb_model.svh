@@ -60,6 +60,8 @@ class sdr_tb_model;
   int                    queued_class    [     NP] [ 8];
 
   longint                cnt             [     NP] [32];
+  // drops of frames whose reason the ports cannot tell, one per candidate
+  longint                cnt_either      [     NP] [32];
 
   function new(sdr_tb_report report);
     this.report = report;
@@ -97,6 +99,7 @@ class sdr_tb_model;
         queued_class[p][c] = 0;
       end
       for (int i = 0; i < 32; i++) cnt[p][i] = 0;
+      for (int i = 0; i < 32; i++) cnt_either[p][i] = 0;
     end
     foreach (fdb[i]) fdb[i] = '0;
     staged_index.delete();

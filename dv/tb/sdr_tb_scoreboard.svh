@@ -28,6 +28,8 @@ class sdr_tb_scoreboard;
   bit           time_known;
   longint       time_zero_cycle;
   sdr_tb_stream_clock clock;
+  sdr_tb_reconf_hook  hook;
+  longint             mixed_copies;
 
   function new(sdr_tb_report report, sdr_tb_model model);
     this.report = report;
@@ -56,6 +58,7 @@ class sdr_tb_scoreboard;
     rx_frames++;
     rx_wire[frame.src_port] += frame.len() + SDR_WIRE_OVERHEAD;
     void'(model.receive(frame));
+    if (hook != null) hook.classify(frame);
     update(frame);
     while (recent.size() > 0 && recent[0].last_cycle < cycle - RECENT_CYCLES) begin
       void'(recent.pop_front());
@@ -68,6 +71,7 @@ class sdr_tb_scoreboard;
     foreach (recent[i]) begin
       if (recent[i].last_cycle >= cycle - RECENT_CYCLES) begin
         model.widen(recent[i]);
+        if (hook != null) hook.classify(recent[i]);
         update(recent[i]);
       end
     end
@@ -113,6 +117,7 @@ class sdr_tb_scoreboard;
     byte unsigned wanted      [$];
     bit           allowed;
     bit           reason_ok;
+    bit    [31:0] fits;
     int           key_class;
     int           key_context;
     longint       latency;
@@ -167,10 +172,12 @@ class sdr_tb_scoreboard;
 
     // contents after the tag edits of any outcome allowed here
     allowed = 1'b0;
+    fits    = '0;
     foreach (frame.outcomes[i]) begin
       if (!frame.outcomes[i].deliver[port]) continue;
       model.edit(frame, port, wanted, frame.outcomes[i]);
       if (wanted == bytes) allowed = 1'b1;
+      if (wanted == bytes && i < 32) fits[i] = 1'b1;
     end
     if (!allowed) begin
       report.fail($sformatf(
@@ -182,6 +189,14 @@ class sdr_tb_scoreboard;
                   ));
       return;
     end
+
+    // every copy of one frame from one outcome, never a mix of two
+    if ((frame.fits & fits) == '0) begin
+      mixed_copies++;
+      report.error($sformatf("%s left port %0d with edits of another outcome than its earlier copies",
+                             frame.describe(), port));
+    end
+    frame.fits &= fits;
 
     // egress side and CPU metadata
     if (port == TB_CPU) begin
@@ -292,12 +307,30 @@ class sdr_tb_scoreboard;
     return "none";
   endfunction
 
+  // A frame that no port received, with outcomes that drop it for different
+  // reasons, may count under any of them.
+  function bit drop_unknown(sdr_tb_frame frame);
+    sdr_drop_e reasons[$];
+    if (frame.delivered != '0) return 1'b0;
+    foreach (frame.outcomes[i]) begin
+      bit known;
+      known = 1'b0;
+      if (frame.outcomes[i].deliver != '0 || frame.outcomes[i].drop == SDR_DROP_NONE) continue;
+      foreach (reasons[k]) known |= reasons[k] == frame.outcomes[i].drop;
+      if (!known) reasons.push_back(frame.outcomes[i].drop);
+    end
+    if (reasons.size() < 2) return 1'b0;
+    foreach (reasons[i]) model.cnt_either[frame.src_port][TB_CNT_DROP+int'(reasons[i])]++;
+    return 1'b1;
+  endfunction
+
   // settle the outcome-dependent counters of every frame
   function void final_check();
     foreach (frames[id]) begin
       sdr_tb_frame frame = frames[id];
       bit          found = 1'b0;
       if (frame.lost || frame.ingress_drop != SDR_DROP_NONE) continue;
+      if (drop_unknown(frame)) continue;
       foreach (frame.outcomes[i]) begin
         if (!found && frame.outcomes[i].deliver == frame.delivered) begin
           model.settle(frame, frame.outcomes[i]);
