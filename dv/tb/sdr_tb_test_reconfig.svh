@@ -2,26 +2,37 @@
 // sdr_tb_test_reconfig.svh : random commits under full traffic
 // =============================================================================
 
-class sdr_tb_test_reconfig extends sdr_tb_test;
+class sdr_tb_test_reconfig extends sdr_tb_test_sched;
 
   localparam int NUM_KEYS = 12;
   localparam longint HORIZON_NS = 20_000;
   localparam int FEED_CYCLES = 2_000;
+  localparam int STREAM_REALIGN_LIMIT = 40_000;
+  localparam bit [19:0] REG_TIME_INCR_FRAC = 20'h0_0050;
+  localparam bit [19:0] REG_TIME_INCR_NS = 20'h0_0054;
+  localparam int MAX_PPM = 200;
+  localparam longint MAX_STEP_NS = 50_000;
 
-  sdr_tb_stream_servo                     servo;
-  bit                                     stop;
-  int                                     commits;
-  longint                                 next_ps    [TB_NPORTS];
+  sdr_tb_stream_servo                       servo;
+  sdr_tb_reconf_streams                     streams;
+  bit                                       stop;
+  int                                       commits;
+  longint                                   next_ps          [TB_NPORTS];
 
   // keys rewritten by the commits, each at a fixed FDB index
-  bit                 [             47:0] key_mac    [ NUM_KEYS];
-  int                                     key_index  [ NUM_KEYS];
-  bit                 [SDR_MAX_PORTS-1:0] key_mask   [ NUM_KEYS];
-  bit                                     key_valid  [ NUM_KEYS];
-  int                                     fdb_writes;
-  int                                     map_writes;
-  int                                     sid_writes;
-  bit                                     trace;
+  bit                   [             47:0] key_mac          [ NUM_KEYS];
+  int                                       key_index        [ NUM_KEYS];
+  bit                   [SDR_MAX_PORTS-1:0] key_mask         [ NUM_KEYS];
+  bit                                       key_valid        [ NUM_KEYS];
+  int                                       fdb_writes;
+  int                                       map_writes;
+  int                                       sid_writes;
+  int                                       port_gate_writes;
+  int                                       past_bases;
+  int                                       future_bases;
+  int                                       near_bases;
+  bit                                       port_gates;
+  bit                                       trace;
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -33,9 +44,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
 
   // Bulk traffic is a same-speed permutation below line rate. Frames to the
   // rewritten keys come from fast ports at a rate that still fits when a
-  // deleted key floods to every 1 GbE port.
+  // deleted key floods to every 1 GbE port. Fast ports leave room for the
+  // reconfigured streams, which go to fast ports only.
   function int bulk_load(int port);
-    return TB_CFG.port_10g[port] ? 85 : 80;
+    return TB_CFG.port_10g[port] ? 65 : 80;
   endfunction
 
   function int key_permille(int port);
@@ -51,14 +63,13 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
         int          length;
         int          pcp = $urandom_range(7, 0);
         int          share = bulk_load(p) * 10 + key_permille(p);
-        if ($urandom_range(share - 1, 0) < key_permille(p)) begin
+        frame = streams.next_frame(p, next_ps[p]);
+        if (frame != null) begin
+          length = frame.len();
+        end else if ($urandom_range(share - 1, 0) < key_permille(p)) begin
           length = pick_length(60, 256);
           frame = env.make(p, key_mac[$urandom_range(NUM_KEYS-1, 0)], length, pcp, 1'b1, 12'd1,
                            pcp < 4);
-          if (trace) begin
-            $display("TRACE frame %0d from %0d to %012h ready at cycle %0d", frame.id, p,
-                     frame.da(), next_ps[p] / TB_PERIOD_PS);
-          end
         end else begin
           length = pick_length(60, 1518);
           frame  = env.make(p, env.station[peer(p)], length, pcp, 1'b1, 12'd1, pcp < 4);
@@ -78,7 +89,63 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   endtask
 
   // ===========================================================================
-  // Configuration kinds
+  // Time base
+  // ===========================================================================
+
+  // The servo steers and steps the time base as sdr_tb_stream_servo does,
+  // and the gate model and the stream gate windows follow every change.
+  task adjust(int ppm);
+    real        incr;
+    bit  [39:0] fixed;
+    incr  = TB_INCR_NS * (1.0 + real'(ppm) * 1.0e-6);
+    fixed = 40'(longint'(incr * 4294967296.0));
+    servo.adjust(ppm);
+    env.gm.rate_change(env.cycle, longint'(fixed));
+  endtask
+
+  task step(longint amount_ns);
+    longint        seconds = amount_ns / 1_000_000_000;
+    longint        issue;
+    bit     [31:0] status;
+    int            waited;
+    env.write_reg(sdr_tb_stream_servo::REG_ADJ_NS, 32'(amount_ns % 1_000_000_000));
+    env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_LO, seconds[31:0]);
+    env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_HI, 32'(seconds[47:32]));
+    issue = env.cycle;
+    streams.step_written(issue);
+    env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
+    servo.clock.step(env.cycle, amount_ns);
+    servo.steps++;
+    env.gm.time_step(issue, amount_ns);
+    env.wait_cycles(int'(streams.STEP_LAND_CYCLES) + 16);
+    for (waited = 0; waited < STREAM_REALIGN_LIMIT; waited += 64) begin
+      env.read_reg(TB_REG_STATUS, status);
+      if (!status[3]) break;
+      env.wait_cycles(64);
+    end
+    if (waited >= STREAM_REALIGN_LIMIT) begin
+      env.report.error("STATUS.STREAM_REALIGN still set 32,768 cycles after a step");
+    end
+    streams.realign_done(env.cycle);
+  endtask
+
+  task steer();
+    step(64'd5_000_000_000);
+    while (!stop) begin
+      env.wait_cycles($urandom_range(8_000, 2_000));
+      if (stop) break;
+      if ($urandom_range(2, 0) != 0) begin
+        adjust($urandom_range(2 * MAX_PPM, 0) - MAX_PPM);
+      end else begin
+        longint delta = longint'($urandom_range(MAX_STEP_NS, 1));
+        if ($urandom_range(1, 0)) delta = -delta;
+        step(delta);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Forwarding keys, class maps and identification entries
   // ===========================================================================
 
   function sdr_fdb_entry_t key_entry(int k);
@@ -94,7 +161,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
     ;
   endfunction
 
-  function void pick_keys();
+  function void pick_keys(ref int used[$]);
     for (int k = 0; k < NUM_KEYS; k++) begin
       bit taken;
       do begin
@@ -102,8 +169,9 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
                                     {8'h02, 8'hC0, 32'($urandom)};
         key_index[k] = env.model.free_way(key_mac[k], 12'd1);
         taken = key_index[k] < 0;
-        for (int j = 0; j < k; j++) taken |= key_index[j] == key_index[k];
+        foreach (used[j]) taken |= used[j] == key_index[k];
       end while (taken);
+      used.push_back(key_index[k]);
       key_valid[k] = 1'b0;
       key_mask[k]  = '0;
     end
@@ -116,10 +184,6 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       key_valid[k] = $urandom_range(4, 0) != 0;
       key_mask[k]  = SDR_MAX_PORTS'($urandom) & TB_ALL_PORTS;
       env.fdb_stage(key_index[k], key_entry(k));
-      if (trace) begin
-        $display("TRACE cycle %0d stage key %012h valid %0b mask %03h", env.cycle, key_mac[k],
-                 key_valid[k], key_mask[k]);
-      end
       fdb_writes++;
     end
   endtask
@@ -133,9 +197,9 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   endtask
 
   // Entries keyed on the DA of the CPU station, the SA of a port station or
-  // a rewritten key, in their set or in the CAM. The CPU port shows the
-  // handle of each frame it receives.
-  task stage_streams();
+  // a rewritten key, in their set or in the CAM, with handles below those of
+  // the reconfigured streams. The CPU port shows the handle of each frame.
+  task stage_identification();
     int count = $urandom_range(3, 1);
     for (int i = 0; i < count; i++) begin
       bit [47:0] mac;
@@ -160,8 +224,70 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
       if ($urandom_range(3, 0) == 0) index = sdr_tb_stream_host::CAM_BASE + $urandom_range(31, 0);
       else index = sdr_tb_stream_host::set_index(mac, 12'd1, source, $urandom_range(3, 0));
       sdr_tb_stream_host::sid_stage(env, index, $urandom_range(3, 0) != 0, mac, 12'd1, source,
-                                    $urandom_range(511, 0));
+                                    $urandom_range(sdr_tb_reconf_streams::HANDLE_BASE - 1, 0));
       sid_writes++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Port gate lists
+  // ===========================================================================
+
+  // Random entries close some classes for at most a fifth of the cycle, and
+  // the list ends with every gate open for the longest frame and more, so
+  // every queue drains. The base lies in the past, on the reference time of
+  // the commit or ahead of it.
+  function sdr_tb_gate_list port_list(int port, longint now_ns);
+    sdr_tb_gate_list list = new();
+    longint          scale = byte_ps(port) / 800;
+    longint          open_ns = guard_ns(port) * 4;
+    longint          closed = 0;
+    int              entries = $urandom_range(2, 1);
+    list.enable = 1'b1;
+    for (int i = 0; i < entries; i++) begin
+      longint interval = longint'($urandom_range(600, 100)) * scale;
+      list.add(8'($urandom) | 8'h0F, interval);
+      closed += interval;
+    end
+    list.add(8'hFF, open_ns + closed * 4);
+    list.cycle_time = closed * 5 + open_ns;
+    list.cycle_ext  = longint'($urandom_range(3, 0)) * list.cycle_time / 4;
+    case ($urandom_range(
+        2, 0
+    ))
+      0: begin
+        longint back = longint'($urandom_range(30, 1)) * list.cycle_time;
+        list.set_base(now_ns > back ? now_ns - back : now_ns % list.cycle_time);
+        past_bases++;
+      end
+      1: begin
+        list.set_base(now_ns + longint'(TB_CFG.config_change_lead_ns));
+        near_bases++;
+      end
+      default: begin
+        list.set_base(now_ns + longint'(TB_CFG.config_change_lead_ns) + longint'($urandom_range(
+                      100_000, 0)));
+        future_bases++;
+      end
+    endcase
+    return list;
+  endfunction
+
+  task stage_port_gates();
+    for (int p = 0; p < TB_NMAC; p++) begin
+      if (env.gm.pending[p] || $urandom_range(3, 0) != 0) continue;
+      write_bank(p, port_list(p, now_sched()));
+      port_gate_writes++;
+    end
+  endtask
+
+  // a takeover confirmed by PENDING frees the bank for the next commit
+  task poll_port_gates();
+    for (int p = 0; p < TB_NMAC; p++) begin
+      bit [31:0] status;
+      if (!env.gm.pending[p] || now_sched() < env.gm.change_time(p)) continue;
+      env.read_reg(gate_reg(p, GATE_STATUS), status);
+      if (!status[STATUS_PENDING]) env.gm.settle(p, now_sched());
     end
   endtask
 
@@ -169,17 +295,44 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
   // Host
   // ===========================================================================
 
+  task commit_all();
+    bit     [31:0] low;
+    bit     [31:0] high;
+    bit            latched     [TB_NMAC];
+    bit            any = 1'b0;
+    longint        commit_time;
+    for (int p = 0; p < TB_NMAC; p++) begin
+      latched[p] = env.gm.written[p];
+      any |= latched[p];
+    end
+    streams.commit_request();
+    env.gm.commit_request();
+    env.commit_request();
+    env.commit_wait();
+    streams.commit_done();
+    if (any) begin
+      env.read_reg(REG_COMMIT_TIME_LO, low);
+      env.read_reg(REG_COMMIT_TIME_HI, high);
+      commit_time = longint'({high, low});
+      for (int p = 0; p < TB_NMAC; p++) if (latched[p]) void'(env.gm.commit_done(p, commit_time));
+    end
+    commits++;
+  endtask
+
   task host_commits(int total);
     bit [31:0] version;
     for (int i = 0; i < total; i++) begin
       env.wait_cycles($urandom_range(2_500, 200));
+      streams.poll_gates();
+      if (port_gates) poll_port_gates();
       if ($urandom_range(7, 0) != 0) stage_keys();
       if ($urandom_range(2, 0) == 0) stage_maps();
-      if ($urandom_range(1, 0) == 0) stage_streams();
+      if ($urandom_range(1, 0) == 0) stage_identification();
+      streams.stage_random(now_sched());
+      if (port_gates) stage_port_gates();
       if (trace) $display("TRACE cycle %0d commit %0d requested", env.cycle, i);
-      env.commit();
+      commit_all();
       if (trace) $display("TRACE cycle %0d commit %0d seen done", env.cycle, i);
-      commits++;
       if (i % 10 == 9) begin
         env.read_reg(TB_REG_CONFIG_VERSION, version);
         if (version != 32'(commits))
@@ -191,32 +344,58 @@ class sdr_tb_test_reconfig extends sdr_tb_test;
 
   virtual task body();
     int total;
+    int used       [$];
+    int numbers;
+    int duplicates;
     if (!$value$plusargs("commits=%d", total)) total = 50;
-    trace = $test$plusargs("trace");
-    env.watchdog = longint'(total) * 12_000 + 400_000;
+    trace        = $test$plusargs("trace");
+    port_gates   = !$test$plusargs("no_port_gates");
+    env.watchdog = longint'(total) * 14_000 + 600_000;
     env.learn_stations();
-    pick_keys();
+    pick_keys(used);
+    streams = new(env);
+    streams.plan(used);
+    env.sb.hook = streams;
     for (int p = 0; p < TB_NMAC; p++) begin
       env.tx[p].pmac              = 1'b1;
       env.rx[p].split_preemptable = 1'b1;
     end
     servo = new(env);
 
+    // first configuration of the streams, then traffic and the servo
+    streams.setup();
+    commit_all();
+    if (port_gates) start_gate_checks();
     fork
       feeder();
-      servo.run();
+      steer();
     join_none
     host_commits(total);
-    stop       = 1'b1;
-    servo.stop = 1'b1;
+    stop = 1'b1;
     env.wait_drain();
+    if (port_gates) finish_gate_checks();
+    streams.check_listeners(env.report, numbers, duplicates);
 
     env.report.figure("reconfig_commits", real'(commits));
     env.report.figure("reconfig_frames_checked", real'(env.sb.rx_frames));
     env.report.figure("reconfig_copies_checked", real'(env.sb.tx_copies));
+    env.report.figure("reconfig_frames_with_two_sets", real'(streams.frames_in_flight));
+    env.report.figure("reconfig_mixed_copies", real'(env.sb.mixed_copies));
     env.report.figure("reconfig_fdb_writes", real'(fdb_writes));
     env.report.figure("reconfig_class_map_writes", real'(map_writes));
-    env.report.figure("reconfig_stream_id_writes", real'(sid_writes));
+    env.report.figure("reconfig_stream_id_writes", real'(sid_writes + streams.sid_writes));
+    env.report.figure("reconfig_filter_writes", real'(streams.filter_writes));
+    env.report.figure("reconfig_meter_writes", real'(streams.meter_writes));
+    env.report.figure("reconfig_stream_gate_writes", real'(streams.gate_writes));
+    env.report.figure("reconfig_frer_map_writes", real'(streams.map_writes));
+    env.report.figure("reconfig_recovery_writes", real'(streams.recovery_writes));
+    env.report.figure("reconfig_generator_writes", real'(streams.generator_writes));
+    env.report.figure("reconfig_port_gate_writes", real'(port_gate_writes));
+    env.report.figure("reconfig_port_gate_past_bases", real'(past_bases));
+    env.report.figure("reconfig_port_gate_near_bases", real'(near_bases));
+    env.report.figure("reconfig_port_gate_future_bases", real'(future_bases));
+    env.report.figure("reconfig_listener_numbers", real'(numbers));
+    env.report.figure("reconfig_listener_duplicates", real'(duplicates));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
     env.report.figure("reconfig_servo_steps", real'(servo.steps));
   endtask

@@ -1,0 +1,766 @@
+// =============================================================================
+// sdr_tb_reconf_streams.svh : streams whose tables every commit rewrites
+// =============================================================================
+
+// Three kinds of stream run beside the bulk traffic. Filtered streams have
+// their filter, meters, stream gates, identification entry, split and pop
+// rewritten while their frames are in flight. Listener streams reach the
+// switch on two paths and their recovery functions and pop flags are
+// rewritten in flight. Talker streams are numbered by a generator whose
+// NEXT_SEQ is rewritten only while none of their frames is near the commit.
+//
+// Every rewrite in flight gives a verdict that needs no state of the old or
+// new set: a meter is open, all red or wide enough for any line rate, and a
+// stream gate list holds one state over its whole cycle. So the old and the
+// new set each give the frame exact outcomes, and the recovery result comes
+// from the model once, since no change in flight moves recovery state.
+class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
+
+  localparam int KIND_FILTERED = 0;
+  localparam int KIND_LISTENER = 1;
+  localparam int KIND_TALKER = 2;
+
+  localparam int METER_OPEN = 0;
+  localparam int METER_RED = 1;
+  localparam int METER_WIDE = 2;
+
+  localparam bit [19:0] REG_FILTER = 20'h4_8000;
+  localparam bit [19:0] REG_METER = 20'h4_C000;
+  localparam bit [19:0] REG_FRER_MAP = 20'h5_0000;
+  localparam bit [19:0] REG_SEQGEN = 20'h5_2000;
+  localparam bit [19:0] REG_RECOVERY = 20'h5_4000;
+  localparam bit [19:0] REG_GATE = 20'h6_0000;
+  localparam bit [19:0] REG_GATE_LIST = 20'hC_0000;
+
+  localparam int HANDLE_BASE = 256;
+  localparam int GATE_BASE = 128;
+  localparam int METER_BASE = 256;
+  localparam int RCVY_BASE = 200;
+  localparam int GEN_BASE = 200;
+  localparam int GATE_STATUS = 'h40;
+
+  // descriptor age at the gate, and the window in which a step lands
+  localparam longint GATE_AGE_CYCLES = 4_096;
+  localparam longint STEP_LAND_CYCLES = 64;
+
+  // spacing of stream frames on their own source, in cycles
+  localparam longint FILTERED_GAP = 2_500;
+  localparam longint LISTENER_GAP = 1_500;
+  localparam longint LISTENER_DELAY = 2_500;
+  localparam longint TALKER_GAP = 6_000;
+  localparam longint TALKER_QUIET = 5_000;
+
+  typedef struct {
+    bit valid;
+    int max_sdu;
+    bit gate_en;
+    int gate;
+    bit meter_en;
+    int meter;
+  } filter_t;
+
+  sdr_tb_env                         env;
+
+  // ===========================================================================
+  // Streams
+  // ===========================================================================
+
+  int                                kind               [$];
+  bit            [             47:0] da                 [$];
+  int                                source             [$];
+  int                                second             [$];
+  int                                fdb_index          [$];
+  int                                sid_index          [$];
+  int                                handle             [$]          [2];
+  int                                gate               [$]          [2];
+  int                                meter              [$]          [2];
+  int                                function_index     [$];
+  int                                generator          [$];
+  int                                stream_of_da[bit        [47:0]];
+  bit            [SDR_MAX_PORTS-1:0] fast_ports;
+
+  // stream traffic state
+  longint                            last_ps            [$];
+  int                                next_number        [$];
+  int                                copy_number        [$]          [$];
+  longint                            copy_due_ps        [$]          [$];
+  sdr_tb_frame                       talker_frames      [$]          [$];
+  sdr_tb_frame                       listener_seen[int]              [$];
+
+  // ===========================================================================
+  // Tables in operation and staged
+  // ===========================================================================
+
+  filter_t                           filter_now[int];
+  int                                meter_now[int];
+  int                                staged_filter      [$];
+  filter_t                           staged_fcfg        [$];
+  int                                staged_meter       [$];
+  int                                staged_mkind       [$];
+  int                                owned_filter       [$];
+  filter_t                           owned_fcfg         [$];
+  int                                owned_meter        [$];
+  int                                owned_mkind        [$];
+  bit                                open;
+  longint                            open_cycle;
+
+  // stream gates: state now, and the state a latched bank brings
+  bit                                gate_open[int];
+  bit                                gate_written[int];
+  bit                                gate_next[int];
+  bit                                gate_pending[int];
+  longint                            gate_from[int];
+
+  // time steps after which a gate record may be stale; -1 while realigning
+  longint                            realign_from       [$];
+  longint                            realign_to         [$];
+
+  // outcome of a frame under the old set, as the model gave it first
+  sdr_tb_outcome                     base[int unsigned];
+
+  // figures
+  int                                filter_writes;
+  int                                meter_writes;
+  int                                gate_writes;
+  int                                map_writes;
+  int                                recovery_writes;
+  int                                generator_writes;
+  int                                sid_writes;
+  longint                            frames_in_flight;
+  longint                            frames_split;
+
+  function new(sdr_tb_env env);
+    this.env = env;
+    for (int p = 0; p < TB_NPORTS; p++) if (TB_CFG.port_10g[p]) fast_ports[p] = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Set up
+  // ===========================================================================
+
+  function int fast(int k);
+    int list[$];
+    for (int p = 0; p < TB_NPORTS; p++) if (fast_ports[p] && p != TB_CPU) list.push_back(p);
+    return list[k%list.size()];
+  endfunction
+
+  function bit [SDR_MAX_PORTS-1:0] random_fast_mask();
+    bit [SDR_MAX_PORTS-1:0] mask;
+    do mask = SDR_MAX_PORTS'($urandom) & fast_ports; while (mask == '0);
+    return mask;
+  endfunction
+
+  // a unicast DA with a free FDB way that no other stream or key holds
+  function bit [47:0] new_da(ref int used[$], output int index);
+    bit [47:0] mac;
+    bit        taken;
+    do begin
+      mac   = {8'h02, 8'hD0, 32'($urandom)};
+      index = env.model.free_way(mac, 12'd1);
+      taken = index < 0 || stream_of_da.exists(mac);
+      foreach (used[i]) taken |= used[i] == index;
+    end while (taken);
+    used.push_back(index);
+    return mac;
+  endfunction
+
+  function int add(int stream_kind, int src, int path, ref int used[$]);
+    int k = kind.size();
+    int index;
+    kind.push_back(stream_kind);
+    da.push_back(new_da(used, index));
+    fdb_index.push_back(index);
+    sid_index.push_back(sdr_tb_stream_host::set_index(da[k], 12'd1, 1'b0, $urandom_range(3, 0)));
+    source.push_back(src);
+    second.push_back(path);
+    handle.push_back('{HANDLE_BASE + 2 * k, HANDLE_BASE + 2 * k + 1});
+    gate.push_back('{GATE_BASE + 2 * k, GATE_BASE + 2 * k + 1});
+    meter.push_back('{METER_BASE + 2 * k, METER_BASE + 2 * k + 1});
+    function_index.push_back(RCVY_BASE + k);
+    generator.push_back(GEN_BASE + k);
+    stream_of_da[da[k]] = k;
+    last_ps.push_back(0);
+    next_number.push_back(65_400 + $urandom_range(100, 0));
+    copy_number.push_back('{});
+    copy_due_ps.push_back('{});
+    talker_frames.push_back('{});
+    return k;
+  endfunction
+
+  // Stream sources and paths come from the fast ports, whose load leaves
+  // room for the streams at every destination. Talkers start on a slow
+  // port where the build has one.
+  function void plan(ref int used[$]);
+    int slow = -1;
+    for (int p = 0; p < TB_NMAC; p++) if (!TB_CFG.port_10g[p] && slow < 0) slow = p;
+    for (int i = 0; i < 4; i++) begin
+      int src = i % 2 == 0 || slow < 0 ? fast(i) : (slow + i) % TB_NMAC;
+      if (!TB_CFG.port_10g[src] && src >= TB_NMAC) src = fast(i);
+      void'(add(KIND_FILTERED, src, -1, used));
+    end
+    for (int i = 0; i < 2; i++) void'(add(KIND_LISTENER, fast(0), fast(1), used));
+    void'(add(KIND_TALKER, slow >= 0 ? slow : fast(2), -1, used));
+  endfunction
+
+  // ===========================================================================
+  // Host writes
+  // ===========================================================================
+
+  task write_entry(bit [19:0] table_base, int index, bit [127:0] data);
+    env.write_reg(table_base + 20'(index) * 20'h10 + 20'h4, data[63:32]);
+    env.write_reg(table_base + 20'(index) * 20'h10 + 20'h8, data[95:64]);
+    env.write_reg(table_base + 20'(index) * 20'h10 + 20'hC, data[127:96]);
+    env.write_reg(table_base + 20'(index) * 20'h10, data[31:0]);
+  endtask
+
+  task stage_filter(int index, filter_t cfg);
+    bit [127:0] data = '0;
+    data[11:0]  = 12'(cfg.max_sdu);
+    data[16]    = cfg.gate_en;
+    data[31:24] = 8'(cfg.gate);
+    data[40:32] = 9'(cfg.meter);
+    data[44]    = cfg.meter_en;
+    data[63]    = cfg.valid;
+    write_entry(REG_FILTER, index, data);
+    staged_filter.push_back(index);
+    staged_fcfg.push_back(cfg);
+    filter_writes++;
+  endtask
+
+  // Open is VALID = 0. All red has every rate and burst at zero. Wide has the
+  // largest rate and burst, and refills faster than any port can send.
+  task stage_meter(int index, int meter_kind);
+    bit [127:0] data = '0;
+    if (meter_kind != METER_OPEN) data[31] = 1'b1;
+    if (meter_kind == METER_WIDE) begin
+      data[23:0]  = 24'hFF_FFFF;
+      data[87:64] = 24'hFF_FFFF;
+    end
+    write_entry(REG_METER, index, data);
+    staged_meter.push_back(index);
+    staged_mkind.push_back(meter_kind);
+    meter_writes++;
+  endtask
+
+  task stage_frer(int tbl, int index, bit [127:0] data);
+    bit [19:0] table_base;
+    case (tbl)
+      int'(SDR_TBL_FRER_MAP): table_base = REG_FRER_MAP;
+      int'(SDR_TBL_SEQGEN):   table_base = REG_SEQGEN;
+      default:                table_base = REG_RECOVERY;
+    endcase
+    write_entry(table_base, index, data);
+    env.model.stream.frer.stage(tbl, index, data);
+  endtask
+
+  task stage_map(int k, int h, bit pop, bit split);
+    sdr_frer_tb_pkg::frer_map_t map = '{default: 0};
+    map.pop        = pop;
+    map.split_en   = split;
+    map.split_mask = random_fast_mask();
+    if (kind[k] == KIND_LISTENER) begin
+      map.rcvy_en = 1'b1;
+      map.rcvy    = function_index[k];
+    end
+    if (kind[k] == KIND_TALKER) begin
+      map.gen_en = 1'b1;
+      map.gen    = generator[k];
+    end
+    stage_frer(int'(SDR_TBL_FRER_MAP), h, sdr_frer_tb_pkg::encode_map(map));
+    map_writes++;
+  endtask
+
+  // History stays long enough for the path delay, so a rewrite never turns a
+  // late copy rogue, and match recovery is never chosen, since it passes a
+  // late copy again.
+  task stage_recovery(int k);
+    sdr_frer_tb_pkg::frer_rcvy_cfg_t cfg = '{default: 0};
+    cfg.valid            = 1'b1;
+    cfg.history          = $urandom_range(32, 12);
+    cfg.paths            = 2;
+    cfg.latent_en        = $urandom_range(1, 0);
+    cfg.latent_period_ms = 1;
+    cfg.latent_diff      = $urandom_range(1000, 0);
+    cfg.reset_timeout_us = $urandom_range(1, 0) ? 0 : 5_000;
+    stage_frer(int'(SDR_TBL_RECOVERY), function_index[k], sdr_frer_tb_pkg::encode_rcvy(cfg));
+    recovery_writes++;
+  endtask
+
+  task stage_sid(int k, bit valid, int h);
+    sdr_tb_stream_host::sid_stage(env, sid_index[k], valid, da[k], 12'd1, 1'b0, h);
+    sid_writes++;
+  endtask
+
+  task stage_fdb(int k);
+    env.fdb_stage(fdb_index[k],
+                  '{
+                      valid: 1'b1,
+                      is_static: 1'b1,
+                      age: 2'd0,
+                      vid: 12'd1,
+                      mac: da[k],
+                      mask:
+                      kind[k]
+                      ==
+                      KIND_LISTENER
+                      ?
+                      SDR_MAX_PORTS'(1) << TB_CPU
+                      :
+                      random_fast_mask
+                      ()
+                  });
+  endtask
+
+  function filter_t random_filter(int k);
+    filter_t cfg;
+    cfg.valid    = $urandom_range(3, 0) != 0;
+    cfg.max_sdu  = $urandom_range(1, 0) ? 0 : $urandom_range(400, 100);
+    cfg.gate_en  = $urandom_range(2, 0) != 0;
+    cfg.gate     = gate[k][$urandom_range(1, 0)];
+    cfg.meter_en = $urandom_range(2, 0) != 0;
+    cfg.meter    = meter[k][$urandom_range(1, 0)];
+    return cfg;
+  endfunction
+
+  // A stream gate list of one to three intervals that all hold one state, or
+  // the bank disabled with that state. The base is in the past, near now or
+  // up to 60 us ahead.
+  task stage_gate(int g, bit state, longint now_ns);
+    bit     [19:0] regs = REG_GATE + 20'(g) * 20'h80;
+    bit     [19:0] list = REG_GATE_LIST + 20'(g) * 20'h200;
+    int            entries = $urandom_range(3, 1);
+    bit            enable = $urandom_range(3, 0) != 0;
+    longint        cycle = 0;
+    longint        base;
+    for (int i = 0; i < entries; i++) begin
+      longint interval = longint'($urandom_range(30_000, 10_000));
+      env.write_reg(list + 20'(i) * 20'h8 + 20'h4, 32'(interval));
+      env.write_reg(list + 20'(i) * 20'h8, 32'(state));
+      cycle += interval;
+    end
+    case ($urandom_range(
+        2, 0
+    ))
+      0:       base = now_ns - longint'($urandom_range(20, 1)) * cycle;
+      1:       base = now_ns + longint'(TB_CFG.config_change_lead_ns);
+      default: base = now_ns + longint'($urandom_range(60_000, 0));
+    endcase
+    if (base < 0) base = 0;
+    env.write_reg(regs + 'h04, 32'(entries));
+    env.write_reg(regs + 'h08, 32'(cycle + longint'($urandom_range(1, 0)) * 10_000));
+    env.write_reg(regs + 'h0C, 32'($urandom_range(1, 0) ? 0 : 5_000));
+    env.write_reg(regs + 'h10, 32'(base % 1_000_000_000));
+    env.write_reg(regs + 'h14, 32'(base / 1_000_000_000));
+    env.write_reg(regs + 'h18, 32'((base / 1_000_000_000) >> 32));
+    env.write_reg(regs + 'h00, {30'h0, state, enable});
+    gate_written[g] = 1'b1;
+    gate_next[g]    = state;
+    gate_writes++;
+  endtask
+
+  // the first configuration, committed before traffic starts
+  task setup();
+    for (int k = 0; k < kind.size(); k++) begin
+      stage_fdb(k);
+      stage_sid(k, 1'b1, handle[k][0]);
+      for (int i = 0; i < 2; i++) begin
+        filter_t cfg = '{default: 0};
+        if (kind[k] == KIND_FILTERED) cfg = random_filter(k);
+        stage_filter(handle[k][i], cfg);
+        stage_map(k, handle[k][i], $urandom_range(1, 0), 1'b0);
+        stage_meter(meter[k][i], METER_OPEN);
+        gate_open[gate[k][i]] = 1'b1;
+      end
+      if (kind[k] == KIND_LISTENER) stage_recovery(k);
+      if (kind[k] == KIND_TALKER) begin
+        stage_frer(int'(SDR_TBL_SEQGEN), generator[k], sdr_frer_tb_pkg::encode_gen(
+                   16'(next_number[k])));
+        generator_writes++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Random rewrites for one commit
+  // ===========================================================================
+
+  task stage_random(longint now_ns);
+    for (int k = 0; k < kind.size(); k++) begin
+      if ($urandom_range(2, 0) != 0) continue;
+      case (kind[k])
+        KIND_FILTERED: begin
+          int h = handle[k][$urandom_range(1, 0)];
+          if ($urandom_range(1, 0)) stage_filter(h, random_filter(k));
+          if ($urandom_range(1, 0))
+            stage_meter(meter[k][$urandom_range(1, 0)], $urandom_range(METER_WIDE, METER_OPEN));
+          if ($urandom_range(2, 0) == 0) stage_sid(k, $urandom_range(5, 0) != 0, h);
+          if ($urandom_range(1, 0)) stage_map(k, h, $urandom_range(1, 0), $urandom_range(1, 0));
+          for (int i = 0; i < 2; i++) begin
+            int g = gate[k][i];
+            if (!gate_pending[g] && !gate_written[g] && $urandom_range(2, 0) == 0) begin
+              stage_gate(g, $urandom_range(2, 0) != 0, now_ns);
+            end
+          end
+        end
+        KIND_LISTENER: begin
+          if ($urandom_range(1, 0)) stage_recovery(k);
+          if ($urandom_range(1, 0)) stage_map(k, handle[k][0], $urandom_range(1, 0), 1'b0);
+        end
+        default: begin
+          if ($urandom_range(1, 0)) stage_map(k, handle[k][0], 1'b0, $urandom_range(1, 0));
+          if (talker_quiet(k)) begin
+            next_number[k] = $urandom_range(65_535, 0);
+            stage_frer(int'(SDR_TBL_SEQGEN), generator[k], sdr_frer_tb_pkg::encode_gen(
+                       16'(next_number[k])));
+            generator_writes++;
+          end
+        end
+      endcase
+      if ($urandom_range(3, 0) == 0) stage_fdb(k);
+    end
+  endtask
+
+  // No talker frame ends near the commit: those received are well past, and
+  // the next one is not ready before the commit is long done.
+  function bit talker_quiet(int k);
+    longint now_ps = env.now_ps;
+    foreach (talker_frames[k][i]) begin
+      sdr_tb_frame frame = talker_frames[k][i];
+      if (frame.ready_ps > now_ps + TALKER_QUIET * TB_PERIOD_PS) continue;
+      if (frame.last_cycle == 0 || frame.last_cycle > env.cycle - 400) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Commits, gates and steps
+  // ===========================================================================
+
+  function void commit_request();
+    owned_filter = staged_filter;
+    owned_fcfg   = staged_fcfg;
+    owned_meter  = staged_meter;
+    owned_mkind  = staged_mkind;
+    staged_filter.delete();
+    staged_fcfg.delete();
+    staged_meter.delete();
+    staged_mkind.delete();
+    foreach (gate_written[g]) begin
+      if (!gate_written[g]) continue;
+      gate_written[g] = 1'b0;
+      gate_pending[g] = 1'b1;
+      gate_from[g]    = env.cycle;
+    end
+    open       = 1'b1;
+    open_cycle = env.cycle;
+  endfunction
+
+  function void commit_done();
+    foreach (owned_filter[i]) filter_now[owned_filter[i]] = owned_fcfg[i];
+    foreach (owned_meter[i]) meter_now[owned_meter[i]] = owned_mkind[i];
+    owned_filter.delete();
+    owned_fcfg.delete();
+    owned_meter.delete();
+    owned_mkind.delete();
+    open = 1'b0;
+  endfunction
+
+  // PENDING falls after the new list has taken over, so frames ending after
+  // the read meet the new state.
+  task poll_gates();
+    foreach (gate_pending[g]) begin
+      bit [31:0] status;
+      if (!gate_pending[g]) continue;
+      env.read_reg(REG_GATE + 20'(g) * 20'h80 + GATE_STATUS, status);
+      if (status[0]) continue;
+      gate_open[g]    = gate_next[g];
+      gate_pending[g] = 1'b0;
+    end
+  endtask
+
+  function void step_written(longint write_cycle);
+    realign_from.push_back(write_cycle - GATE_AGE_CYCLES);
+    realign_to.push_back(-1);
+  endfunction
+
+  function void realign_done(longint cycle);
+    foreach (realign_to[i]) if (realign_to[i] < 0) realign_to[i] = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  function sdr_tb_frame frame_of(int k, int src, int length, bit rtag, int number, longint ready);
+    sdr_tb_frame frame = new();
+    frame.src_port = src;
+    frame.fill(da[k], env.station[src], length, 1'b1, 12'd1, 3'($urandom_range(7, 4)), 16'h88B5,
+               rtag, SDR_RTAG_ETYPE_DEFAULT, 16'(number));
+    frame.ready_ps = ready;
+    return frame;
+  endfunction
+
+  // the stream frame that takes this slot of a port, if any
+  function sdr_tb_frame next_frame(int port, longint at_ps);
+    for (int k = 0; k < kind.size(); k++) begin
+      sdr_tb_frame frame;
+      case (kind[k])
+        KIND_FILTERED: begin
+          if (source[k] != port || at_ps < last_ps[k] + FILTERED_GAP * TB_PERIOD_PS) continue;
+          frame = frame_of(
+              k,
+              port,
+              $urandom_range(
+                  420, 60
+              ),
+              $urandom_range(
+                  1, 0
+              ),
+              $urandom_range(
+                  65_535, 0
+              ),
+              at_ps
+          );
+        end
+        KIND_LISTENER: begin
+          if (second[k] == port && copy_number[k].size() > 0 && copy_due_ps[k][0] <= at_ps) begin
+            int number = copy_number[k].pop_front();
+            void'(copy_due_ps[k].pop_front());
+            if (number < 0) continue;
+            frame = frame_of(k, port, $urandom_range(200, 60), 1'b1, number, at_ps);
+            listener_seen[k].push_back(frame);
+            return frame;
+          end
+          if (source[k] != port || at_ps < last_ps[k] + LISTENER_GAP * TB_PERIOD_PS) continue;
+
+          // one copy in ten is lost on one of the paths
+          copy_due_ps[k].push_back(at_ps + LISTENER_DELAY * TB_PERIOD_PS);
+          if ($urandom_range(9, 0) == 0) begin
+            copy_number[k].push_back(next_number[k] & 16'hFFFF);
+            last_ps[k] = at_ps;
+            next_number[k]++;
+            continue;
+          end
+          copy_number[k].push_back($urandom_range(9, 0) == 0 ? -1 : next_number[k] & 16'hFFFF);
+          frame =
+              frame_of(k, port, $urandom_range(200, 60), 1'b1, next_number[k] & 16'hFFFF, at_ps);
+          next_number[k]++;
+          listener_seen[k].push_back(frame);
+        end
+        default: begin
+          if (source[k] != port || at_ps < last_ps[k] + TALKER_GAP * TB_PERIOD_PS) continue;
+          frame = frame_of(k, port, $urandom_range(300, 60), 1'b0, 0, at_ps);
+          talker_frames[k].push_back(frame);
+          while (talker_frames[k].size() > 8) void'(talker_frames[k].pop_front());
+        end
+      endcase
+      last_ps[k] = at_ps;
+      return frame;
+    end
+    return null;
+  endfunction
+
+  // ===========================================================================
+  // Outcomes
+  // ===========================================================================
+
+  function filter_t filter_of(int set, int h);
+    filter_t cfg = '{default: 0};
+    if (filter_now.exists(h)) cfg = filter_now[h];
+    if (set == 1) foreach (owned_filter[i]) if (owned_filter[i] == h) cfg = owned_fcfg[i];
+    return cfg;
+  endfunction
+
+  function int meter_of(int set, int m);
+    int result = METER_OPEN;
+    if (meter_now.exists(m)) result = meter_now[m];
+    if (set == 1) foreach (owned_meter[i]) if (owned_meter[i] == m) result = owned_mkind[i];
+    return result;
+  endfunction
+
+  function sdr_frer_tb_pkg::frer_map_t map_of(int set, int h);
+    sdr_frer_tb_pkg::frer_map_t map = env.model.stream.frer.map[h];
+    if (set == 0) return map;
+    foreach (env.model.stream.frer_owned_tbl[i]) begin
+      bit [127:0] data = env.model.stream.frer_owned_data[i];
+      if (env.model.stream.frer_owned_tbl[i] != int'(SDR_TBL_FRER_MAP)) continue;
+      if (env.model.stream.frer_owned_index[i] != h) continue;
+      map.gen_en     = data[0];
+      map.gen        = int'(data[15:8]);
+      map.pop        = data[16];
+      map.ind_en     = data[32];
+      map.ind        = int'(data[47:40]);
+      map.rcvy_en    = data[48];
+      map.rcvy       = int'(data[63:56]);
+      map.split_mask = data[74:64];
+      map.split_en   = data[95];
+    end
+    return map;
+  endfunction
+
+  // drop reasons a stream gate may give a frame ending at a cycle
+  function void gate_results(int g, longint cycle, ref sdr_drop_e results[$]);
+    bit states[$];
+    states.push_back(gate_open.exists(g) ? gate_open[g] : 1'b1);
+    if (gate_pending.exists(g) && gate_pending[g] && cycle >= gate_from[g]) begin
+      states.push_back(gate_next[g]);
+    end
+    foreach (states[i]) results.push_back(states[i] ? SDR_DROP_NONE : SDR_DROP_GATE_CLOSED);
+    foreach (realign_from[i]) begin
+      if (cycle >= realign_from[i] && (realign_to[i] < 0 || cycle <= realign_to[i])) begin
+        results.push_back(SDR_DROP_GATE_REALIGN);
+        break;
+      end
+    end
+  endfunction
+
+  function void add_unique(ref sdr_tb_outcome list[$], input sdr_tb_outcome outcome);
+    foreach (list[i]) if (list[i].same(outcome)) return;
+    list.push_back(outcome);
+  endfunction
+
+  function sdr_tb_outcome copy_of(sdr_tb_outcome from);
+    sdr_tb_outcome to = new();
+    to.dest         = from.dest;
+    to.deliver      = from.deliver;
+    to.cls          = from.cls;
+    to.reason       = from.reason;
+    to.drop         = from.drop;
+    to.refused      = from.refused;
+    to.handle_valid = from.handle_valid;
+    to.handle       = from.handle;
+    to.rtag_push    = from.rtag_push;
+    to.rtag_pop     = from.rtag_pop;
+    to.rtag_rewrite = from.rtag_rewrite;
+    to.seq          = from.seq;
+    to.split        = from.split;
+    return to;
+  endfunction
+
+  // The outcomes of each set, in order, appended to those the frame has.
+  virtual function void classify(sdr_tb_frame frame);
+    sdr_tb_outcome        result         [$];
+    sdr_tb_outcome        first;
+    bit                   has_tag;
+    bit                   ptp;
+    bit            [11:0] vid;
+    int                   pcp;
+    bit                   has_rtag;
+    bit                   was_classified;
+    if (!stream_of_da.exists(frame.da()) || frame.ingress_drop != SDR_DROP_NONE) return;
+    if (frame.outcomes.size() == 0) return;
+    was_classified = base.exists(frame.id);
+    if (!was_classified) base[frame.id] = frame.outcomes[0];
+    first = base[frame.id];
+    env.model.parse(frame, has_tag, vid, pcp, ptp);
+    has_rtag = env.model.rtag_offset(frame.data) >= 0;
+
+    for (int set = 0; set < (open ? 2 : 1); set++) begin
+      sdr_fdb_entry_t             entry;
+      bit                         hit;
+      sdr_tb_outcome              plain;
+      filter_t                    cfg;
+      sdr_drop_e                  reasons[$];
+      sdr_frer_tb_pkg::frer_map_t map;
+      int                         h;
+
+      hit = env.model.lookup(frame.da(), vid, set == 1, entry);
+      plain = env.model.forward(frame, hit, entry, ptp, pcp);
+      plain.handle_valid =
+          env.model.stream.lookup(set == 1, frame.da(), frame.sa(), vid, plain.handle);
+      if (!plain.handle_valid) begin
+        add_unique(result, plain);
+        continue;
+      end
+      h   = int'(plain.handle);
+
+      // filter, gate and meter
+      cfg = filter_of(set, h);
+      if (!cfg.valid) begin
+        reasons.push_back(SDR_DROP_NONE);
+      end else if (cfg.max_sdu != 0 && frame.len() > cfg.max_sdu) begin
+        reasons.push_back(SDR_DROP_MAX_SDU);
+      end else begin
+        sdr_drop_e gated[$];
+        if (cfg.gate_en) gate_results(cfg.gate, frame.last_cycle, gated);
+        else gated.push_back(SDR_DROP_NONE);
+        foreach (gated[i]) begin
+          if (gated[i] != SDR_DROP_NONE) reasons.push_back(gated[i]);
+          else if (cfg.meter_en && meter_of(set, cfg.meter) == METER_RED)
+            reasons.push_back(SDR_DROP_METER);
+          else reasons.push_back(SDR_DROP_NONE);
+        end
+      end
+
+      // recovery and numbering from the model, tag action and split by set
+      map = map_of(set, h);
+      foreach (reasons[i]) begin
+        sdr_tb_outcome outcome = copy_of(plain);
+        if (reasons[i] == SDR_DROP_NONE && (first.drop == SDR_DROP_FRER_DUP ||
+                                            first.drop == SDR_DROP_FRER_ROGUE)) begin
+          reasons[i] = first.drop;
+        end
+        if (reasons[i] != SDR_DROP_NONE) begin
+          outcome.drop    = reasons[i];
+          outcome.dest    = '0;
+          outcome.deliver = '0;
+        end else begin
+          outcome.rtag_push    = first.rtag_push;
+          outcome.rtag_rewrite = first.rtag_rewrite;
+          outcome.seq          = first.seq;
+          outcome.rtag_pop     = !map.gen_en && map.pop && has_rtag;
+          if (map.split_en) begin
+            outcome.split = 1'b1;
+            outcome.dest = map.split_mask & TB_ALL_PORTS & ~(SDR_MAX_PORTS'(1) << frame.src_port);
+            outcome.deliver = outcome.dest;
+            outcome.drop = outcome.dest == '0 ? SDR_DROP_NO_DEST : SDR_DROP_NONE;
+            frames_split++;
+          end
+        end
+        add_unique(result, outcome);
+      end
+    end
+
+    // outcomes already given keep their place, since copies may have used them
+    if (!was_classified) begin
+      frame.outcomes = result;
+    end else begin
+      foreach (result[i]) add_unique(frame.outcomes, result[i]);
+    end
+    if (frame.outcomes.size() > 1) frames_in_flight++;
+  endfunction
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  // Each listener number leaves the sink once: its first copy passes and the
+  // other is a duplicate, whatever the commits rewrote in between.
+  function void check_listeners(sdr_tb_report report, output int numbers, output int duplicates);
+    numbers    = 0;
+    duplicates = 0;
+    foreach (listener_seen[k]) begin
+      int count[int];
+      foreach (listener_seen[k][i]) begin
+        sdr_tb_frame frame = listener_seen[k][i];
+        int          number;
+        if (frame.last_cycle == 0) continue;
+        number = int'({frame.data[20], frame.data[21]});
+        if (!count.exists(number)) count[number] = 0;
+        if (frame.delivered != '0) count[number]++;
+      end
+      foreach (count[number]) begin
+        numbers++;
+        if (count[number] > 1) begin
+          duplicates++;
+          report.error($sformatf(
+                       "listener stream %0d released number %0d %0d times", k, number, count[number]
+                       ));
+        end else if (count[number] == 0) begin
+          report.error($sformatf("listener stream %0d never released number %0d", k, number));
+        end
+      end
+    end
+  endfunction
+
+endclass
