@@ -148,5 +148,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_id.svh"
   `include "sdr_tb_test_stream_frer.svh"
   `include "sdr_tb_test_stream_psfp.svh"
+  `include "sdr_tb_test_commit_recovery.svh"
 
 endpackage

@@ -36,6 +36,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
 
   function new(sdr_tb_env env);
     super.new(env);
+    port_gates = 1'b1;
   endfunction
 
   // ===========================================================================
@@ -127,6 +128,30 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.report.error("STATUS.STREAM_REALIGN still set 32,768 cycles after a step");
     end
     streams.realign_done(env.cycle);
+    check_sched("a step");
+  endtask
+
+  // the schedule time read back against the gate model and the servo clock
+  task check_sched(string after);
+    longint earliest = now_sched();
+    longint seen;
+    longint early;
+    longint late;
+    read_sched(seen);
+    servo.clock.bounds(env.cycle, early, late);
+    if (seen < earliest - 4 || seen > now_sched() + 4) begin
+      env.report.error($sformatf(
+                       "SCHED reads %0d ns after %s, the gate model gives %0d to %0d ns",
+                       seen,
+                       after,
+                       earliest,
+                       now_sched()
+                       ));
+    end
+    if (trace) begin
+      $display("TRACE cycle %0d SCHED %0d, gate model %0d, servo clock %0d to %0d", env.cycle,
+               seen, now_sched(), early, late);
+    end
   endtask
 
   task steer();
@@ -136,6 +161,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       if (stop) break;
       if ($urandom_range(2, 0) != 0) begin
         adjust($urandom_range(2 * MAX_PPM, 0) - MAX_PPM);
+        env.wait_cycles(100);
+        check_sched("an increment change");
       end else begin
         longint delta = longint'($urandom_range(MAX_STEP_NS, 1));
         if ($urandom_range(1, 0)) delta = -delta;
@@ -349,7 +376,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     int duplicates;
     if (!$value$plusargs("commits=%d", total)) total = 50;
     trace        = $test$plusargs("trace");
-    port_gates   = !$test$plusargs("no_port_gates");
+    port_gates   = port_gates && !$test$plusargs("no_port_gates");
     env.watchdog = longint'(total) * 14_000 + 600_000;
     env.learn_stations();
     pick_keys(used);
@@ -399,5 +426,15 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
     env.report.figure("reconfig_servo_steps", real'(servo.steps));
   endtask
+
+endclass
+
+// the same commits with the port gates left disabled
+class sdr_tb_test_reconfig_streams extends sdr_tb_test_reconfig;
+
+  function new(sdr_tb_env env);
+    super.new(env);
+    port_gates = 1'b0;
+  endfunction
 
 endclass

@@ -243,6 +243,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "reconfig_streams": begin
+        sdr_tb_test_reconfig_streams t;
+        t    = new(env);
+        test = t;
+      end
       "mcast_threshold": begin
         sdr_tb_test_mcast_threshold t;
         t    = new(env);
@@ -260,6 +265,11 @@ module sdr_tb_top;
       end
       "stream_psfp": begin
         sdr_tb_test_stream_psfp t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_recovery": begin
+        sdr_tb_test_commit_recovery t;
         t    = new(env);
         test = t;
       end
