@@ -14,6 +14,7 @@ rtl/sdr_ing_arb.sv
 rtl/sdr_ing_ctx.sv
 rtl/sdr_ing_merge.sv
 rtl/sdr_ingress.sv
+rtl/sdr_table_mode.sv
 rtl/sdr_fdb_pipe.sv
 rtl/sdr_fdb.sv
 rtl/sdr_streamid_cam.sv
@@ -22,11 +23,14 @@ rtl/sdr_gate_cc.sv
 rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
 rtl/sdr_psfp_grec.sv
+rtl/sdr_psfp_gphase.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
 rtl/sdr_frer_lane.sv
+rtl/sdr_frer_state.sv
 rtl/sdr_frer_scan.sv
+rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv
 rtl/sdr_frer_host.sv
 rtl/sdr_frer.sv
@@ -41,6 +45,7 @@ rtl/sdr_buf_alloc.sv
 rtl/sdr_buf_rd.sv
 rtl/sdr_buf.sv
 rtl/sdr_sched_cbs.sv
+rtl/sdr_sched_guard.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
@@ -57,6 +62,7 @@ rtl/sdr_regs.sv
 rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
+rtl/sdr_gcl_seek.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv
 rtl/sdr_switch.sv

@@ -26,6 +26,7 @@ module sdr_gcl_port
     input  logic          [          31:0] host_interval_i,
     output logic                           host_done_o,
     output sdr_ureg_rsp_t                  host_rsp_o,
+    output logic                           pending_o,
     // status
     output logic                           bad_bank_o,
     output logic                           realign_o,
@@ -80,11 +81,10 @@ module sdr_gcl_port
     params[1] = oper_bank_q ? oper_q : admin_q;
   end
 
-  // walkers: 0 gate, 1 hold, 2 search
-  localparam int unsigned NWALK = 3;
+  // walkers: 0 gate, 1 hold
+  localparam int unsigned NWALK = 2;
   localparam int unsigned W_GATE = 0;
   localparam int unsigned W_HOLD = 1;
-  localparam int unsigned W_SEARCH = 2;
 
   logic [NWALK-1:0] walk_restart;
   gcl_pos_t [NWALK-1:0] walk_pos;
@@ -104,6 +104,16 @@ module sdr_gcl_port
   logic [GCL_ADDR_W-1:0] ram_addr;
   gcl_entry_t ram_wdata;
   gcl_entry_t ram_rdata;
+
+  // seek reads
+  logic seek_rd_req;
+  logic [GCL_IDX_W-1:0] seek_rd_idx;
+  logic seek_rd_gnt;
+
+  // close search reads
+  logic search_rd_req;
+  logic [GCL_IDX_W-1:0] search_rd_idx;
+  logic search_rd_gnt;
 
   // host and refill RAM requests
   logic host_rd_req;
@@ -133,6 +143,7 @@ module sdr_gcl_port
   logic [NCLS-1:0] gates_q;
   logic [NCLS-1:0] gates_prev_q;
   gcl_pos_t current_q;
+  logic [SDR_TIME_W-1:0] current_at_q;
   // entry in force this cycle, including an event that fires now
   gcl_pos_t current;
   logic hold_level_q;
@@ -144,11 +155,11 @@ module sdr_gcl_port
   // List RAM and its port
   // ===========================================================================
 
-  // Priority: gate walker, hold walker, host, refill, search. Walkers read
-  // about once per list entry, so the refill keeps most cycles and the
-  // search takes what is left.
+  // Priority: gate walker, hold walker, host, seek, refill, search. Walkers
+  // read about once per list entry and stop while the seek runs, so the
+  // refill keeps most cycles and the search takes what is left.
 
-  logic [4:0] ram_gnt;
+  logic [5:0] ram_gnt;
 
   always_comb begin
     ram_gnt = '0;
@@ -160,14 +171,18 @@ module sdr_gcl_port
       ram_gnt[2] = 1'b1;
     end else if (copy_rd_req || copy_wr_req) begin
       ram_gnt[3] = 1'b1;
-    end else if (walk_rd_req[W_SEARCH]) begin
+    end else if (search_rd_req) begin
       ram_gnt[4] = 1'b1;
+    end
+    if (seek_rd_req && !(|ram_gnt[2:0])) begin
+      ram_gnt[5:3] = 3'b100;
     end
   end
 
   assign walk_rd_gnt[W_GATE] = ram_gnt[0];
   assign walk_rd_gnt[W_HOLD] = ram_gnt[1];
-  assign walk_rd_gnt[W_SEARCH] = ram_gnt[4];
+  assign search_rd_gnt = ram_gnt[4];
+  assign seek_rd_gnt = ram_gnt[5];
   assign host_gnt = ram_gnt[2];
   assign copy_gnt = ram_gnt[3];
 
@@ -191,7 +206,8 @@ module sdr_gcl_port
           ram_wdata = '0;
         end
       end
-      ram_gnt[4]: ram_addr = walk_rd_addr[W_SEARCH];
+      ram_gnt[4]: ram_addr = {oper_bank_q, search_rd_idx};
+      ram_gnt[5]: ram_addr = {oper_bank_q, seek_rd_idx};
       default: begin
       end
     endcase
@@ -255,6 +271,7 @@ module sdr_gcl_port
   logic fire_second;
   logic [NCLS-1:0] fired_gates;
   gcl_pos_t fired_pos;
+  logic [SDR_TIME_W-1:0] fired_at;
   logic takeover_fire;
   logic cut_busy;
 
@@ -275,6 +292,7 @@ module sdr_gcl_port
   assign fire_second = fire_first && slot_valid_q[!head_q] && slot_due[!head_q];
   assign fired_gates = fire_second ? slot_q[!head_q].gates : slot_q[head_q].gates;
   assign fired_pos = fire_second ? slot_q[!head_q].pos : slot_q[head_q].pos;
+  assign fired_at = fire_second ? slot_q[!head_q].at : slot_q[head_q].at;
   assign current = fire_first ? fired_pos : current_q;
   assign takeover_fire = fire_first && (slot_q[head_q].pos.takeover ||
                                         (fire_second && slot_q[!head_q].pos.takeover));
@@ -507,14 +525,14 @@ module sdr_gcl_port
               if (host_write_i && oper_list) begin
                 host_rsp_q.bad_write <= 1'b1;
                 host_done_q <= 1'b1;
+              end else if (host_write_i && pending_q) begin
+                host_rsp_q.err <= SDR_UREG_LATCHED;
+                host_done_q <= 1'b1;
               end else if (host_write_i && host_off_i[2]) begin
                 // word 1 goes to the holding register of sdr_gcl
                 if (host_wdata_i < 32'(GCL_MIN_INTERVAL)) begin
                   host_rsp_q.err <= SDR_UREG_BAD_VALUE;
                 end
-                host_done_q <= 1'b1;
-              end else if (host_write_i && pending_q) begin
-                host_rsp_q.err <= SDR_UREG_LATCHED;
                 host_done_q <= 1'b1;
               end else if (host_write_i && ((host_wdata_i[9:8] == 2'd3) ||
                                             (host_interval_i < 32'(GCL_MIN_INTERVAL)))) begin
@@ -599,6 +617,7 @@ module sdr_gcl_port
   assign host_entry = host_entry_q;
   assign host_done_o = host_done_q;
   assign host_rsp_o = host_rsp_q;
+  assign pending_o = pending_q;
 
   assign cancel = host_valid_i && (host_q == HOST_IDLE) && host_write_i && reg_space &&
       (reg_index == 6'h23) && host_wdata_i[0];
@@ -818,14 +837,51 @@ module sdr_gcl_port
   logic [NCLS-1:0] opened;
   gcl_pos_t realign_pos;
 
+  // After a step the seek finds the entry in force of the cycle in force,
+  // one entry per cycle, and the walkers restart there.
+  logic seek_done;
+  logic [GCL_IDX_W-1:0] seek_idx;
+  logic [GCL_OFF_W-1:0] seek_off;
+  logic seek_hold_seen;
+  logic seek_hold_set;
+  logic [SDR_TIME_W-1:0] realign_start_q;
+
+  sdr_gcl_seek u_seek (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sched_i      (sched_i),
+      .start_i      (realign_cc_done),
+      .abort_i      (step_i),
+      .cycle_start_i(cycle_start),
+      .len_i        (oper_q.len),
+      .cycle_i      (oper_q.cycle),
+      .rd_req_o     (seek_rd_req),
+      .rd_idx_o     (seek_rd_idx),
+      .rd_gnt_i     (seek_rd_gnt),
+      .rd_data_i    (ram_rdata),
+      .done_o       (seek_done),
+      .idx_o        (seek_idx),
+      .off_o        (seek_off),
+      .hold_seen_o  (seek_hold_seen),
+      .hold_set_o   (seek_hold_set)
+  );
+
+  always_ff @(posedge clk) begin
+    if (realign_cc_done) begin
+      realign_start_q <= cycle_start;
+    end
+  end
+
   always_comb begin
     realign_pos = '0;
     realign_pos.bank = oper_bank_q;
-    realign_pos.start = cycle_start;
+    realign_pos.idx = realign_disabled_q ? '0 : seek_idx;
+    realign_pos.start = realign_start_q;
+    realign_pos.off = realign_disabled_q ? '0 : seek_off;
   end
 
   assign realign_start = step_i;
-  assign realign_walk = realign_cc_done || realign_disabled_q;
+  assign realign_walk = (seek_done && !step_i) || realign_disabled_q;
   assign opened = gates_q & ~gates_prev_q;
 
   // a realignment ends once the next gate event and the next hold event are
@@ -862,11 +918,6 @@ module sdr_gcl_port
       walk_pos = {NWALK{realign_pos}};
     end
 
-    if (search_restart || search_reset) begin
-      walk_restart[W_SEARCH] = 1'b1;
-      walk_pos[W_SEARCH] = current;
-      walk_emit[W_SEARCH] = 1'b1;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -946,6 +997,7 @@ module sdr_gcl_port
       gates_q <= '1;
       gates_prev_q <= '1;
       current_q <= '0;
+      current_at_q <= '0;
       realign_q <= 1'b0;
       realign_walking_q <= 1'b0;
       hold_level_q <= 1'b0;
@@ -966,6 +1018,7 @@ module sdr_gcl_port
       if (fire_first) begin
         gates_q <= fired_gates;
         current_q <= fired_pos;
+        current_at_q <= fired_at;
         slot_valid_q[head_q] <= 1'b0;
         if (fire_second) begin
           slot_valid_q[!head_q] <= 1'b0;
@@ -1036,6 +1089,10 @@ module sdr_gcl_port
       end else if (realign_walk) begin
         realign_walking_q <= 1'b1;
         hold_skip_q <= 1'b0;
+        // the last hold or release of the entries passed by the seek
+        if (seek_done && seek_hold_seen) begin
+          hold_level_q <= seek_hold_set;
+        end
       end else if (realign_end) begin
         realign_q <= 1'b0;
         realign_walking_q <= 1'b0;
@@ -1127,12 +1184,24 @@ module sdr_gcl_port
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc;
   logic [NCLS-1:0] hold_close;
 
-  assign search_restart = (|opened) || (cut_q == CUT_APPLY && !cut_cancel_q);
-  // the search stays in reset through a realignment and starts afresh with
-  // the gate state it leaves
-  assign search_reset = realign_q || (takeover_fire && chg_q == CHG_KNOWN) ||
-      (cut_q == CUT_APPLY && cut_cancel_q);
-  assign endless = !oper_q.enable && !walk_change_q;
+  // The search stays in reset through a realignment and starts afresh with
+  // the gate state it leaves. A takeover resets it a cycle late, once the
+  // entry in force and the oper registers belong to the new list.
+  logic takeover_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takeover_q <= 1'b0;
+    end else begin
+      takeover_q <= takeover_fire && (chg_q == CHG_KNOWN);
+    end
+  end
+
+  assign search_restart = |opened;
+  assign search_reset = realign_q || takeover_q || (cut_q == CUT_APPLY && cut_cancel_q);
+  // a disabled list keeps its gates until the change time, which the cap
+  // gives
+  assign endless = !oper_q.enable;
 
   sdr_gcl_close u_close (
       .clk         (clk),
@@ -1142,11 +1211,15 @@ module sdr_gcl_port
       .opened_i    (opened),
       .restart_i   (search_restart),
       .reset_all_i (search_reset),
-      .ev_valid_i  (walk_ev_valid[W_SEARCH]),
-      .ev_at_i     (walk_ev[W_SEARCH].at),
-      .ev_gates_i  (walk_ev[W_SEARCH].gates),
-      .ev_op_i     (walk_ev[W_SEARCH].op),
-      .ev_ready_o  (walk_ev_ready[W_SEARCH]),
+      .start_idx_i (current_q.idx),
+      .start_off_i (current_q.off[31:0]),
+      .start_at_i  (current_at_q),
+      .len_i       (oper_q.enable ? oper_q.len : '0),
+      .cycle_i     (oper_q.cycle),
+      .rd_req_o    (search_rd_req),
+      .rd_idx_o    (search_rd_idx),
+      .rd_gnt_i    (search_rd_gnt),
+      .rd_data_i   (ram_rdata),
       .endless_i   (endless),
       .cap_valid_i (cap_valid_q),
       .cap_i       (cap_q),

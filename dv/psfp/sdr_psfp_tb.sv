@@ -543,9 +543,10 @@ module sdr_psfp_tb;
           realign_seen++;
         end
         if (out_desc !== want) begin
-          $error("frame %0d: drop %0b reason %0d, expected drop %0b reason %0d", x.desc.desc.head,
-                 out_desc.stream.drop, out_desc.stream.drop_reason, want.stream.drop,
-                 want.stream.drop_reason);
+          $error(
+              "frame %0d: drop %0b reason %0d, expected drop %0b reason %0d (rx_sched %0d, now %0d)",
+              x.desc.desc.head, out_desc.stream.drop, out_desc.stream.drop_reason,
+              want.stream.drop, want.stream.drop_reason, x.desc.desc.rx_sched, now.sched);
           errors++;
         end
         frames_checked++;
@@ -577,7 +578,39 @@ module sdr_psfp_tb;
   end
 
   // output backpressure
-  always @(posedge clk) out_ready <= ($urandom_range(0, 3) != 0);
+  bit ready_always = 1'b0;
+  always @(posedge clk) out_ready <= ready_always || ($urandom_range(0, 3) != 0);
+
+  // ===========================================================================
+  // Latency monitor
+  // ===========================================================================
+
+  // cycles from the first cycle a descriptor is offered to the first cycle
+  // it is offered at the output, in order
+  longint unsigned cycle = 0;
+  longint unsigned arrive_q[$];
+  bit in_held = 1'b0;
+  bit out_held = 1'b0;
+  bit lat_on = 1'b0;
+  int lat_min = 1_000_000;
+  int lat_max = 0;
+  int lat_count = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && in_valid && !in_held) arrive_q.push_back(cycle);
+    in_held = in_valid && !in_ready;
+    if (rst_n && out_valid && !out_held && arrive_q.size() != 0) begin
+      int lat;
+      lat = int'(cycle - arrive_q.pop_front());
+      if (lat_on) begin
+        if (lat < lat_min) lat_min = lat;
+        if (lat > lat_max) lat_max = lat;
+        lat_count++;
+      end
+    end
+    out_held = out_valid && !out_ready;
+  end
 
   // ===========================================================================
   // Host reads
@@ -961,29 +994,360 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Two lists back to back, with the second change placed on a given edge
+  // ===========================================================================
+
+  task automatic write_list(input gentry_m list[$], input logic [63:0] cycle,
+                            input logic [63:0] ext, input logic [63:0] base);
+    foreach (list[i]) begin
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 1), list[i].interval, SDR_UREG_OK, 1'b0, 1'b0,
+                  '0);
+      ureg_expect(1'b1, list_reg(0, model_gate, i, 0), {
+                  list[i].ipv[2:0], list[i].ipv_valid, 3'b000, list[i].open}, SDR_UREG_OK, 1'b0,
+                  1'b0, '0);
+    end
+    ureg_expect(1'b1, gate_reg(model_gate, 'h04), list.size(), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h08), 32'(cycle), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h0C), 32'(ext), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h10), 32'(base), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(model_gate, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+  endtask
+
+  task automatic commit_gate(input logic [63:0] done_time);
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    while (now.sched < done_time) @(posedge clk);
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: now.sched};
+    @(posedge clk);
+    commit <= '0;
+  endtask
+
+  // The first list runs from its first cycle boundary after the lead. The
+  // second is committed edge_lead ns before a boundary B of the first and
+  // takes over at B + tc_offset, with the first list's extension ext.
+  task automatic two_list_test(input gentry_m list1[$], input logic [63:0] cycle1,
+                               input logic [63:0] ext, input gentry_m list2[$],
+                               input logic [63:0] cycle2, input logic [63:0] edge_lead,
+                               input logic [63:0] tc_offset);
+    filter_m f;
+    logic [63:0] done_time;
+    logic [63:0] edge_time;
+    sdr_ureg_rsp_t rsp;
+
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    // first list from base 0
+    gate_list  = list1;
+    gate_cycle = cycle1;
+    gate_ext   = ext;
+    write_list(list1, cycle1, ext, 0);
+    done_time = now.sched + 64'(ns_per_cycle);
+    commit_gate(done_time);
+    done_time = now.sched - 64'(ns_per_cycle);
+    gate_tc   = ((done_time + 64'(CFG.config_change_lead_ns) + cycle1 - 1) / cycle1) * cycle1;
+    gate_on   = 1'b1;
+    while (now.sched < gate_tc + cycle1) gate_frames(1, 60);
+    wait_idle();
+    // the admin bank is refilled before it takes the second list
+    do begin
+      ureg_access(1'b0, gate_reg(model_gate, 'h40), '0, rsp);
+    end while (rsp.rdata[0]);
+
+    // second list, its change time set by its base
+    edge_time = gate_tc + ((now.sched + edge_lead + 64'(CFG.config_change_lead_ns) - gate_tc +
+                            cycle1 - 1) / cycle1) * cycle1;
+    gate_list2 = list2;
+    gate_cycle2 = cycle2;
+    gate_tc2 = edge_time + tc_offset;
+    write_list(list2, cycle2, 0, gate_tc2);
+    done_time = edge_time - edge_lead;
+    commit_gate(done_time);
+    gate_done2 = now.sched - 64'(ns_per_cycle);
+    gate2_on   = 1'b1;
+    if (gate_tc2 < gate_done2 + 64'(CFG.config_change_lead_ns)) begin
+      $error("test setup: change time %0d before the lead after %0d", gate_tc2, gate_done2);
+      errors++;
+    end
+    $display("two lists: first from %0d, boundary %0d, commit %0d, change at %0d", gate_tc,
+             edge_time, gate_done2, gate_tc2);
+    while (now.sched < gate_tc2 + 2 * cycle2) gate_frames(1, 60);
+    wait_idle();
+  endtask
+
+  // a change time exactly OPER_CYCLE_EXT after the boundary cuts the cycle
+  // that starts there, and the walker learns it with that boundary in the
+  // record
+  task automatic ext_edge_test();
+    gentry_m l1[$];
+    gentry_m l2[$];
+    ns_per_cycle = 2;
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 2, interval: 10_000});
+    l1.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l2.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 6, interval: 30_000});
+    two_list_test(l1, 50_000, 20_000, l2, 30_000, 30_000, 20_000);
+  endtask
+
+  // two intervals of 3,000 ns in a row, one cut by the cycle and one by the
+  // change time, are both shown
+  task automatic short_pair_test();
+    gentry_m l1[$];
+    gentry_m l2[$];
+    ns_per_cycle = 1;
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 1, interval: 10_000});
+    l1.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l1.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 5, interval: 10_000});
+    l2.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+    l2.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 3, interval: 10_000});
+    two_list_test(l1, 23_000, 0, l2, 20_000, 60_000, 3_000);
+  endtask
+
+  // ===========================================================================
+  // Latency and issue rate test
+  // ===========================================================================
+
+  localparam int unsigned LATENCY_TARGET = 8;
+
+  // filter 0 with its gate and a meter, so every frame takes the longest path
+  task automatic setup_full_path();
+    filter_m f;
+    meter_m  m;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    f.meter_en = 1'b1;
+    f.meter = 0;
+    m = '{default: '0};
+    m.valid = 1'b1;
+    m.coupling = 1'b1;
+    m.cir = 2_000_000;
+    m.eir = 1_000_000;
+    m.cbs = 3000;
+    m.ebs = 3000;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    if (!mtr[0].valid) stage_put(1'b0, SDR_TBL_METER, 0, meter_data(m));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    if (!mtr[0].valid) model_write_meter(0, m, now.mono);
+    wait_idle();
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic sdr_cdesc_t full_path_frame();
+    sdr_cdesc_t d;
+    d = random_frame(1);
+    d.stream.handle_valid = 1'b1;
+    d.stream.drop = 1'b0;
+    d.desc.cpu_directed = 1'b0;
+    return d;
+  endfunction
+
+  task automatic latency_test();
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned accepted;
+    setup_full_path();
+    ready_always = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // spaced frames: every one sees the idle pipeline latency
+    lat_on = 1'b1;
+    for (int f = 0; f < 300; f++) begin
+      send_frame(full_path_frame());
+      repeat ($urandom_range(4, 12)) @(posedge clk);
+    end
+    wait_idle();
+    lat_on = 1'b0;
+    $display("FIGURE psfp latency %0d to %0d cycles over %0d frames (target %0d)", lat_min,
+             lat_max, lat_count, LATENCY_TARGET);
+    if (lat_count == 0 || lat_max > int'(LATENCY_TARGET)) begin
+      $error("latency up to %0d cycles, target %0d", lat_max, LATENCY_TARGET);
+      errors++;
+    end
+
+    // back to back: one descriptor every four cycles
+    accepted = 0;
+    fork
+      begin
+        for (int f = 0; f < 400; f++) send_frame(full_path_frame());
+      end
+      begin
+        while (accepted < 400) begin
+          @(posedge clk);
+          if (in_valid && in_ready) begin
+            if (accepted == 0) first = cycle;
+            last = cycle;
+            accepted++;
+          end
+        end
+      end
+    join
+    wait_idle();
+    $display("FIGURE psfp issue interval %0d.%02d cycles over %0d back-to-back frames",
+             (last - first) / (accepted - 1), ((last - first) * 100 / (accepted - 1)) % 100,
+             accepted);
+    if ((last - first) > 4 * (accepted - 1)) begin
+      $error("back-to-back descriptors took %0d cycles for %0d intervals", last - first,
+             accepted - 1);
+      errors++;
+    end
+    ready_always = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Realignment of every gate after a time step
+  // ===========================================================================
+
+  localparam int unsigned REALIGN_BOUND = 32_768;
+
+  // frames of filter 0 whose rx_sched trails the schedule time by up to lag ns
+  task automatic lagged_frames(input int unsigned count, input int unsigned gap,
+                               input int unsigned lag);
+    for (int f = 0; f < count; f++) begin
+      sdr_cdesc_t d;
+      d = full_path_frame();
+      d.desc.rx_sched = now.sched - 64'($urandom_range(0, lag));
+      send_frame(d);
+      repeat ($urandom_range(gap / 2, gap)) @(posedge clk);
+    end
+  endtask
+
+  // one step, then the cycles until every record is current again
+  task automatic step_and_measure(input logic [63:0] step, input int unsigned lag,
+                                  output int unsigned cycles);
+    longint unsigned start;
+    free_from = now.sched + step - 64'(lag) - 64'(100 * ns_per_cycle);
+    free_to   = '1;
+    step_ns   = step;
+    step_req  = 1'b1;
+    @(posedge clk);
+    start = cycle;
+    @(posedge clk);
+    while (bank_stat.realign !== 1'b1 && cycle - start < 8) @(posedge clk);
+    while (bank_stat.realign === 1'b1 && cycle - start < 200_000) begin
+      if ($urandom_range(0, 60) == 0) lagged_frames(1, 0, lag);
+      @(posedge clk);
+    end
+    cycles  = int'(cycle - start);
+    // records start at the interval of their realignment, so frames are exact
+    // again once they trail that by less than the record holds
+    free_to = now.sched + 64'(20_000);
+  endtask
+
+  task automatic realign_test();
+    filter_m f;
+    gentry_m e;
+    logic [63:0] done_time;
+    logic [63:0] base;
+    int unsigned cycles;
+    int unsigned worst;
+    logic [63:0] step;
+    int unsigned lag;
+
+    ns_per_cycle = 2;
+    lag = 5_000;
+    model_gate = 0;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    // every gate runs 64 entries of its own, all taking over at one base time
+    for (int g = 0; g < 256; g++) begin
+      logic [63:0] cycle_time;
+      cycle_time = 0;
+      for (int i = 0; i < 64; i++) begin
+        e.open = $urandom_range(0, 1);
+        e.ipv_valid = $urandom_range(0, 1);
+        e.ipv = $urandom_range(0, 7);
+        e.interval = $urandom_range(20_000, 24_000);
+        if (g == model_gate) gate_list.push_back(e);
+        cycle_time += e.interval;
+        ureg_expect(1'b1, list_reg(0, g, i, 1), e.interval, SDR_UREG_OK, 1'b0, 1'b0, '0);
+        ureg_expect(1'b1, list_reg(0, g, i, 0), {e.ipv[2:0], e.ipv_valid, 3'b000, e.open},
+                    SDR_UREG_OK, 1'b0, 1'b0, '0);
+      end
+      // some cycles cut the last entry short
+      if ($urandom_range(0, 1)) cycle_time -= 64'($urandom_range(1, 19_000));
+      if (g == model_gate) gate_cycle = cycle_time;
+      ureg_expect(1'b1, gate_reg(g, 'h04), 64, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h08), 32'(cycle_time), SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+
+    // the change times of all 256 gates are known long before the base time
+    base = now.sched + 64'(200_000);
+    for (int g = 0; g < 256; g++) begin
+      ureg_expect(1'b1, gate_reg(g, 'h10), 32'(base), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    @(posedge clk);
+    commit <= '0;
+    gate_tc = base;
+    gate_on = 1'b1;
+    $display("realign: 256 gates of 64 entries from %0d ns, gate 0 cycle %0d ns", base, gate_cycle);
+    while (now.sched < base + 64'(40_000)) lagged_frames(1, 100, lag);
+    wait_idle();
+
+    // forward steps of any size and backward steps that stay after the base
+    worst = 0;
+    for (int k = 0; k < 3; k++) begin
+      unique case (k)
+        0: step = 64'(1_000_000_000) * 64'($urandom_range(1, 1000)) + 64'($urandom);
+        1: step = -64'($urandom_range(20_000, 30_000));
+        default: step = 64'($urandom_range(1, 1_000_000));
+      endcase
+      step_and_measure(step, lag, cycles);
+      if (cycles > worst) worst = cycles;
+      $display("realign: step %0d ns, all gates current after %0d cycles", $signed(step), cycles);
+      lagged_frames(400, 100, lag);
+      wait_idle();
+      free_from = '1;
+      free_to   = '0;
+      lagged_frames(400, 100, lag);
+      wait_idle();
+    end
+    $display(
+        "FIGURE psfp stream gate realignment %0d cycles for 256 gates of 64 entries (bound %0d)",
+        worst, REALIGN_BOUND);
+    if (worst > REALIGN_BOUND) begin
+      $error("realignment took %0d cycles, bound %0d", worst, REALIGN_BOUND);
+      errors++;
+    end
+    $display("realign: %0d frames met a realigning gate", realign_seen);
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
-  initial begin
-    int unsigned seed;
-    int unsigned frames;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("frames=%d", frames)) frames = 4000;
-    void'($urandom(seed));
-    in_valid = 1'b0;
-    stage_valid = 1'b0;
-    hrd_valid = 1'b0;
-    ureg_valid = 1'b0;
-    commit = '0;
-    out_ready = 1'b1;
-    foreach (flt[i]) flt[i] = '{default: '0};
-    foreach (mtr[i]) mtr[i] = '{default: '0};
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    while (!init_done) @(posedge clk);
-
-    // tables at reset
-    check_tables();
+  task automatic all_test(input int unsigned frames);
 
     // a first configuration with every meter made valid on a quiet pipeline
     commit_random(24, 1'b1);
@@ -1018,6 +1382,38 @@ module sdr_psfp_tb;
     check_tables();
 
     gate_test();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned frames;
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", frames)) frames = 4000;
+    void'($urandom(seed));
+    in_valid = 1'b0;
+    stage_valid = 1'b0;
+    hrd_valid = 1'b0;
+    ureg_valid = 1'b0;
+    commit = '0;
+    out_ready = 1'b1;
+    foreach (flt[i]) flt[i] = '{default: '0};
+    foreach (mtr[i]) mtr[i] = '{default: '0};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    // tables at reset
+    check_tables();
+
+    unique case (test)
+      "latency": latency_test();
+      "realign": realign_test();
+      "ext_edge": ext_edge_test();
+      "short_pair": short_pair_test();
+      default: all_test(frames);
+    endcase
 
     $display("frames checked %0d, green %0d yellow %0d red %0d", frames_checked, colour_seen[0],
              colour_seen[1], colour_seen[2]);
@@ -1030,9 +1426,9 @@ module sdr_psfp_tb;
       errors++;
     end
     if (errors == 0 && frames_checked > 0) begin
-      $display("TEST PASSED all psfp seed=%0d", seed);
+      $display("TEST PASSED %s psfp seed=%0d", test, seed);
     end else begin
-      $display("TEST FAILED all psfp seed=%0d: %0d errors", seed, errors);
+      $display("TEST FAILED %s psfp seed=%0d: %0d errors", test, seed, errors);
     end
     $finish;
   end
