@@ -60,6 +60,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   } filter_t;
 
   sdr_tb_env                         env;
+  bit                                trace;
 
   // ===========================================================================
   // Streams
@@ -356,6 +357,11 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     gate_written[g] = 1'b1;
     gate_next[g]    = state;
     gate_writes++;
+    if (trace) begin
+      $display(
+          "TRACE cycle %0d stream gate %0d bank: enable %0b, state %0b, %0d entries, cycle %0d ns, base %0d ns, now %0d ns",
+          env.cycle, g, enable, state, entries, cycle, base, now_ns);
+    end
   endtask
 
   // the first configuration, committed before traffic starts
@@ -475,6 +481,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       if (status[0]) continue;
       gate_open[g]    = gate_next[g];
       gate_pending[g] = 1'b0;
+      if (trace) $display("TRACE cycle %0d stream gate %0d no longer pending", env.cycle, g);
     end
   endtask
 

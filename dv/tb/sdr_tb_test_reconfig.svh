@@ -115,6 +115,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     issue = env.cycle;
     streams.step_written(issue);
     env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
+    if (trace) $display("TRACE cycle %0d time step of %0d ns written", env.cycle, amount_ns);
     servo.clock.step(env.cycle, amount_ns);
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
@@ -382,7 +383,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     pick_keys(used);
     streams = new(env);
     streams.plan(used);
-    env.sb.hook = streams;
+    streams.trace = trace;
+    env.sb.hook   = streams;
     for (int p = 0; p < TB_NMAC; p++) begin
       env.tx[p].pmac              = 1'b1;
       env.rx[p].split_preemptable = 1'b1;
