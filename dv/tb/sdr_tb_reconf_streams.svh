@@ -43,6 +43,9 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   localparam longint GATE_AGE_CYCLES = 4_096;
   localparam longint STEP_LAND_CYCLES = 64;
 
+  // the admin bank is refilled within 1,024 cycles of the takeover
+  localparam longint REFILL_NS = 2_000;
+
   // spacing of stream frames on their own source, in cycles
   localparam longint FILTERED_GAP = 2_500;
   localparam longint LISTENER_GAP = 1_500;
@@ -111,6 +114,13 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   bit                                gate_next[int];
   bit                                gate_pending[int];
   longint                            gate_from[int];
+
+  // parameters of the latched banks and the latest time their change is due
+  longint                            gate_base_ns[int];
+  longint                            gate_cycle_ns[int];
+  longint                            gate_due[int];
+  bit                                gate_late[int];
+  int                                gate_latched       [$];
 
   // time steps after which a gate record may be stale; -1 while realigning
   longint                            realign_from       [$];
@@ -348,7 +358,9 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     endcase
     if (base < 0) base = 0;
     env.write_reg(regs + 'h04, 32'(entries));
-    env.write_reg(regs + 'h08, 32'(cycle + longint'($urandom_range(1, 0)) * 10_000));
+    gate_cycle_ns[g] = cycle + longint'($urandom_range(1, 0)) * 10_000;
+    gate_base_ns[g]  = base;
+    env.write_reg(regs + 'h08, 32'(gate_cycle_ns[g]));
     env.write_reg(regs + 'h0C, 32'($urandom_range(1, 0) ? 0 : 5_000));
     env.write_reg(regs + 'h10, 32'(base % 1_000_000_000));
     env.write_reg(regs + 'h14, 32'(base / 1_000_000_000));
@@ -442,6 +454,39 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // Commits, gates and steps
   // ===========================================================================
 
+  function bit gates_written();
+    foreach (gate_written[g]) if (gate_written[g]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the first boundary of the latched list at or after a reference time
+  function longint boundary(int g, longint reference);
+    longint base = gate_base_ns[g];
+    longint cycle = gate_cycle_ns[g];
+    if (base >= reference) return base;
+    return base + (reference - base + cycle - 1) / cycle * cycle;
+  endfunction
+
+  // change times of the banks latched by the commit that ended at a time
+  function void commit_time(longint commit_ns);
+    foreach (gate_latched[i]) begin
+      int g = gate_latched[i];
+      gate_due[g] = boundary(g, commit_ns + longint'(TB_CFG.config_change_lead_ns));
+    end
+    gate_latched.delete();
+  endfunction
+
+  // A step recomputes a pending change from the time after it. The later of
+  // the two is kept, so the check never asks for a takeover too early.
+  function void step_landed(longint now_ns);
+    foreach (gate_pending[g]) begin
+      longint due;
+      if (!gate_pending[g] || !gate_due.exists(g)) continue;
+      due = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
+      if (due > gate_due[g]) gate_due[g] = due;
+    end
+  endfunction
+
   function void commit_request();
     owned_filter = staged_filter;
     owned_fcfg   = staged_fcfg;
@@ -456,6 +501,8 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_written[g] = 1'b0;
       gate_pending[g] = 1'b1;
       gate_from[g]    = env.cycle;
+      gate_late[g]    = 1'b0;
+      gate_latched.push_back(g);
     end
     open       = 1'b1;
     open_cycle = env.cycle;
@@ -473,11 +520,22 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   // PENDING falls after the new list has taken over, so frames ending after
   // the read meet the new state.
-  task poll_gates();
+  task poll_gates(longint now_ns);
     foreach (gate_pending[g]) begin
       bit [31:0] status;
       if (!gate_pending[g]) continue;
       env.read_reg(REG_GATE + 20'(g) * 20'h80 + GATE_STATUS, status);
+      if (status[0] && gate_due.exists(
+              g
+          ) && !gate_late[g] && now_ns > gate_due[g] + REFILL_NS) begin
+        gate_late[g] = 1'b1;
+        env.report.error($sformatf(
+                         "stream gate %0d still reads PENDING at %0d ns, its change was due by %0d ns",
+                         g,
+                         now_ns,
+                         gate_due[g]
+                         ));
+      end
       if (status[0]) continue;
       gate_open[g]    = gate_next[g];
       gate_pending[g] = 1'b0;

@@ -129,6 +129,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.report.error("STATUS.STREAM_REALIGN still set 32,768 cycles after a step");
     end
     streams.realign_done(env.cycle);
+    streams.step_landed(servo.clock.now_ns(env.cycle));
     check_sched("a step");
   endtask
 
@@ -154,6 +155,13 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
                seen, now_sched(), early, late);
     end
   endtask
+
+  function longint earliest_sched();
+    longint early;
+    longint late;
+    servo.clock.bounds(env.cycle, early, late);
+    return early;
+  endfunction
 
   task steer();
     step(64'd5_000_000_000);
@@ -333,6 +341,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       latched[p] = env.gm.written[p];
       any |= latched[p];
     end
+    any |= streams.gates_written();
     streams.commit_request();
     env.gm.commit_request();
     env.commit_request();
@@ -343,6 +352,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.read_reg(REG_COMMIT_TIME_HI, high);
       commit_time = longint'({high, low});
       for (int p = 0; p < TB_NMAC; p++) if (latched[p]) void'(env.gm.commit_done(p, commit_time));
+      streams.commit_time(commit_time);
     end
     commits++;
   endtask
@@ -351,7 +361,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     bit [31:0] version;
     for (int i = 0; i < total; i++) begin
       env.wait_cycles($urandom_range(2_500, 200));
-      streams.poll_gates();
+      streams.poll_gates(earliest_sched());
       if (port_gates) poll_port_gates();
       if ($urandom_range(7, 0) != 0) stage_keys();
       if ($urandom_range(2, 0) == 0) stage_maps();
