@@ -64,6 +64,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   sdr_tb_env                         env;
   bit                                trace;
+  bit                                fixed_gates;
 
   // ===========================================================================
   // Streams
@@ -415,7 +416,9 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
           if ($urandom_range(1, 0)) stage_map(k, h, $urandom_range(1, 0), $urandom_range(1, 0));
           for (int i = 0; i < 2; i++) begin
             int g = gate[k][i];
-            if (!gate_pending[g] && !gate_written[g] && $urandom_range(2, 0) == 0) begin
+            if (!gate_pending[g] && !gate_written[g] && $urandom_range(
+                    2, 0
+                ) == 0 && !fixed_gates) begin
               stage_gate(g, $urandom_range(2, 0) != 0, now_ns);
             end
           end

@@ -394,7 +394,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     streams = new(env);
     streams.plan(used);
     streams.trace = trace;
-    env.sb.hook   = streams;
+    streams.fixed_gates = $test$plusargs("fixed_stream_gates");
+    env.sb.hook = streams;
     for (int p = 0; p < TB_NMAC; p++) begin
       env.tx[p].pmac              = 1'b1;
       env.rx[p].split_preemptable = 1'b1;
