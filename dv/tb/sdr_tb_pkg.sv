@@ -99,6 +99,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_stream_clock.svh"
   `include "sdr_tb_stream_model.svh"
   `include "sdr_tb_model.svh"
+  `include "sdr_tb_reconf_hook.svh"
   `include "sdr_tb_scoreboard.svh"
   `include "sdr_tb_gate_probe_log.svh"
   `include "sdr_tb_gate_list.svh"
@@ -143,6 +144,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_cbs_slope.svh"
   `include "sdr_tb_test_preempt_threshold.svh"
   `include "sdr_tb_test_speeds.svh"
+  `include "sdr_tb_reconf_streams.svh"
   `include "sdr_tb_test_reconfig.svh"
   `include "sdr_tb_test_mcast_threshold.svh"
   `include "sdr_tb_test_stream_id.svh"
@@ -156,5 +158,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_gate_step.svh"
   `include "sdr_tb_test_stream_recovery.svh"
   `include "sdr_tb_test_stream_latent.svh"
+  `include "sdr_tb_test_commit_recovery.svh"
 
 endpackage
