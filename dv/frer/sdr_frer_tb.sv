@@ -11,7 +11,9 @@ module sdr_frer_tb;
 
   localparam sdr_cfg_t CFG = SDR_CFG_ZONE;
   localparam longint INCR_FS = 1_739_130;
-  localparam longint MONO_BASE_NS = 64'h0000_0000_0100_0000;
+  // The monotonic time starts at 0 with the reset, as the time base does,
+  // because the latent test instants count from it.
+  localparam longint MONO_BASE_NS = 0;
   localparam int SCAN_CYCLES = 2_048;
   localparam int INIT_LIMIT = 20_000;
   localparam int DRAIN_LIMIT = 20_000;
