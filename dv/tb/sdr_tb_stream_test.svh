@@ -4,7 +4,6 @@
 
 class sdr_tb_stream_test extends sdr_tb_test;
 
-  localparam bit [19:0] REG_SID = 20'h4_0000;
   localparam bit [19:0] REG_FILTER = 20'h4_8000;
   localparam bit [19:0] REG_METER = 20'h4_C000;
   localparam bit [19:0] REG_FRER_MAP = 20'h5_0000;
@@ -14,11 +13,8 @@ class sdr_tb_stream_test extends sdr_tb_test;
   localparam bit [19:0] REG_GATE_LIST = 20'hC_0000;
   localparam bit [19:0] REG_FRER_COUNTERS = 20'h1_4000;
   localparam bit [19:0] REG_FILTER_COUNTERS = 20'h1_8000;
-  localparam bit [19:0] REG_SCHED_LO = 20'h0_0064;
   localparam bit [19:0] REG_LATENT_STATUS = 20'h0_0100;
   localparam int GATE_STATUS = 'h40;
-  localparam int FILTER_PASSING = 1;
-  localparam int FILTER_GATE_DROPS = 3;
 
   string filter_names[6] = '{
       "MATCHING",
