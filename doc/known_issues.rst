@@ -239,11 +239,10 @@ The items below are specified or required but not complete.
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32, M36, M39, M40, M41, M43 and M45
+   * - Mutants M32, M36, M39, M40, M41 and M45
      - Not run: no test catches them yet and no equivalence proof was made.
-       M32 (a walker flag of sdr_gcl reset to 1) and M43 (a scan request of
-       sdr_frer on the upper half of its initialization sweep) look
-       equivalent in context. M36 and M41 (stream gate walker visits), M45
+       M32 (a walker flag of sdr_gcl reset to 1) looks equivalent in
+       context. M36 and M41 (stream gate walker visits), M45
        (the stretch test of a stream gate at exactly OPER_CYCLE_EXT), M39
        (an event of sdr_gcl known one cycle early) and M40 (the credit clip
        of a shaper for very long frames at high idle slopes) need directed
