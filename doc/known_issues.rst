@@ -62,14 +62,10 @@ table says.
    * - gcl lists (unit, 2)
      - A time to close of 836 ns with the close 211 ns ahead (port 0,
        class 1), so the reported value is not a lower bound in that case.
-   * - frer random (unit, 1 and 2)
-     - The testbench model applies entries staged after the commit marker at
-       that commit. 10.2 gives them to the next commit. The model must keep
-       the marker position.
-   * - frer stage_drop (unit, 1)
-     - The testbench drives stage_drop_i with a blocking assignment after
-       the clock edge, which races the sampled value, so sdr_stage_fifo's
-       output stability assertion fires.
+   * - frer latent_first (unit, 1)
+     - A function with LATENT_PERIOD = 2 counts its first latent error at
+       the first millisecond boundary after the commit that wrote it. 6.6
+       puts the first test at the LATENT_PERIOD-th boundary.
 
 2 Targets and budgets missed
 ============================
@@ -207,10 +203,13 @@ The items below are specified or required but not complete.
        and stream identification entries. It does not yet commit port gate
        lists, stream gate lists, meters, or FRER functions and maps.
    * - Top-level stream tests
-     - stream_psfp does not step the time, so GATE_REALIGN at the top level
-       is not tested, and COUPLING, the cycle-time extension of a stream gate
-       and its cancel are not exercised at the top level. A backward step
-       with meters running is not tested.
+     - The cancel of a stream gate change is not exercised at the top level.
+       A frame whose meter colour or gate state changes within 16 ns of its
+       last beat is allowed either gate state, but only the nominal colour,
+       and the counters take the difference as slack. Numbered frames are
+       spaced 300 cycles apart, so recovery meets copies from several ports
+       in a known order, and no test lets copies of one number arrive on
+       two ports in the same few cycles.
    * - Recovery statistics after a commit hold
      - The independent review of the counter banks found that the catch-up
        after a commit hold can queue up to 41 recovery events. sdr_regs
@@ -220,11 +219,6 @@ The items below are specified or required but not complete.
      - Checked in the sdr_egress unit testbench and through the timestamp
        FIFO tests of the register file testbench. No top-level test checks
        egress timestamps against the servo model yet, only ingress ones.
-   * - Model-checking counterexamples as tests
-     - The recovery model's counterexample (a change of MATCH after a
-       commit) became a rule in 6.6. It and the other directed cases drawn
-       from the two models are not yet tests of the sdr_frer unit
-       testbench.
    * - Coverage, formal proofs, layout, gate-level test from X
      - Not run. ``make pnr`` and the SymbiYosys proofs of the invariants are
        not written.

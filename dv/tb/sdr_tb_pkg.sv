@@ -155,5 +155,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_gate_step.svh"
   `include "sdr_tb_test_stream_recovery.svh"
   `include "sdr_tb_test_stream_latent.svh"
+  `include "sdr_tb_test_stream_gate_ext.svh"
 
 endpackage

@@ -37,6 +37,11 @@ class sdr_tb_stream_gate;
   bit     [2:0] entry_ipv      [$];
   longint       entry_ns       [$];
 
+  // a stretched entry: times in [hold_from, hold_to) keep the state in force
+  // just before hold_from
+  longint       hold_from           = -1;
+  longint       hold_to             = -1;
+
   // state and IPV at schedule time t, counted in whole cycles from the base
   // time in both directions
   function void state(longint t, output bit is_open, output bit has_ipv, output bit [2:0] value);
@@ -46,6 +51,7 @@ class sdr_tb_stream_gate;
     has_ipv = ipv_valid;
     value   = ipv;
     if (!enable || entry_ns.size() == 0) return;
+    if (t >= hold_from && t < hold_to) t = hold_from - 1;
     offset = (t - base_ns) % cycle_ns;
     if (offset < 0) offset += cycle_ns;
     foreach (entry_ns[i]) begin

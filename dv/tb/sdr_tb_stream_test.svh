@@ -138,7 +138,7 @@ class sdr_tb_stream_test extends sdr_tb_test;
   // One admin bank written in full. Entries are {open, IPV valid, IPV,
   // interval}; an IPV of -1 leaves IPV_VALID clear.
   task gate_bank(int gate, longint base_ns, longint cycle_ns, bit open[$], int ipv[$],
-                 longint interval[$]);
+                 longint interval[$], longint ext_ns = 0);
     sdr_tb_stream_gate        bank = new();
     bit                [19:0] regs = REG_GATE + 20'(gate) * 20'h80;
     bit                [19:0] list = REG_GATE_LIST + 20'(gate) * 20'h200;
@@ -157,7 +157,7 @@ class sdr_tb_stream_test extends sdr_tb_test;
     end
     env.write_reg(regs + 'h04, 32'(open.size()));
     env.write_reg(regs + 'h08, 32'(cycle_ns));
-    env.write_reg(regs + 'h0C, 32'd0);
+    env.write_reg(regs + 'h0C, 32'(ext_ns));
     env.write_reg(regs + 'h10, 32'(base_ns % 1_000_000_000));
     env.write_reg(regs + 'h14, 32'(base_ns / 1_000_000_000));
     env.write_reg(regs + 'h18, 32'((base_ns / 1_000_000_000) >> 32));

@@ -303,6 +303,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_gate_ext": begin
+        sdr_tb_test_stream_gate_ext t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
