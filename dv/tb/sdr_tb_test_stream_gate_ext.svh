@@ -8,9 +8,9 @@ class sdr_tb_test_stream_gate_ext extends sdr_tb_stream_test;
   localparam int STRETCH_GATE = 21;
   localparam int CUT = 120;
   localparam int STRETCH = 121;
-  localparam longint CYCLE_NS = 20_000;
-  localparam longint OPEN_NS = 5_000;
-  localparam longint TAIL_NS = 10_000;
+  localparam longint CYCLE_NS = 40_000;
+  localparam longint OPEN_NS = 10_000;
+  localparam longint TAIL_NS = 20_000;
 
   int src;
   int sink;
@@ -40,7 +40,7 @@ class sdr_tb_test_stream_gate_ext extends sdr_tb_stream_test;
     if (sink < 0) sink = TB_CPU;
     env.read_reg(TB_REG_CONFIG_LEAD, lead);
 
-    // Both old lists open for 5 us of 20 us. The change time falls 10 us
+    // Both old lists open for 10 us of 40 us. The change time falls 20 us
     // after an old boundary, which equals the extension of the first gate,
     // so its old cycle is cut, and is 1 ns below that of the second, whose
     // closed entry before the boundary is stretched to the change time.
@@ -70,7 +70,7 @@ class sdr_tb_test_stream_gate_ext extends sdr_tb_stream_test;
     change   = change - (change - base) % CYCLE_NS + CYCLE_NS + TAIL_NS;
     boundary = change - TAIL_NS;
     for (int k = 0; k < 2; k++) begin
-      gate_bank(gate[k], change, CYCLE_NS, '{1'b0, 1'b1}, '{-1, -1}, '{10_000, 10_000});
+      gate_bank(gate[k], change, CYCLE_NS, '{1'b0, 1'b1}, '{-1, -1}, '{10_000, 30_000});
     end
     env.commit();
     env.model.stream.gate_change_at(CUT_GATE, change);
@@ -79,7 +79,7 @@ class sdr_tb_test_stream_gate_ext extends sdr_tb_stream_test;
     env.model.stream.gate_oper[STRETCH_GATE].hold_to = change;
 
     // frames around the last old boundary and the change time
-    offsets = '{-5_000, 2_000, 4_000, 7_000, 12_000, 22_000};
+    offsets = '{-5_000, 2_000, 6_000, 14_000, TAIL_NS + 2_000, TAIL_NS + 12_000};
     foreach (offsets[i]) begin
       for (int k = 0; k < 2; k++) void'(frame_at(src, da[k], boundary + offsets[i] + 300 * k));
     end
