@@ -4,7 +4,6 @@
 
 class sdr_tb_stream_test extends sdr_tb_test;
 
-  localparam bit [19:0] REG_SID = 20'h4_0000;
   localparam bit [19:0] REG_FILTER = 20'h4_8000;
   localparam bit [19:0] REG_METER = 20'h4_C000;
   localparam bit [19:0] REG_FRER_MAP = 20'h5_0000;
@@ -14,11 +13,8 @@ class sdr_tb_stream_test extends sdr_tb_test;
   localparam bit [19:0] REG_GATE_LIST = 20'hC_0000;
   localparam bit [19:0] REG_FRER_COUNTERS = 20'h1_4000;
   localparam bit [19:0] REG_FILTER_COUNTERS = 20'h1_8000;
-  localparam bit [19:0] REG_SCHED_LO = 20'h0_0064;
   localparam bit [19:0] REG_LATENT_STATUS = 20'h0_0100;
   localparam int GATE_STATUS = 'h40;
-  localparam int FILTER_PASSING = 1;
-  localparam int FILTER_GATE_DROPS = 3;
 
   string filter_names[6] = '{
       "MATCHING",
@@ -142,7 +138,7 @@ class sdr_tb_stream_test extends sdr_tb_test;
   // One admin bank written in full. Entries are {open, IPV valid, IPV,
   // interval}; an IPV of -1 leaves IPV_VALID clear.
   task gate_bank(int gate, longint base_ns, longint cycle_ns, bit open[$], int ipv[$],
-                 longint interval[$]);
+                 longint interval[$], longint ext_ns = 0);
     sdr_tb_stream_gate        bank = new();
     bit                [19:0] regs = REG_GATE + 20'(gate) * 20'h80;
     bit                [19:0] list = REG_GATE_LIST + 20'(gate) * 20'h200;
@@ -161,7 +157,7 @@ class sdr_tb_stream_test extends sdr_tb_test;
     end
     env.write_reg(regs + 'h04, 32'(open.size()));
     env.write_reg(regs + 'h08, 32'(cycle_ns));
-    env.write_reg(regs + 'h0C, 32'd0);
+    env.write_reg(regs + 'h0C, 32'(ext_ns));
     env.write_reg(regs + 'h10, 32'(base_ns % 1_000_000_000));
     env.write_reg(regs + 'h14, 32'(base_ns / 1_000_000_000));
     env.write_reg(regs + 'h18, 32'((base_ns / 1_000_000_000) >> 32));
