@@ -251,6 +251,7 @@ module sdr_ing_ctx
   logic [WORD_W-1:0] word;
   logic [3:0] beat_bytes;
   logic [SDR_LEN_W:0] len_now;
+  logic [SDR_LEN_W-1:0] max_len_q;
   logic [WORD_W-1:0] limit_word;
   logic [2:0] limit_bytes;
   logic word_past_q;
@@ -291,8 +292,8 @@ module sdr_ing_ctx
   // The oversize check compares the word count with the limit a cycle ahead.
   // With MAX = 8 x limit_word + limit_bytes, a beat passes the limit when its
   // word is past limit_word, or at it with more than limit_bytes bytes.
-  assign limit_word = WORD_W'(max_len_i[SDR_LEN_W-1:3]);
-  assign limit_bytes = max_len_i[2:0];
+  assign limit_word = WORD_W'(max_len_q[SDR_LEN_W-1:3]);
+  assign limit_bytes = max_len_q[2:0];
   assign tail_past = ({1'b0, beat_bytes} > {2'b00, limit_bytes});
   assign over_now = take && (start ? ((limit_word == '0) && tail_past) :
                                      (word_past_q || (word_at_q && tail_past)));
@@ -343,6 +344,15 @@ module sdr_ing_ctx
         over_q   <= (over_q && !start) || over_now;
         ncells_q <= ncells_now;
       end
+    end
+  end
+
+  // a copy of the limit per context keeps its fanout small
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_len_q <= SDR_LEN_W'(SDR_MAX_FRAME);
+    end else begin
+      max_len_q <= max_len_i;
     end
   end
 

@@ -235,39 +235,41 @@ module sdr_ingress
   // ===========================================================================
 
   // Both contexts of a port share one count of cells held by frames in
-  // reception. The room checks read a registered slack (limit minus held
-  // cells), so no compare sits between the count and the cell decisions.
-  // When only one cell is left and the express context asks for it, the
-  // preemptable context waits a cycle instead of seeing the express
-  // decision, which keeps the two contexts' decisions parallel. The slack
-  // for each possible number of opened cells is formed from registers, and
-  // the opens only pick one. Cells of a frame that ended are released from
-  // the count one cycle later.
+  // reception. The count is kept over two stages: the cells opened in a
+  // cycle are registered first and added to the count in the next cycle,
+  // while the room checks read flags of the slack (limit minus count)
+  // registered a cycle ahead and pick the flag for the cells still in the
+  // first stage. No add or compare sits behind the cell decisions. When only
+  // one cell is left and the express context asks for it, the preemptable
+  // context waits a cycle instead of seeing the express decision. Cells of a
+  // frame that ended are released from the count one cycle later.
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     localparam int unsigned EXP = (p == int'(CFG.cpu_port)) ? NCTX - 1 : 2 * p;
     localparam bit HAS_PRE = (p != int'(CFG.cpu_port));
     localparam int unsigned SLACK_W = SDR_CELL_CNT_W + 1;
+    localparam int unsigned FLAGS = 4;
 
     logic [SDR_CELL_CNT_W-1:0] held_q;
+    logic [SDR_CELL_CNT_W-1:0] held_next;
+    logic [1:0] add_q;
     logic [SDR_CELL_CNT_W-1:0] sub_q;
-    logic signed [SLACK_W-1:0] slack_q;
-    logic signed [SLACK_W-1:0] base;
+    logic signed [SLACK_W-1:0] slack_next;
+    logic [FLAGS-1:0] above_q;
     logic [SDR_CELL_CNT_W-1:0] limit;
     logic [SDR_CELL_CNT_W-1:0] limit_q;
     logic [SDR_CELL_CNT_W-1:0] sub;
-    logic [SDR_CELL_CNT_W-1:0] kept;
     logic [1:0] add;
     logic room_one;
 
     assign limit = rcfg_i.port[p].ingress_limit;
-    assign room_one = (slack_q > SLACK_W'(0));
+    assign room_one = above_q[add_q];
     assign room[EXP] = room_one;
     assign room_wait[EXP] = 1'b0;
 
     if (HAS_PRE) begin : g_pre
       logic room_two;
 
-      assign room_two = (slack_q > SLACK_W'(1));
+      assign room_two = above_q[add_q+2'd1];
       assign room[EXP+1] = room_two || (room_one && !need_cell[EXP]);
       assign room_wait[EXP+1] = room_one && !room_two && need_cell[EXP];
       assign add = 2'(open[EXP]) + 2'(open[EXP+1]);
@@ -278,47 +280,38 @@ module sdr_ingress
       assign sub = frame_end[EXP] ? SDR_CELL_CNT_W'(end_cells[EXP]) : '0;
     end
 
-    // the base is formed from registers in parallel with the cell decisions
-    assign kept = held_q - sub_q;
-    assign base = signed'({1'b0, limit}) - signed'({1'b0, kept});
+    // the next count and its slack flags come from registers only
+    assign held_next  = held_q + SDR_CELL_CNT_W'(add_q) - sub_q;
+    assign slack_next = signed'({1'b0, limit}) - signed'({1'b0, held_next});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q  <= '0;
+        add_q   <= '0;
         sub_q   <= '0;
-        slack_q <= '0;
+        above_q <= '0;
         limit_q <= '0;
       end else begin
-        unique case (add)
-          2'd0: begin
-            held_q  <= kept;
-            slack_q <= base;
-          end
-          2'd1: begin
-            held_q  <= kept + SDR_CELL_CNT_W'(1);
-            slack_q <= base - SLACK_W'(1);
-          end
-          default: begin
-            held_q  <= kept + SDR_CELL_CNT_W'(2);
-            slack_q <= base - SLACK_W'(2);
-          end
-        endcase
+        held_q  <= held_next;
+        add_q   <= add;
         sub_q   <= sub;
         limit_q <= limit;
+        for (int k = 0; k < FLAGS; k++) begin
+          above_q[k] <= (slack_next > SLACK_W'(k));
+        end
       end
     end
 
 `ifndef SYNTHESIS
     a_open_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (add != '0) |-> (32'(held_q) + 32'(add) <= 32'(limit_q)))
+        (add != '0) |-> (32'(held_q) + 32'(add_q) + 32'(add) <= 32'(limit_q)))
     else $error("sdr_ingress: cell opened past the port ingress limit");
-    a_slack_tracks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(signed'(slack_q)) == 32'(limit_q) - 32'(held_q))
-    else $error("sdr_ingress: ingress slack out of step with the count");
+    a_flags_track :
+    assert property (@(posedge clk) disable iff (!rst_n) above_q[0] == (32'(held_q) < 32'(limit_q)))
+    else $error("sdr_ingress: ingress slack flags out of step with the count");
     a_held_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) >= 32'(sub_q))
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) + 32'(add_q) >= 32'(sub_q))
     else $error("sdr_ingress: port cell count below zero");
 `endif
   end
