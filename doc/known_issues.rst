@@ -113,12 +113,11 @@ architecture. Each names the make target that measured it.
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.94 million standard cells.
        sdr_gcl (463,777, ten engines), sdr_sched (363,999) and sdr_ingress
-       (210,502) are the largest. Flop-based RAM wrappers (sdr_ram_1r1w)
+       (178,559) are the largest. Flop-based RAM wrappers (sdr_ram_1r1w)
        and FIFOs make up most of sdr_frer, sdr_streamid and sdr_fdb.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-833 ps), sdr_ingress (-509 ps), sdr_buf
-       (-445 ps, one inverter driving the write enable of all 64 data
-       macros), sdr_sched (-427 ps) and sdr_psfp (-15 ps, a path to its
+     - Missed in sdr_gcl (-833 ps), sdr_ingress (-332 ps), sdr_sched
+       (-427 ps) and sdr_psfp (-15 ps, a path to its
        stat_o output under the unit run's output delay of 30% of the
        period). The complete zone build was not timed in this session: a
        run of an earlier tree was still in technology mapping after two
@@ -139,11 +138,12 @@ configuration, worst setup slack before placement at the slow corner).
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 210,502
+     - 178,559
      - 0
-     - -509.1
-     - max_len_q to the port cell slack (oversize check, cell decision and
-       slack update in one cycle)
+     - -331.9
+     - max_len_q (fanout of 101) through the express and preemptable cell
+       decisions to the port slack, at 2da2e87. The two-stage port count
+       and the per-context limit copy of 703b1f0 were not synthesized.
    * - sdr_fdb
      - 42,157
      - 8
@@ -165,10 +165,11 @@ configuration, worst setup slack before placement at the slow corner).
      - 202.5
      - now_i to the scan compare
    * - sdr_buf
-     - 197,378
+     - 198,404
      - 96
-     - -445.0
-     - write enable register to the 64 data macros
+     - 157.3
+     - queue manager metadata valid to the metadata macro enables, at
+       7843b11
    * - sdr_gcl
      - 463,777
      - 40
