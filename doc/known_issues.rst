@@ -216,10 +216,6 @@ The items below are specified or required but not complete.
        after a commit hold can queue up to 41 recovery events. sdr_regs
        takes 64; sdr_frer still sends them through its own shorter queue and
        does not pace its scan or merge RESETS with LATENT_ERRORS.
-   * - Egress timestamps at the top level
-     - Checked in the sdr_egress unit testbench and through the timestamp
-       FIFO tests of the register file testbench. No top-level test checks
-       egress timestamps against the servo model yet, only ingress ones.
    * - Model-checking counterexamples as tests
      - The recovery model's counterexample (a change of MATCH after a
        commit) became a rule in 6.6. It and the other directed cases drawn
