@@ -36,7 +36,9 @@ class sdr_tb_gate_model;
   localparam longint STEP_WINDOW = 64 + 1024 + 64;
   localparam longint STEP_LATE = 96;
   localparam longint HOLD_SLACK_NS = 5_100;
-  localparam real OVERRUN_SLACK_NS = 2.0;
+  // The time to close may be 16 cycles old, so a frame that close to the
+  // limit may still be sent (8.5).
+  localparam real OVERRUN_SLACK_NS = 2.0 + 16.0 * TB_MONO_PS / 1000.0;
   localparam longint TTC_HORIZON = 200_000;
   localparam longint TTC_SLACK_NS = 16 * 2 + 2;
 
