@@ -22,7 +22,7 @@ VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
-.PHONY: all lint test elab mutants model synth clean reconfig
+.PHONY: all lint test elab mutants model formal synth clean reconfig
 
 all: lint test elab
 
@@ -154,6 +154,23 @@ model-%: dv/model/%.m
 	$(CC) -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { tail -n 40 $(BUILD)/model/$*.log; exit 1; }
 	@grep "states, " $(BUILD)/model/$*.log
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+SBY          ?= sby
+FORMAL_TASKS := sdr_fifo:depth4 sdr_fifo:depth3 sdr_buf_alloc:cells3
+
+formal:
+	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found"; exit 1; }
+	mkdir -p $(BUILD)/formal
+	for run in $(FORMAL_TASKS); do \
+	  proof=$${run%%:*}; task=$${run#*:}; \
+	  ( cd formal && TMPDIR=/tmp $(SBY) -f -d $(abspath $(BUILD))/formal/$${proof}_$$task \
+	    $$proof.sby $$task >/dev/null ) || { tail -n 20 $(BUILD)/formal/$${proof}_$$task/logfile.txt; exit 1; }; \
+	  tail -n 1 $(BUILD)/formal/$${proof}_$$task/logfile.txt; \
+	done
 
 # ============================================================================
 # Synthesis and pre-placement timing (not part of CI)

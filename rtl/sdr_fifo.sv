@@ -78,6 +78,14 @@ module sdr_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n || flush_i)
       out_valid_o && !out_ready_i |=> out_valid_o)
   else $error("sdr_fifo: output valid withdrawn");
+  a_full_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ready_o && out_ready_i |=> in_ready_o)
+  else $error("sdr_fifo: full after a read");
+  a_ptr_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wr_ptr_q) == ((32'(rd_ptr_q) + 32'(count_q) >= DEPTH) ?
+          32'(rd_ptr_q) + 32'(count_q) - DEPTH : 32'(rd_ptr_q) + 32'(count_q)))
+  else $error("sdr_fifo: write pointer is not read pointer plus count");
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {in_valid_i, out_ready_i, flush_i}
