@@ -246,3 +246,79 @@ the assertions; coverage collection is not built yet.
 * A commit that holds descriptors while frames wait, and each reset alone
   during it.
 * A preemptable transmit frame stopped by the MAC merge and resumed.
+
+5 Formal proofs
+===============
+
+``make formal`` runs SymbiYosys on small instances of two units. Each proof
+has a harness in formal/ that drives the unit from free inputs, constrained
+only by the rules of its users, and checks immediate assertions. The abc pdr
+engine proves them for every reachable state, so the results are unbounded
+at the stated sizes. A proof that fails, times out or ends undecided fails the
+target.
+
+The proofs are listed below. Times were measured with ``make formal`` from an
+empty build folder on a loaded 8-core host, 279 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 44 10 8
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Result
+     - Time
+   * - sdr_fifo depth4, depth3
+     - sdr_fifo with 4 and with 3 entries of 2 bits
+     - A word chosen by the solver leaves exactly once, unchanged, after
+       every word that entered before it, and no other word equals it. A
+       flush may drop it. A full FIFO that is read is not full in the next
+       cycle.
+     - pass, unbounded
+     - 3 s each
+   * - sdr_buf_alloc cells3
+     - sdr_buf_alloc with 3 cells, an allocation cache of 1 and release
+       FIFOs of 2
+     - A cell handed out is neither held by the user nor waiting in a
+       release FIFO. Free plus used cells equals the pool. Free cells equal
+       the fresh cells left plus the free list plus the cache. Used cells
+       equal the cells held plus those released but not yet returned.
+     - pass, unbounded
+     - 273 s
+
+The allocator's user takes a cell only while one is offered, links only
+cells it holds and is not releasing, releases chains of one or two linked
+cells that it holds, keeps an offer unchanged until it is accepted, and
+drops every cell at reset. Successor reads are free. Because sdr_buf_alloc
+takes its pool size from the package, the proof edits its own copy of
+sdr_pkg to SDR_NUM_CELLS 3, SDR_CELL_W 2 and SDR_CELL_CNT_W 2, and the harness
+stops at elaboration if that copy was not cut down. Three cells is the
+smallest pool in which a release meets a free list that is not empty, so the
+link write that appends to the list is exercised. Two-cell chains are the
+longest that the harness releases.
+
+The same properties run in simulation as the concurrent assertions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Formal property it mirrors
+   * - sdr_fifo a_full_drains
+     - a full FIFO that is read is not full in the next cycle
+   * - sdr_fifo a_ptr_count
+     - the pointer and count relation on which order rests; the tracked
+       word itself is checked only in the proof, and in simulation by the
+       scoreboards end to end
+   * - sdr_buf_alloc a_pool_invariant
+     - free plus used cells equals the pool
+   * - sdr_buf_alloc a_free_parts
+     - free cells equal fresh cells, free list and cache
+   * - dv/buf cell ownership model
+     - a cell handed out is not held; this is a testbench check, not an
+       assertion in the unit
+
+The mode sequencer (sdr_table_mode) and the staging FIFO (sdr_stage_fifo)
+have no proof yet.
