@@ -160,7 +160,8 @@ model-%: dv/model/%.m
 # ============================================================================
 
 SBY          ?= sby
-FORMAL_TASKS := sdr_fifo:depth4 sdr_fifo:depth3 sdr_buf_alloc:cells3
+FORMAL_TASKS := sdr_fifo:depth4 sdr_fifo:depth3 sdr_stage_fifo:depth3 sdr_stage_fifo:depth4 \
+                sdr_buf_alloc:cells3
 
 formal:
 	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found"; exit 1; }

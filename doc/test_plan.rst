@@ -250,7 +250,7 @@ the assertions; coverage collection is not built yet.
 5 Formal proofs
 ===============
 
-``make formal`` runs SymbiYosys on small instances of two units. Each proof
+``make formal`` runs SymbiYosys on small instances of three units. Each proof
 has a harness in formal/ that drives the unit from free inputs, constrained
 only by the rules of its users, and checks immediate assertions. The abc pdr
 engine proves them for every reachable state, so the results are unbounded
@@ -277,6 +277,15 @@ empty build folder on a loaded 8-core host, 279 s in all.
        cycle.
      - pass, unbounded
      - 3 s each
+   * - sdr_stage_fifo depth3, depth4
+     - sdr_stage_fifo with 3 and with 4 entries of a marker bit and 2 data
+       bits
+     - As for sdr_fifo, except that a drop may remove the chosen entry only
+       while no marker has entered at or after it. After a drop the count
+       equals the entries up to and including the last marker. A full FIFO
+       that is read is not full in the next cycle.
+     - pass, unbounded
+     - 2 s and 6 s
    * - sdr_buf_alloc cells3
      - sdr_buf_alloc with 3 cells, an allocation cache of 1 and release
        FIFOs of 2
@@ -312,6 +321,11 @@ The same properties run in simulation as the concurrent assertions below.
      - the pointer and count relation on which order rests; the tracked
        word itself is checked only in the proof, and in simulation by the
        scoreboards end to end
+   * - sdr_stage_fifo a_full_drains
+     - a full FIFO that is read is not full in the next cycle
+   * - sdr_stage_fifo a_drop_keeps_owned, a_counts
+     - the count after a drop; the tracked entry is checked only in the
+       proof
    * - sdr_buf_alloc a_pool_invariant
      - free plus used cells equals the pool
    * - sdr_buf_alloc a_free_parts
@@ -320,5 +334,6 @@ The same properties run in simulation as the concurrent assertions below.
      - a cell handed out is not held; this is a testbench check, not an
        assertion in the unit
 
-The mode sequencer (sdr_table_mode) and the staging FIFO (sdr_stage_fifo)
-have no proof yet.
+The mode sequencer (sdr_table_mode) has no proof. Its commit ends only when
+its environment clears pipe_busy_i and raises commit_end_i, so a bound on it
+belongs to a proof that includes the owning unit.

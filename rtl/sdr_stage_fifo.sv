@@ -195,6 +195,11 @@ module sdr_stage_fifo
   )) && (tail_q == '0))
   else $error("sdr_stage_fifo: drop removed an owned entry or kept a tail entry");
 
+  a_full_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_q == CNT_W'(DEPTH)) && out_ready_i |=> count_q != CNT_W'(DEPTH))
+  else $error("sdr_stage_fifo: full after a read");
+
   a_no_push_in_drop :
   assert property (@(posedge clk) disable iff (!rst_n) drop_i |-> !push)
   else $error("sdr_stage_fifo: entry taken during a drop");
