@@ -258,7 +258,7 @@ at the stated sizes. A proof that fails, times out or ends undecided fails the
 target.
 
 The proofs are listed below. Times were measured with ``make formal`` from an
-empty build folder on a loaded 8-core host, 279 s in all.
+empty build folder on a loaded 8-core host, 194 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +276,7 @@ empty build folder on a loaded 8-core host, 279 s in all.
        flush may drop it. A full FIFO that is read is not full in the next
        cycle.
      - pass, unbounded
-     - 3 s each
+     - 3 s and 1 s
    * - sdr_stage_fifo depth3, depth4
      - sdr_stage_fifo with 3 and with 4 entries of a marker bit and 2 data
        bits
@@ -285,7 +285,7 @@ empty build folder on a loaded 8-core host, 279 s in all.
        equals the entries up to and including the last marker. A full FIFO
        that is read is not full in the next cycle.
      - pass, unbounded
-     - 2 s and 6 s
+     - 2 s and 7 s
    * - sdr_buf_alloc cells3
      - sdr_buf_alloc with 3 cells, an allocation cache of 1 and release
        FIFOs of 2
@@ -294,7 +294,7 @@ empty build folder on a loaded 8-core host, 279 s in all.
        the fresh cells left plus the free list plus the cache. Used cells
        equal the cells held plus those released but not yet returned.
      - pass, unbounded
-     - 273 s
+     - 176 s
 
 The allocator's user takes a cell only while one is offered, links only
 cells it holds and is not releasing, releases chains of one or two linked
