@@ -255,7 +255,8 @@ has a harness in formal/ that drives the unit from free inputs, constrained
 only by the rules of its users, and checks immediate assertions. The abc pdr
 engine proves them for every reachable state, so the results are unbounded
 at the stated sizes. A proof that fails, times out or ends undecided fails the
-target.
+target. Each proof has a time limit in its .sby file (120 s for the FIFOs,
+480 s for the allocator).
 
 The proofs are listed below. Times were measured with ``make formal`` from an
 empty build folder on a loaded 8-core host, 194 s in all.
@@ -272,9 +273,10 @@ empty build folder on a loaded 8-core host, 194 s in all.
    * - sdr_fifo depth4, depth3
      - sdr_fifo with 4 and with 3 entries of 2 bits
      - A word chosen by the solver leaves exactly once, unchanged, after
-       every word that entered before it, and no other word equals it. A
-       flush may drop it. A full FIFO that is read is not full in the next
-       cycle.
+       every word that entered before it. Every other word carries a
+       different value, so a lost, repeated or early word shows as a
+       mismatch. A flush may drop it. A full FIFO that is read is not full
+       in the next cycle.
      - pass, unbounded
      - 3 s and 1 s
    * - sdr_stage_fifo depth3, depth4
