@@ -97,10 +97,10 @@ the units that miss the area budget or the clock.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
-It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, ccache, and
+It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, and
 the ASAP7 platform of OpenROAD-flow-scripts in `$FLOW_HOME` for the RAM macro
 views. The targets are:
 
@@ -109,6 +109,7 @@ views. The targets are:
 | `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
 | `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file), runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs at small sizes of sdr_fifo, sdr_stage_fifo and the cell allocator of sdr_buf (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
