@@ -19,53 +19,42 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - gate_random (both, 1)
-     - Frames on the wire past their class close: whole express frames
-       that started too late and resumed preemptable fragments, 5 in the
-       backbone build and 7 in the zone build, and time-to-close values
-       above the real close. Not yet traced to sdr_sched, sdr_gcl or the
-       set-and-hold partial fit.
-   * - gate_shared_close (both, 1)
-     - With preemption active, an express frame checked against its own
-       later close preempts a preemptable frame that fitted its own close,
-       and the preemptable remainder runs past that close (zone port 6,
-       close at 341,227 ns, fragment until 344,810 ns). The specification
-       does not cover this case yet. A fix is to check an express frame
-       also against the close of a preemptable frame in flight.
-   * - gate_express_window (both, 1)
-     - The first express frame after a window opening waits up to 1,967
-       cycles (zone port 9) and 1,091 cycles (backbone port 1) against the
-       bound of the minimum fragment plus 16 cycles (55 cycles at 10 GbE).
-       Most openings are within the bound. Not traced yet.
-   * - gate_dense_list (both, 1)
-     - Under 64 slots of 488 ns with class 0 open across 56, frames of
-       class 0 stop leaving (240 left open on zone port 8, 515 in the
-       backbone build), so the time to close reported over many entries
-       falls short of the real close. The close search walks one entry in
-       3 to 4 cycles, not one per cycle.
-   * - gate_pending (both, 1)
-     - A write of word 1 (INTERVAL) of an admin list entry returns OKAY
-       while the bank is latched. Word 1 goes to the shared holding
-       register (11.8), and the test expects SLVERR (BANK_LATCHED) for any
-       write into a latched bank. The specification must say which.
+   * - reconfig, reconfig_streams (backbone, 1)
+     - The random-commit test rewrites stream gate lists under traffic with
+       time steps while changes are pending. Latched stream gates do not
+       leave PENDING after their change time, and the assertion
+       a_refill_pending of sdr_psfp_gate fires (a refill of a bank that is
+       not pending). Not traced yet.
+   * - reconfig, reconfig_streams (zone, 1)
+     - Stream gates leave PENDING 3 to 13 us after their change time, not
+       within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
+       5,000,076,970 ns, due by 5,000,073,762 ns). No frame is lost,
+       duplicated or mixed between two sets in these runs.
+   * - make reconfig (zone 1, backbone 2, 1,000 commits)
+     - The assertion a_record_order of the stream gate walker fires after
+       about 211 commits (zone) and at about cycle 91,000 (backbone). With
+       stream gate rewrites turned off, backbone seed 1 ran all 1,001
+       commits: 18,512 stream frames checked with no mixed or duplicate
+       copy, but 272 close overruns, 266 early first beats and 1,696
+       time-to-close errors against the port gate model, not traced (the
+       model does not apply the rule of 8.8 for a backward step before the
+       base).
    * - gate_step (both, 1)
-     - Time-to-close values far above the close after a backward step (zone,
-       135 samples), besides the errors of the gate_o timing.
-   * - gate_past_base, gate_change_lead, gate_cycle_ext (both, 1)
-     - Gate changes on gate_o were seen 5 to 6 cycles after the programmed
-       time, against the one-cycle target. The testbench placed the start of
-       the times 5 cycles early. Section 9.1 now states the cycle in which
-       the times start counting, and the testbench follows it. With that
-       change the tests still fail on gate_o around change times (for
-       example gate_past_base, zone: gate_o reads 0xFF at 71,107 ns where the
-       list gives 0xB4), which is not traced yet.
-   * - gcl lists (unit, 2)
-     - A time to close of 836 ns with the close 211 ns ahead (port 0,
-       class 1), so the reported value is not a lower bound in that case.
-   * - frer latent_first (unit, 1)
-     - A function with LATENT_PERIOD = 2 counts its first latent error at
-       the first millisecond boundary after the commit that wrote it. 6.6
-       puts the first test at the LATENT_PERIOD-th boundary.
+     - All gate checks pass. After a step that borrows a second (-300,531 ns
+       at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
+       1,709,551,614 ns ahead of the model (modulo 4 s), while SCHED_LO
+       reads right. sdr_time run alone with the same two steps gives the
+       right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
+       path or in the testbench. Not traced further.
+   * - gate_dense_list (zone, 1)
+     - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
+       port 8). The backbone build passes.
+   * - gate_express_window (zone, 1)
+     - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
+       openings, against 55 (the minimum fragment plus 16 cycles). The
+       close search of sdr_gcl reports a class close only about one
+       longest frame ahead, and the express guard of sdr_sched then waits
+       for the preemptable frame in flight. The backbone build passes.
 
 2 Targets and budgets missed
 ============================
@@ -79,24 +68,18 @@ architecture. Each names the make target that measured it.
 
    * - Target or budget
      - Figure
-   * - Gate timing (every change within one cycle, no transmission past a
-       close)
-     - Missed in the gate tests of section 1 (``make test``).
    * - Express wait behind a preemptable frame
-     - Up to 1,967 cycles against 55 (gate_express_window, ``make test``).
+     - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
+       ``make test``). The backbone build waits at most 45 cycles.
+   * - Reconfiguration of stream gates under traffic
+     - Stream gates leave PENDING up to 13 us late, and the long run stops
+       on a stream gate assertion (section 1, ``make test`` and
+       ``make reconfig``).
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
-     - sdr_streamid 6 to 9, sdr_psfp 16 to 19 (the meter path takes 15),
-       sdr_frer 10 to 13 cycles. The total latency target still holds:
-       61 cycles (zone) and 60 cycles (backbone) against 64
-       (latency, ``make test``).
-   * - Port gate realignment within 1,024 cycles
-     - 251 to 284 cycles measured with 30-entry lists; about 1,170 cycles
-       estimated for 256 entries, not measured.
-   * - Stream gate realignment within 32,768 cycles
-     - About 132 cycles per enabled gate plus 9 per list entry walked, so
-       many enabled gates with long lists exceed the bound. Not measured.
-   * - Close search of one entry per cycle
-     - 3 cycles per entry, 4 after a cycle wrap.
+     - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
+       (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
+       was not measured again. The total is 47 cycles in both builds
+       against 64 (latency, ``make test``).
    * - Register read within 64 cycles
      - List words of sdr_gcl wait for the 512-write clear after a core
        reset, and sdr_frer and sdr_fdb hold host reads while a commit
@@ -107,22 +90,23 @@ architecture. Each names the make target that measured it.
        results are listed in the table below.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
-     - Missed. The units alone add up to about 1.94 million standard cells.
-       sdr_gcl (463,777, ten engines), sdr_sched (363,999) and sdr_ingress
-       (178,559) are the largest. Flop-based RAM wrappers (sdr_ram_1r1w)
-       and FIFOs make up most of sdr_frer, sdr_streamid and sdr_fdb.
+     - Missed. The units alone add up to about 1.9 million standard cells.
+       sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
+       (about 38,500 per MAC port, half of it the shapers with a multiplier
+       per class) and sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-833 ps), sdr_ingress (-332 ps), sdr_sched
-       (-427 ps) and sdr_psfp (-15 ps, a path to its
-       stat_o output under the unit run's output delay of 30% of the
-       period). The complete zone build was not timed in this session: a
-       run of an earlier tree was still in technology mapping after two
-       hours. The host reset as data in the AXI4-Lite slave and the counter
-       pending sums of the first attempt are gone; the ingress port cell
-       count path was shortened but the unit still misses.
+     - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
+       which was not synthesized), sdr_ingress (-332 ps before its last
+       timing fix, not synthesized) and sdr_sched (-256 ps per port, the
+       idle slope input through the growth multiplier). The complete zone
+       build has not been timed: a run of an earlier tree was still in
+       technology mapping after two hours.
 
-The unit syntheses gave the figures below (make synth SYN_TOP=<unit>, zone
-configuration, worst setup slack before placement at the slow corner).
+The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
+configuration, worst setup slack before placement at the slow corner). The
+rows for sdr_gcl_port and sdr_sched_port are one engine or one port. Rows
+marked with an earlier tree were not run again after the rework of this
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -138,54 +122,58 @@ configuration, worst setup slack before placement at the slow corner).
      - 0
      - -331.9
      - max_len_q (fanout of 101) through the express and preemptable cell
-       decisions to the port slack, at 2da2e87. The two-stage port count
-       and the per-context limit copy of 703b1f0 were not synthesized.
+       decisions to the port slack. The two-stage port count that followed
+       was not synthesized.
    * - sdr_fdb
      - 42,157
      - 8
      - 267.3
-     - aging period to the age counter
+     - aging period to the age counter (earlier tree, before the shared
+       mode sequencer)
    * - sdr_streamid
      - 71,526
      - 4
      - 589.1
-     - stage_drop_i to stage_ready_o
+     - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 173,069
+     - 185,065
      - 35
-     - -15.1
-     - stream gate walker address to stat_o
+     - 112.6
+     - meter commit index to the staging FIFO write pointer (before the
+       shared mode sequencer)
    * - sdr_frer
      - 138,204
      - 7
      - 202.5
-     - now_i to the scan compare
+     - now_i to the scan compare (earlier tree, before the six-cycle
+       pipeline)
    * - sdr_buf
      - 198,404
      - 96
      - 157.3
-     - queue manager metadata valid to the metadata macro enables, at
-       7843b11
-   * - sdr_gcl
-     - 463,777
-     - 40
-     - -833.5
-     - oper bank register to the hold walker
-   * - sdr_sched
-     - 363,999
+     - queue manager metadata valid to the metadata macro enables
+   * - sdr_gcl_port
+     - 42,829
+     - 4
+     - -601
+     - oper bank register to the hold borrow register, fixed afterwards
+       and not synthesized again
+   * - sdr_sched_port
+     - 38,524
      - 0
-     - -427.0
-     - elapsed time to the shaper increment
+     - -256
+     - port_cfg_i (idle slope, under the unit run's input delay) through
+       the 24 x 8 growth multiply to the shaper increment
    * - sdr_egress
      - 172,955
      - 0
      - 587.3
-     - now_i to the timestamp register
+     - now_i to the timestamp register (earlier tree)
    * - sdr_regs
      - 105,516
      - 9
      - 337.7
-     - psfp_stage_ready_i to fdb_stage_valid_o
+     - psfp_stage_ready_i to fdb_stage_valid_o (earlier tree)
 
 3 Features and checks not complete
 ==================================
@@ -198,50 +186,50 @@ The items below are specified or required but not complete.
 
    * - Item
      - State
-   * - Random commits under full traffic
-     - The reconfig test (50 commits in ``make test``, 1,000 per build in
-       ``make reconfig``) commits static FDB entries, preemptable class maps
-       and stream identification entries. It does not yet commit port gate
-       lists, stream gate lists, meters, or FRER functions and maps.
+   * - Coverage in CI
+     - ``make coverage`` measures line and branch coverage outside CI (see
+       the test plan). It is not part of ``.ci/run`` because its figure is
+       below the 90% of the requirements.
+   * - Formal proofs
+     - ``make formal`` proves sdr_fifo, sdr_stage_fifo and the cell
+       allocator at small sizes. No proof covers the queue manager, the
+       frame order of a port or the recovery history, and the bound on a
+       commit of sdr_table_mode depends on its environment, so it is not
+       proved.
+   * - Layout and gate-level test from X
+     - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
      - The cancel of a stream gate change is not exercised at the top level.
        A frame whose meter colour or gate state changes within 16 ns of its
        last beat is allowed either gate state, but only the nominal colour,
        and the counters take the difference as slack. Numbered frames are
-       spaced 300 cycles apart, so recovery meets copies from several ports
-       in a known order, and no test lets copies of one number arrive on
-       two ports in the same few cycles.
-   * - Recovery statistics after a commit hold
-     - The independent review of the counter banks found that the catch-up
-       after a commit hold can queue up to 41 recovery events. sdr_regs
-       takes 64; sdr_frer still sends them through its own shorter queue and
-       does not pace its scan or merge RESETS with LATENT_ERRORS.
-   * - Egress timestamps at the top level
-     - Checked in the sdr_egress unit testbench and through the timestamp
-       FIFO tests of the register file testbench. No top-level test checks
-       egress timestamps against the servo model yet, only ingress ones.
-   * - Coverage, formal proofs, layout, gate-level test from X
-     - Not run. ``make pnr`` and the SymbiYosys proofs of the invariants are
-       not written.
+       spaced 300 cycles apart, so no test lets copies of one number arrive
+       on two ports in the same few cycles.
+   * - Random commits under full traffic
+     - Every kind of configuration is committed. Meters are always open,
+       all red or wide enough for any port, stream gate lists hold one
+       state over a cycle, port gate entries close at most four classes
+       and use no hold, and recovery remaps and match recovery are not
+       changed while frames are in flight.
    * - Invariants as concurrent assertions
-     - Free plus used cells equal 8,192 is an assertion in sdr_buf. The
-       exactly-once rule and "no sequence number passes recovery twice" are
-       checked by the scoreboard and the sdr_frer unit testbench, not by RTL
-       assertions.
+     - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
+       proof of ``make formal``. The exactly-once rule and "no sequence
+       number passes recovery twice" are checked by the scoreboard and the
+       sdr_frer unit testbench, not by RTL assertions.
    * - Mutant M30
      - Not run. It turns a range guard on the source port number of
        sdr_fdb (port below 11) into port at most 11. No build produces port
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32, M36, M39, M40, M41 and M45
-     - Not run: no test catches them yet and no equivalence proof was made.
-       M32 (a walker flag of sdr_gcl reset to 1) looks equivalent in
-       context. M36 and M41 (stream gate walker visits), M45
-       (the stretch test of a stream gate at exactly OPER_CYCLE_EXT), M39
-       (an event of sdr_gcl known one cycle early) and M40 (the credit clip
-       of a shaper for very long frames at high idle slopes) need directed
-       tests.
+   * - Mutants M32, M39 and M40
+     - Not run: no test catches them and no equivalence proof was made. M32
+       (a walker flag of sdr_gcl reset to 1) is equivalent in context,
+       because every path from reset to its only reader passes a restart
+       that clears it. M39 (a hold event of sdr_gcl known one cycle early)
+       survives every gcl unit test and the top-level gate tests. M40 (the
+       credit clip of a shaper above about 2^32 units) delays a dispatch by
+       less than one byte time and needs a unit check of the credit value.
 
 4 Weaknesses
 ============
@@ -256,50 +244,53 @@ or by reasoning. None of them fails a test today.
    * - Unit
      - Weakness
    * - sdr_gcl
-     - A third gate event within about 3 cycles of two others (a cut near
-       both a cycle end and the change time) can land 1 to 2 cycles late. A
-       cancel after the change time is known may fire an old-list event a
-       few cycles late, and a hold of the new list that already fired is not
-       undone. The time to close reads 0 for 12 cycles after a class opens.
-       About 6,000 flops per port by count of the declarations.
+     - After a takeover the admin refill takes RAM priority over the close
+       search, so the time to close stays low for about 900 ns. The close
+       search restarts every 8.6 s of continuous running and reports 0 for
+       about 14 cycles then (not simulated). sdr_gcl_port.sv is about 1,250
+       lines, over the 600-line guide.
    * - sdr_sched
-     - A port waits 12 cycles between dispatches. The shapers and the
-       partial fit add about 1,500 flops per port.
+     - A dispatch whose frame time is not known yet waits 11 cycles, others
+       6. Shaper growth is applied two cycles late, so about one cycle of
+       growth is lost per dispatch. With two long preemptable frames in
+       flight the express guard can hold an express frame past the
+       minimum fragment plus 16 cycles.
    * - sdr_psfp
-     - One shared change-time unit serves all stream gates at about 140
-       cycles each, so a commit that latches many gates can finish their
-       change times after the lead has run out. GATE_STATUS.OPEN, IPV and
-       ENTRY come from the gate record and can be one interval off.
-       sdr_psfp_gwalk.sv, sdr_psfp_meter.sv and sdr_psfp_gate.sv are longer
-       than the 600-line guide.
+     - Advancing one gate record costs about 22 cycles, so 256 gates at
+       the 10,000 ns minimum interval nearly fill the walker, and during a
+       realignment gates below about 15 us can run out of records (frames
+       dropped as GATE_REALIGN). One shared change-time unit serves all
+       stream gates at about 132 cycles each. A host filter read holds the
+       descriptor input for one cycle. sdr_psfp_gwalk.sv, sdr_psfp_meter.sv
+       and sdr_psfp_gate.sv are longer than the 600-line guide.
    * - sdr_frer
-     - The recovery state is kept twice (two mirror banks) so that two
-       read-modify-writes and the scan fit, which doubles its RAM. A map
-       write costs up to 10 commit cycles, so 64 map writes hold the
-       pipeline about 650 cycles. sdr_frer.sv is longer than the 600-line
-       guide. The recovery model allows one commit or timeout per run and
-       copies trailing by at most 2 numbers; the pipeline model runs
-       individual recovery on one function and rewrites one function per
-       commit.
+     - The recovery state is kept twice (two mirror banks). A map write
+       costs up to 10 commit cycles. The scan pauses while more than eight
+       counter events wait, which can stretch the 3.6 us scan bound after a
+       commit hold (6.6 states it), and it skips a function that a frame is
+       working on. The pipeline model leaves out the map, the generators,
+       host reads and the event queue.
    * - sdr_streamid
-     - Each 71-bit way takes a whole 256-bit macro. A full 64-entry commit
-       holds descriptors for about 68 cycles, a little over the 64 of the
-       descriptor age budget.
-   * - sdr_buf queue manager
-     - Free queue entries come back from the free list at one every two
-       cycles, because each pop reads the one-port next RAM. A verdict takes
-       6 cycles to a valid queue head.
+     - Each 71-bit way takes a whole 256-bit macro. A commit always passes
+       a drain state, so a full 64-entry commit holds descriptors for
+       about 69 cycles, a little over the 64 of the descriptor age budget.
+   * - sdr_buf
+     - Free queue entries come back at one every two cycles. The cell
+       allocator takes its size from the package constant, not from the
+       configuration. Address and write data fan out to 64 macros without
+       buffering.
    * - sdr_fdb
      - A commit applies one staged entry every two cycles, so 64 entries
        hold descriptors for about 136 cycles.
    * - sdr_ingress
-     - A frame shorter than the beat FIFO can take the first-beat time and
-       CPU metadata of the frame behind it. Such a frame is always a runt
-       and is dropped. A 1 GbE context starts its next frame only when the
-       ended one has left for the descriptor arbiter, which the gap and the
-       beat FIFO cover at line rate but not for frames offered faster. With
-       one cell of INGRESS_LIMIT left, the preemptable context of a port
-       waits while the express context asks for a cell.
+     - A 1 GbE context starts its next frame only when the ended one has
+       left for the descriptor arbiter, which the gap and the beat FIFO
+       cover at line rate but not for frames offered faster. With one cell
+       of INGRESS_LIMIT left, the preemptable context waits a cycle while
+       the express context asks for a cell.
+   * - sdr_regs
+     - The ingress counter lane back-pressure is a ready output of the
+       counter bank wired straight to sdr_ingress.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
