@@ -74,20 +74,26 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | 61 cycles | 60 cycles | at most 64 cycles | `make test` (latency) |
+| Latency, 64-byte express frame, last beat in to first beat out | 47 cycles | 47 cycles | at most 64 cycles | `make test` (latency) |
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
-| Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.02 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
-| Random commits under full traffic, short run | 50 commits, 725 frames | 50 commits, 930 frames | no loss, duplicate, corruption or reorder | `make test` (reconfig) |
-| Random commits under full traffic, long run | 1,000 commits, 12,470 frames | 1,000 commits, 17,302 frames | as above | `make reconfig` |
+| Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
+| Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
+| Express wait behind a preemptable frame, worst port | 73 cycles (port 9) | 45 cycles | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
+| Stream gate realignment, 256 gates of 64 entries | 22,599 to 22,992 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
+| sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
+| Random commits under full traffic, short run | 51 commits, 957 frames | fails (stream gates) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
-random-commit runs commit static FDB entries, preemptable class maps and
-stream identification entries; the other kinds of configuration are not yet
-committed by that test (see the known issues). The gate timing and express
-wait figures of the gate tests are not met yet and are listed in the known
-issues with their values.
+random-commit test rewrites FDB entries, class maps, stream identification
+entries, stream filters, meters, stream gate lists, FRER maps, generators,
+recovery functions and port gate lists. It fails in both builds on stream
+gates that stay pending past their change time, and the 1,000-commit run of
+`make reconfig` stops on a stream gate assertion; the known issues give the
+details. The express wait and the gate figures of the zone build miss in the
+tests listed there.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
