@@ -359,9 +359,11 @@ while. The classification FIFOs of 16 entries absorb that backlog. The
 recovery bank also takes the reset scan of every idle function and the
 LATENT_ERRORS events, and in the backbone build up to 41 recovery events can
 wait in sdr_frer after the two commit holds. sdr_frer queues them in a
-statistics FIFO of 64 entries and may empty it back to back, so the recovery
-FIFO of the bank also has 64 entries. Every FIFO asserts that it is never full
-when an event arrives.
+statistics FIFO of 16 entries and sends at most one every two cycles, the
+bank's rate. Its scan pauses while more than eight events wait and sends the
+RESETS and LATENT_ERRORS of one visit as one event. The recovery FIFO of the
+bank keeps 64 entries for host-read stalls. Every FIFO asserts that it is
+never full when an event arrives.
 
 The pipeline reads the row (stage 1), adds the low 32 bits of every counter
 (stage 2) and the high 32 bits with the carry (stage 3), and writes the row
@@ -370,7 +372,7 @@ previous event of the same row has not been written takes that event's result
 from the write register (same-address bypass). A host read takes the next
 read slot when no event waits, or at once after it has waited 16 cycles, so
 it returns within 40 cycles. A counter trails its event by at most 512
-cycles. The longest wait is in the recovery bank, where 128 events (the
+cycles. The longest wait is in the recovery bank, where 80 events (the
 statistics FIFO of sdr_frer and the bank FIFO) drain at one every two cycles
 with host reads between them.
 
