@@ -208,6 +208,36 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - egress timestamps of CPU frames on both sides of every MAC port while
        the servo steps and steers the time base, their FIFO order, cookies,
        overflow and interrupts
+   * - stream_id_spill, stream_drops, stream_meter
+     - a set spilling into the CAM with every priority case, every filter
+       drop reason with IPV, and meters with coupling, drop-on-yellow, all
+       red and a rewrite that keeps clipped buckets
+   * - stream_commit_edges, stream_gate_step, stream_gate_ext
+     - full staged commits with frames either side of every gate edge and a
+       stream at exactly CIR, steps of -300 us, +250 us and -10 s, and a
+       stream gate change cut at exactly OPER_CYCLE_EXT
+   * - stream_recovery, stream_latent, commit_recovery
+     - split to three ports, recovery of two and three paths with loss,
+       reordering and duplicates across the 16-bit wrap, the reset timeout,
+       history across a mapping change, latent errors, and recovery rewrites
+       in flight
+   * - reconfig_streams
+     - the random-commit test with the port gate engines disabled
+   * - runt_flood
+     - one-beat runts on every port through a core reset, with every drop
+       counted
+   * - psfp latency, realign, ext_edge, short_pair
+     - the 8-cycle latency and issue interval, realignment of 256 gates of
+       64 entries, a change exactly one extension after a boundary, and two
+       short intervals in a row
+   * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
+       scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
+     - the cases of the recovery models, reset values, a reset in mid
+       traffic, mixed recovery kinds, paced counter events and the first
+       latent test
+   * - sched pre_close, gcl realign
+     - the express guard for a preemptable close, and realignment of
+       256-entry lists after a step
 
 3 Cases without a test yet
 ==========================
@@ -221,16 +251,13 @@ The cases below have no directed test yet.
    * - Unit
      - Case
    * - sdr_psfp
-     - A backward step of 10 s under a conforming metered stream; no frame
-       turns red.
-   * - sdr_psfp
      - A preemptable frame held by its sender across several stream gate
        intervals is judged at its last-beat time, at the top level.
    * - sdr_psfp
-     - The realignment bound of all 256 stream gates after a step.
+     - The cancel of a stream gate change at the top level.
    * - All
-     - Random commits that include port gate lists, stream gate lists,
-       meters and FRER functions and maps.
+     - Copies of one sequence number arriving on two ports within a few
+       cycles of each other.
 
 4 Cover points
 ==============
