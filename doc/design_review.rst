@@ -246,10 +246,11 @@ their state.
        0.5. With scan resets and host reads, 24 to 41 events wait against a
        FIFO of 16.
      - high
-     - The recovery FIFO of the bank holds 64 events. Pacing the scan of
-       sdr_frer and merging its RESETS and LATENT_ERRORS events is not done
-       (known issues).
-     - Counter bank unit test rf_catchup.
+     - The recovery FIFO of the bank holds 64 events. sdr_frer sends at
+       most one event every two cycles from its own 16-entry queue, pauses
+       its scan while more than eight wait, and merges the RESETS and
+       LATENT_ERRORS of one visit.
+     - Counter bank unit test rf_catchup; sdr_frer unit test stat_catchup.
    * - 2
      - Zone port 8: the MAC accepts the last beats of an express frame and a
        resumed preemptable frame in one cycle, and the egress lane takes one
