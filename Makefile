@@ -156,6 +156,45 @@ model-%: dv/model/%.m
 	@grep "states, " $(BUILD)/model/$*.log
 
 # ============================================================================
+# Line and branch coverage (not part of CI)
+# ============================================================================
+
+COV_BUILD   := $(BUILD)/cov
+COV_BENCHES := zone buf egress sched gcl psfp cnt regs frer
+COV_VFLAGS  := $(VFLAGS) --coverage-line --coverage-user
+# zone tests to run, all of them when empty; unit lines always run in full
+COV_ZONE    ?=
+COV_TIMEOUT ?= 3600
+
+COV_BINS := $(COV_BUILD)/tb_zone/Vsdr_tb_top \
+            $(foreach bench,$(filter-out zone frer,$(COV_BENCHES)),$(COV_BUILD)/tb_$(bench)/Vsdr_$(bench)_tb) \
+            $(if $(FRER_TB),$(COV_BUILD)/tb_frer/Vsdr_frer_tb)
+
+.PHONY: coverage coverage-bins
+
+# The bench rules above build the coverage binaries under their own folder.
+coverage-bins:
+	$(MAKE) BUILD=$(COV_BUILD) VFLAGS='$(COV_VFLAGS)' $(COV_BINS)
+
+coverage: coverage-bins
+	mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/logs
+	rm -f $(COV_BUILD)/dat/*.dat $(COV_BUILD)/logs/*.log
+	awk -v benches='$(COV_BENCHES)' -v zone='$(COV_ZONE)' \
+	  'BEGIN { split(benches, b); for (i in b) keep[b[i]] = 1; \
+	           count = split(zone, z); for (i in z) pick[z[i]] = 1 } \
+	   /^[ \t]*(#|$$)/ { next } \
+	   keep[$$1] && ($$1 != "zone" || count == 0 || pick[$$2])' \
+	  dv/tests/list.txt >$(COV_BUILD)/list.txt
+	xargs -P $(JOBS) -L 1 sh -c ' \
+	  case $$0 in zone) exe=tb_zone/Vsdr_tb_top ;; *) exe=tb_$$0/Vsdr_$$0_tb ;; esac; \
+	  run=$${0}_$${1}_$$2; \
+	  timeout $(COV_TIMEOUT) $(COV_BUILD)/$$exe +test=$$1 +seed=$$2 +verilator+seed+$$2 \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_BUILD)/dat/$$run.dat \
+	    >$(COV_BUILD)/logs/$$run.log 2>&1; \
+	  echo exit=$$? >>$(COV_BUILD)/logs/$$run.log' <$(COV_BUILD)/list.txt
+	scripts/coverage_report $(COV_BUILD) $(COV_BUILD)/list.txt
+
+# ============================================================================
 # Synthesis and pre-placement timing (not part of CI)
 # ============================================================================
 
