@@ -246,3 +246,52 @@ the assertions; coverage collection is not built yet.
 * A commit that holds descriptors while frames wait, and each reset alone
   during it.
 * A preemptable transmit frame stopped by the MAC merge and resumed.
+
+5 Coverage
+==========
+
+Line and branch coverage of the RTL is measured by ``make coverage``. The
+target builds the zone top-level testbench and every unit testbench again with
+``--coverage-line --coverage-user`` under ``$(BUILD)/cov``, runs the zone and
+unit lines of dv/tests/list.txt with one coverage file per run, and merges the
+files with ``verilator_coverage``. scripts/coverage_report then prints a
+``FIGURE`` line per RTL file and a total for lines and for branches. The target
+is not run in CI yet, because its totals are below the 90% target and it would
+block every landing.
+
+The points are those of Verilator 5.052. A line point is placed on every
+statement block. A branch point is placed on each arm of an ``if``, including
+an implicit ``else``, and on each arm of the conditional operator. Case items
+are counted as line points. A point is counted once per source position, so a
+module elaborated by several benches or parameter sets is counted once and is
+hit when any of them hits it.
+
+The target fails when a run leaves no coverage file (a missing binary, a fatal
+error or a time-out), when a test that is not a listed known issue fails, when
+a line of the merged data cannot be parsed, when an RTL file has no points and
+is not excluded, or when either total is below 90%. A listed known issue that
+fails still contributes its points. ``COV_ZONE`` restricts the zone tests to
+the names given, and the unit lines always run in full.
+
+5.1 Exclusions
+--------------
+
+The files below are left out of the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Files
+     - Reason
+   * - dv/
+     - Testbenches, reference models and the behavioral models of the
+       fakeram macros are not shipped RTL.
+   * - rtl/sdr_switch_backbone.sv
+     - The backbone testbench is not built by the target. The file differs
+       from rtl/sdr_switch_zone.sv only in its configuration.
+
+5.2 Measured figures
+--------------------
+
+FIGURES_PLACEHOLDER
