@@ -262,7 +262,7 @@ block every landing.
 The points are those of Verilator 5.052. A line point is placed on every
 statement block. A branch point is placed on each arm of an ``if``, including
 an implicit ``else``, and on each arm of the conditional operator. Case items
-are counted as line points. A point is counted once per source position, so a
+and the arms of an ``else if`` chain are counted as line points. A point is counted once per source position, so a
 module elaborated by several benches or parameter sets is counted once and is
 hit when any of them hits it.
 
