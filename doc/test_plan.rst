@@ -256,8 +256,8 @@ target builds the zone top-level testbench and every unit testbench again with
 unit lines of dv/tests/list.txt with one coverage file per run, and merges the
 files with ``verilator_coverage``. scripts/coverage_report then prints a
 ``FIGURE`` line per RTL file and a total for lines and for branches. The target
-is not run in CI yet, because its totals are below the 90% target and it would
-block every landing.
+is not run in CI yet, because it has not yet run to its end and it would block
+every landing until it passes.
 
 The points are those of Verilator 5.052. A line point is placed on every
 statement block. A branch point is placed on each arm of an ``if``, including
@@ -287,11 +287,83 @@ The files below are left out of the figures.
    * - dv/
      - Testbenches, reference models and the behavioral models of the
        fakeram macros are not shipped RTL.
+   * - rtl/sdr_pkg.sv, rtl/sdr_frer_pkg.sv, rtl/sdr_gcl_pkg.sv,
+       rtl/sdr_psfp_gate_pkg.sv
+     - Verilator places no points in package functions, so these files
+       have none. Their functions are not measured.
+   * - rtl/sdr_buf.sv, rtl/sdr_switch_zone.sv
+     - Instances only, no statements.
    * - rtl/sdr_switch_backbone.sv
-     - The backbone testbench is not built by the target. The file differs
-       from rtl/sdr_switch_zone.sv only in its configuration.
+     - Instances only. The backbone testbench is not built by the target.
+   * - rtl/macros/sdr_fakeram.sv
+     - Macro selection by ``generate`` only, no statements.
 
 5.2 Measured figures
 --------------------
 
-FIGURES_PLACEHOLDER
+The figures below were taken from the unit testbenches only. The coverage
+build of the zone testbench had not finished compiling when they were taken,
+so no zone test ran and ``make coverage`` has not run to its end. The 108 unit
+lines of dv/tests/list.txt were run with the target's own commands on the
+binaries built by ``make coverage-bins JOBS=2``, and all of them passed. The
+runs took about 4 minutes with two jobs. The zone build took longer than 33
+minutes, most of it in one file of testbench classes compiled with ``-Os``.
+
+The totals over the files that the unit testbenches reach are given in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Hit
+     - Points
+     - Coverage
+   * - Line, unit testbenches
+     - 1,065
+     - 1,170
+     - 91.03%
+   * - Branch, unit testbenches
+     - 1,589
+     - 1,662
+     - 95.61%
+
+The five lowest files of each kind are listed below. The register files are
+reached mostly from the top level, which did not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Line
+     - Branch
+   * - rtl/sdr_regs_file.sv
+     - 50.00% (35/70)
+     - 64.71% (22/34)
+   * - rtl/sdr_regs_cnt.sv
+     - 63.64% (21/33)
+     - 100.00% (12/12)
+   * - rtl/sdr_regs_commit.sv
+     - 78.95% (15/19)
+     - 86.36% (19/22)
+   * - rtl/sdr_regs_axil.sv
+     - 81.94% (59/72)
+     - 95.45% (84/88)
+   * - rtl/sdr_psfp_gphase.sv
+     - 83.33% (35/42)
+     - 79.41% (27/34)
+   * - rtl/sdr_sched_cbs.sv
+     - 92.86% (13/14)
+     - 81.25% (26/32)
+   * - rtl/sdr_psfp_gwalk.sv
+     - 99.19% (123/124)
+     - 87.20% (143/164)
+
+Only the zone testbench elaborates the files below, so they have no figures
+yet: sdr_fdb.sv, sdr_fdb_pipe.sv, sdr_ing_arb.sv, sdr_ing_ctx.sv,
+sdr_ing_merge.sv, sdr_ingress.sv, sdr_join.sv, sdr_rst_ctrl.sv,
+sdr_rst_sync.sv, sdr_streamid.sv, sdr_streamid_cam.sv, sdr_switch.sv and
+sdr_time.sv. The whole-RTL totals are therefore not known, and the 90% target
+is not shown to be met.
