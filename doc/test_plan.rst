@@ -256,15 +256,15 @@ target builds the zone top-level testbench and every unit testbench again with
 unit lines of dv/tests/list.txt with one coverage file per run, and merges the
 files with ``verilator_coverage``. scripts/coverage_report then prints a
 ``FIGURE`` line per RTL file and a total for lines and for branches. The target
-is not run in CI yet, because it has not yet run to its end and it would block
-every landing until it passes.
+is not run in CI yet. It has not run to its end (see 5.2), and until it passes
+it would block every landing.
 
 The points are those of Verilator 5.052. A line point is placed on every
 statement block. A branch point is placed on each arm of an ``if``, including
 an implicit ``else``, and on each arm of the conditional operator. Case items
-and the arms of an ``else if`` chain are counted as line points. A point is counted once per source position, so a
-module elaborated by several benches or parameter sets is counted once and is
-hit when any of them hits it.
+and the arms of an ``else if`` chain are counted as line points. A point is
+counted once per source position, so a module elaborated by several benches or
+parameter sets is counted once and is hit when any of them hits it.
 
 The target fails when a run leaves no coverage file (a missing binary, a fatal
 error or a time-out), when a test that is not a listed known issue fails, when
