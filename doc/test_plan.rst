@@ -306,7 +306,7 @@ build of the zone testbench had not finished compiling when they were taken,
 so no zone test ran and ``make coverage`` has not run to its end. The 108 unit
 lines of dv/tests/list.txt were run with the target's own commands on the
 binaries built by ``make coverage-bins JOBS=2``, and all of them passed. The
-runs took about 4 minutes with two jobs. The zone build took longer than 33
+runs took about 4 minutes with two jobs. The zone build took longer than 41
 minutes, most of it in one file of testbench classes compiled with ``-Os``.
 
 The totals over the files that the unit testbenches reach are given in the
