@@ -186,10 +186,13 @@ The items below are specified or required but not complete.
 
    * - Item
      - State
-   * - Coverage in CI
-     - ``make coverage`` measures line and branch coverage outside CI (see
-       the test plan). It is not part of ``.ci/run`` because its figure is
-       below the 90% of the requirements.
+   * - Coverage
+     - ``make coverage`` has not run to its end: its zone testbench build,
+       compiled with coverage, took longer than the time available. The unit
+       testbenches alone reach 91.0% of the lines and 95.6% of the branches
+       of the files they cover, and 13 files are reached only by the zone
+       testbench, so the 90% target of the requirements is not shown. The
+       target is not part of CI.
    * - Formal proofs
      - ``make formal`` proves sdr_fifo, sdr_stage_fifo and the cell
        allocator at small sizes. No proof covers the queue manager, the

@@ -263,7 +263,7 @@ The cases below have no directed test yet.
 ==============
 
 The runs must reach the points below. They are read from the test output and
-the assertions; coverage collection is not built yet.
+the assertions, not from ``make coverage``.
 
 * Every ingress drop reason and every admission drop reason at least once
   per build.

@@ -117,6 +117,7 @@ views. The targets are:
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes of sdr_fifo, sdr_stage_fifo and the cell allocator of sdr_buf (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
+| `make coverage` | outside CI: line and branch coverage of the RTL from the zone and unit testbenches (see `doc/test_plan.rst`) |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
 | `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement |
