@@ -131,6 +131,7 @@ module sdr_psfp_gate
 
   logic [GATES-1:0] written_q;
   logic [GATES-1:0] pending_q;
+  logic [GATES-1:0] latched_q;
   logic [GATES-1:0] bad_q;
   logic [GATES-1:0] oper_bank_q;
   logic [GATES-1:0] stale_q;
@@ -148,11 +149,15 @@ module sdr_psfp_gate
 
   // A latched bank stays pending through takeover and refill. The change
   // request waits for the walker, which clears it when it takes the change
-  // time or when a cancel withdraws it.
+  // time or when a cancel withdraws it. Only the banks of the commit in
+  // flight request a change at its done, because a bank of an earlier commit
+  // that is still pending already has its change time, and a new request
+  // would move it to the later reference or take the bank over twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q   <= '0;
       pending_q   <= '0;
+      latched_q   <= '0;
       bad_q       <= '0;
       oper_bank_q <= '0;
       stale_q     <= '0;
@@ -161,10 +166,12 @@ module sdr_psfp_gate
       written_q <= (written_q | written_set) & ~(commit_i.latch ? written_q : '0) &
           ~(host_fence_i ? ~pending_q : '0);
       pending_q <= (pending_q | (commit_i.latch ? written_q : '0)) & ~cancel_set & ~refilled;
+      latched_q <= commit_i.done ? '0 :
+          (latched_q | (commit_i.latch ? written_q : '0)) & ~cancel_set;
       bad_q <= (bad_q | bad_set) & ~bad_clr;
       oper_bank_q <= oper_bank_q ^ takeover;
       stale_q <= now_i.step ? '1 : (stale_q & ~realigned) | rebuild;
-      change_q <= (change_q | (commit_i.done ? pending_q & ~change_q : '0)) & ~cancel_set &
+      change_q <= (change_q | (commit_i.done ? latched_q & pending_q : '0)) & ~cancel_set &
           ~change_taken;
     end
   end
@@ -771,6 +778,10 @@ module sdr_psfp_gate
   a_refill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (refilled & ~pending_q) == '0)
   else $error("sdr_psfp_gate: refill of a bank that is not pending");
+
+  a_takeover_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (takeover & ~pending_q) == '0)
+  else $error("sdr_psfp_gate: takeover of a bank that is not pending");
 `endif
 
 endmodule

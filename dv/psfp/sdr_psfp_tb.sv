@@ -1114,6 +1114,93 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Pending changes of several gates across commits
+  // ===========================================================================
+
+  localparam int unsigned PEND_GATES = 3;
+  localparam int unsigned REFILL_CYCLES = 1_024;
+
+  logic [63:0] pend_cycle[PEND_GATES] = '{64'd10_000, 64'd12_000, 64'd15_000};
+  logic [63:0] pend_tc[PEND_GATES];
+
+  function automatic logic [63:0] next_boundary(input logic [63:0] t, input logic [63:0] cycle);
+    return ((t + cycle - 1) / cycle) * cycle;
+  endfunction
+
+  task automatic write_still(input int unsigned gate, input logic [63:0] cycle, input bit open);
+    gentry_m list[$];
+    list.push_back('{open: open, ipv_valid: 1'b0, ipv: 0, interval: 32'(cycle)});
+    model_gate = gate;
+    write_list(list, cycle, 0, 0);
+  endtask
+
+  // Every gate must read PENDING until its change time and clear it within
+  // the refill time after it. A read takes a few cycles, which the upper
+  // bound allows for.
+  task automatic pending_watch(input int unsigned first_gate);
+    sdr_ureg_rsp_t rsp;
+    bit done[PEND_GATES];
+    int unsigned left;
+    logic [63:0] limit;
+    foreach (done[i]) done[i] = 1'b0;
+    left = PEND_GATES;
+    while (left != 0) begin
+      for (int i = 0; i < PEND_GATES; i++) begin
+        if (done[i]) continue;
+        ureg_access(1'b0, gate_reg(first_gate + i, 'h40), '0, rsp);
+        limit = pend_tc[i] + 64'((REFILL_CYCLES + 16) * ns_per_cycle);
+        if (!rsp.rdata[0]) begin
+          if (now.sched < pend_tc[i]) begin
+            $error("gate %0d leaves PENDING at %0d, before its change time %0d", first_gate + i,
+                   now.sched, pend_tc[i]);
+            errors++;
+          end
+          $display("gate %0d leaves PENDING %0d ns after its change time", first_gate + i,
+                   now.sched - pend_tc[i]);
+          done[i] = 1'b1;
+          left--;
+        end else if (now.sched > limit) begin
+          ureg_access(1'b0, gate_reg(first_gate + i, 'h44), '0, rsp);
+          $error("gate %0d still PENDING at %0d, change time %0d, CHANGE_TIME low %0d",
+                 first_gate + i, now.sched, pend_tc[i], rsp.rdata);
+          errors++;
+          done[i] = 1'b1;
+          left--;
+        end
+      end
+    end
+  endtask
+
+  task automatic pending_commits_test();
+    logic [63:0] done_time;
+    int unsigned first_gate;
+    ns_per_cycle = 2;
+    first_gate = 4;
+
+    commit_random(24, 1'b1);
+    wait_idle();
+    for (int f = 0; f < 200; f++) begin
+      send_frame(random_frame(FILTERS));
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+    end
+    wait_idle();
+
+    // two gates by one commit, the third by a later commit before their change
+    for (int i = 0; i < 2; i++) write_still(first_gate + i, pend_cycle[i], 1'b1);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    done_time = now.sched - 64'(ns_per_cycle);
+    for (int i = 0; i < 2; i++) begin
+      pend_tc[i] = next_boundary(done_time + 64'(CFG.config_change_lead_ns), pend_cycle[i]);
+    end
+    write_still(first_gate + 2, pend_cycle[2], 1'b1);
+    commit_gate(done_time + 64'(CFG.config_change_lead_ns) - 64'd15_000);
+    done_time = now.sched - 64'(ns_per_cycle);
+    pend_tc[2] = next_boundary(done_time + 64'(CFG.config_change_lead_ns), pend_cycle[2]);
+    $display("pending: change times %0d %0d %0d", pend_tc[0], pend_tc[1], pend_tc[2]);
+    pending_watch(first_gate);
+  endtask
+
+  // ===========================================================================
   // Latency and issue rate test
   // ===========================================================================
 
@@ -1412,6 +1499,7 @@ module sdr_psfp_tb;
       "realign": realign_test();
       "ext_edge": ext_edge_test();
       "short_pair": short_pair_test();
+      "pending_commits": pending_commits_test();
       default: all_test(frames);
     endcase
 
