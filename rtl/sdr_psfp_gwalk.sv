@@ -547,6 +547,7 @@ module sdr_psfp_gwalk
   logic [SG_ENTRY_W:0] entry_next;
   logic entry_last;
   logic take_now;
+  logic tc_known;
   logic t_stretch;
   logic fsm_lr;
   logic cc_store;
@@ -560,6 +561,11 @@ module sdr_psfp_gwalk
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
   assign take_now = !short_q && (front_q.tc_at == 2'd1);
+
+  // A change time that a step made stale is not cut into the record. The
+  // recomputed one enters through the new change path, and a fresh front
+  // written from the stale one would hide the takeover for good.
+  assign tc_known = tc_valid_q[gate_q] && !recalc_q[gate_q];
 
   // Tc - t_next < OPER_CYCLE_EXT, with t_next a cycle start of the old list
   assign t_stretch  = (alu_sum_q[SDR_TIME_W-1:HALF_W] == '0) &&
@@ -1089,14 +1095,14 @@ module sdr_psfp_gwalk
           W_A_CALC: begin
             tc_q <= tc_rdata_i;
             take_q <= 1'b0;
-            cut_ok_q <= tc_valid_q[gate_q] && !front_q.fresh;
+            cut_ok_q <= tc_known && !front_q.fresh;
             state_new_q <= front_q.still ? ctrl_state(
                 param_q
             ) : entry_state(
                 entry_q, front_q.entry
             );
             if (front_q.still) begin
-              if (tc_valid_q[gate_q] && !front_q.fresh) begin
+              if (tc_known && !front_q.fresh) begin
                 bound_q <= tc_rdata_i;
                 take_q  <= 1'b1;
                 state_q <= W_A_NEWP;
