@@ -1114,7 +1114,7 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
-  // Pending changes of several gates across commits
+  // Pending changes of several gates across commits and a time step
   // ===========================================================================
 
   localparam int unsigned PEND_GATES = 3;
@@ -1197,6 +1197,31 @@ module sdr_psfp_tb;
     done_time = now.sched - 64'(ns_per_cycle);
     pend_tc[2] = next_boundary(done_time + 64'(CFG.config_change_lead_ns), pend_cycle[2]);
     $display("pending: change times %0d %0d %0d", pend_tc[0], pend_tc[1], pend_tc[2]);
+    pending_watch(first_gate);
+  endtask
+
+  // a forward step while the changes of all three gates are pending
+  task automatic pending_step_test();
+    logic [63:0] done_time;
+    logic [63:0] stepped;
+    int unsigned first_gate;
+    pending_commits_test();
+    first_gate = 4;
+    for (int i = 0; i < 2; i++) write_still(first_gate + i, pend_cycle[i], 1'b0);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    done_time = now.sched - 64'(ns_per_cycle);
+    write_still(first_gate + 2, pend_cycle[2], 1'b0);
+    commit_gate(done_time + 64'd10_000);
+    repeat (3_000) @(posedge clk);
+    step_ns  = 64'd25_000;
+    step_req = 1'b1;
+    while (now.step !== 1'b1) @(posedge clk);
+    stepped = now.sched;
+    for (int i = 0; i < PEND_GATES; i++) begin
+      pend_tc[i] = next_boundary(stepped + 64'(CFG.config_change_lead_ns), pend_cycle[i]);
+    end
+    $display("step to %0d: change times %0d %0d %0d", stepped, pend_tc[0], pend_tc[1],
+             pend_tc[2]);
     pending_watch(first_gate);
   endtask
 
@@ -1500,6 +1525,7 @@ module sdr_psfp_tb;
       "ext_edge": ext_edge_test();
       "short_pair": short_pair_test();
       "pending_commits": pending_commits_test();
+      "pending_step": pending_step_test();
       default: all_test(frames);
     endcase
 
