@@ -21,15 +21,21 @@ table says.
      - Failure and state
    * - reconfig, reconfig_streams (backbone, 1)
      - The random-commit test rewrites stream gate lists under traffic with
-       time steps while changes are pending. Latched stream gates do not
-       leave PENDING after their change time, and the assertion
-       a_refill_pending of sdr_psfp_gate fires (a refill of a bank that is
-       not pending). Not traced yet.
-   * - reconfig, reconfig_streams (zone, 1)
+       time steps while changes are pending. Two faults it found are fixed
+       (a commit restarted the change of banks latched by an earlier commit,
+       and a step let the walker cut a record at the old change time, which
+       lost the takeover). The run now stops on the assertion
+       a_record_order of the stream gate walker (record edges out of
+       order), not traced.
+   * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
      - Stream gates leave PENDING 3 to 13 us after their change time, not
        within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
        5,000,076,970 ns, due by 5,000,073,762 ns). No frame is lost,
-       duplicated or mixed between two sets in these runs.
+       duplicated or mixed between two sets in these runs. The unit test
+       pending_step shows one of three gates pending 2,094 ns after its
+       change time when the time is stepped while they are pending. A
+       likely cause, not checked, is the walker visiting a gate only one
+       time in four while it realigns all 256 gates.
    * - make reconfig (zone 1, backbone 2, 1,000 commits)
      - The assertion a_record_order of the stream gate walker fires after
        about 211 commits (zone) and at about cycle 91,000 (backbone). With
