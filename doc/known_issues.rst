@@ -52,6 +52,14 @@ table says.
        reads right. sdr_time run alone with the same two steps gives the
        right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
        path or in the testbench. Not traced further.
+   * - reset_core (backbone, 3)
+     - Frame 218 (port 2 to a station on port 3) leaves port 1 after the
+       core reset, so the switch flooded it while the model expected its
+       learned port. The failure first appears with the six-cycle sdr_frer
+       pipeline (found by building the merges before and after it), which
+       does not touch the destination of a frame without a stream. A
+       timing edge of the reference model around the core reset is
+       suspected and not traced.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
        port 8). The backbone build passes.
