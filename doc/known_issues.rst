@@ -19,7 +19,7 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig, reconfig_streams (backbone, 1)
+   * - reconfig (backbone, 1)
      - The random-commit test rewrites stream gate lists under traffic with
        time steps while changes are pending. Two faults it found are fixed
        (a commit restarted the change of banks latched by an earlier commit,
@@ -27,6 +27,9 @@ table says.
        lost the takeover). The run now stops on the assertion
        a_record_order of the stream gate walker (record edges out of
        order), not traced.
+   * - reconfig_streams (backbone, 1)
+     - Stream gate 128 still reads PENDING after its change time plus the
+       refill, as in the zone build below.
    * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
      - Stream gates leave PENDING 3 to 13 us after their change time, not
        within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
