@@ -49,6 +49,8 @@ rtl/sdr_sched_guard.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
+rtl/sdr_egress_pkg.sv
+rtl/sdr_egress_edit.sv
 rtl/sdr_egress_ctx.sv
 rtl/sdr_egress.sv
 rtl/sdr_time.sv

@@ -4,6 +4,7 @@
 
 module sdr_egress
   import sdr_pkg::*;
+  import sdr_egress_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     parameter type mac_beat_t = sdr_mac_beat_t,
@@ -32,6 +33,22 @@ module sdr_egress
     output sdr_cnt_evt_t [NPORT-1:0] cnt_o,
     output sdr_ts_evt_t  [ NMAC-1:0] ts_o
 );
+
+  // ===========================================================================
+  // Header edit
+  // ===========================================================================
+
+  // At most one beat is read per cycle, so one editor serves every context.
+  logic [SDR_BEAT_W-1:0] edit_data;
+  eg_frame_t edit_frame;
+
+  sdr_egress_edit u_edit (
+      .rtag_etype_i(rcfg_i.rtag_etype),
+      .vlan_strip_i(rcfg_i.port[rd_i.ctx[SDR_CTX_W-1:1]].vlan_strip),
+      .rd_i        (rd_i),
+      .data_o      (edit_data),
+      .frame_o     (edit_frame)
+  );
 
   // ===========================================================================
   // Contexts
@@ -63,10 +80,12 @@ module sdr_egress
     ) u_ctx (
         .clk         (clk),
         .rst_n       (rst_n),
-        .rtag_etype_i(rcfg_i.rtag_etype),
-        .vlan_strip_i(rcfg_i.port[PORT].vlan_strip),
-        .rd_valid_i  (rd_valid_i && rd_i.ctx == SDR_CTX_W'(x)),
-        .rd_i        (rd_i),
+        .wr_valid_i  (rd_valid_i && rd_i.ctx == SDR_CTX_W'(x)),
+        .wr_sof_i    (rd_i.sof),
+        .wr_eof_i    (rd_i.eof),
+        .wr_data_i   (edit_data),
+        .wr_frame_i  (edit_frame),
+        .wr_meta_i   (rd_i.meta),
         .credit_o    (eg_credit_o[x]),
         .tx_valid_o  (tx_valid[x]),
         .tx_data_o   (tx_data[x]),
