@@ -202,6 +202,19 @@ module sdr_egress_tb;
     for (int unsigned n = 0; n < 10; n++) add_frame(CPU_CTX, mixed_len(10), 1'b0, ACT_NONE);
   endfunction
 
+  // every length near the minimum and the maximum with every tag combination
+  function automatic void gen_lengths();
+    int unsigned n;
+    n = 0;
+    for (int unsigned len = SDR_MIN_FRAME; len <= SDR_MAX_FRAME; len++) begin
+      if (len > 200 && len < SDR_MAX_FRAME - 40) continue;
+      for (int unsigned combo = 0; combo < 2 * NUM_ACTIONS; combo++) begin
+        add_frame(n % NCTX, len, combo[0], action_e'(combo / 2));
+        n++;
+      end
+    end
+  endfunction
+
   function automatic void gen_credits(int unsigned per_ctx);
     for (int unsigned n = 0; n < per_ctx; n++) begin
       for (int unsigned ctx = 0; ctx < NCTX; ctx++) begin
@@ -259,6 +272,10 @@ module sdr_egress_tb;
         stall_min = 300;
         stall_max = 2500;
         gen_resume(5, 40);
+      end
+      "lengths": begin
+        gen_lengths();
+        max_cycles = 400_000;
       end
       "credits": begin
         send_pct = 100;
