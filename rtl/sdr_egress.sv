@@ -166,8 +166,6 @@ module sdr_egress
     logic [31:0] ts_sec_q;
     logic [SDR_NS_W-1:0] ts_ns_q;
     logic [SDR_COOKIE_W-1:0] pend_cookie_q;
-    logic [31:0] pend_sec_q;
-    logic [SDR_NS_W-1:0] pend_ns_q;
 
     // TX_LATENCY minus one second, in two's complement
     always_ff @(posedge clk or negedge rst_n) begin
@@ -198,24 +196,18 @@ module sdr_egress
       end
     end
 
+    // A pending event was taken in the same cycle as the one just sent, so
+    // the time registers already hold its time.
     always_ff @(posedge clk) begin
       if (pend_q) begin
         ts_cookie_q <= pend_cookie_q;
-        ts_sec_q    <= pend_sec_q;
-        ts_ns_q     <= pend_ns_q;
-      end else if (take[0]) begin
-        ts_cookie_q <= tx_cookie[2*p];
-        ts_sec_q    <= ts_sec;
-        ts_ns_q     <= ts_ns;
       end else begin
-        ts_cookie_q <= tx_cookie[2*p+1];
+        ts_cookie_q <= take[0] ? tx_cookie[2*p] : tx_cookie[2*p+1];
         ts_sec_q    <= ts_sec;
         ts_ns_q     <= ts_ns;
       end
       if (take[1]) begin
         pend_cookie_q <= tx_cookie[2*p+1];
-        pend_sec_q    <= ts_sec;
-        pend_ns_q     <= ts_ns;
       end
     end
 
@@ -234,9 +226,9 @@ module sdr_egress
   // ===========================================================================
 
   // Both contexts of a MAC port can finish a frame in the same cycle, so a
-  // finished frame waits in a pending register until its lane is free.
+  // finished frame waits in a pending register until its lane is free. The
+  // context holds its length meanwhile.
   logic [NCTX-1:0] count_pend_q;
-  logic [NCTX-1:0][SDR_LEN_W-1:0] count_bytes_q;
   logic [NCTX-1:0] count_take;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_lane
@@ -257,7 +249,7 @@ module sdr_egress
         cnt_o[p].kind  <= SDR_EVT_TX;
         cnt_o[p].drop  <= SDR_DROP_NONE;
         cnt_o[p].port  <= SDR_PORT_W'(p);
-        cnt_o[p].bytes <= count_take[EXP_CTX] ? count_bytes_q[EXP_CTX] : count_bytes_q[PRE_CTX];
+        cnt_o[p].bytes <= count_take[EXP_CTX] ? done_bytes[EXP_CTX] : done_bytes[PRE_CTX];
       end
     end
   end
@@ -267,14 +259,6 @@ module sdr_egress
       count_pend_q <= '0;
     end else begin
       count_pend_q <= (count_pend_q & ~count_take) | tx_done_o;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int x = 0; x < NCTX; x++) begin
-      if (tx_done_o[x]) begin
-        count_bytes_q[x] <= done_bytes[x];
-      end
     end
   end
 

@@ -189,7 +189,6 @@ module sdr_egress_ctx
   logic [SDR_MAC_KEEP_W-1:0] out_keep_q;
   logic out_last_q;
   sdr_cpu_tx_user_t out_user_q;
-  logic [SDR_LEN_W-1:0] out_len_q;
 
   logic [EG_WORD_W-1:0] read_word;
   logic [WORD_W-1:0] word;
@@ -306,7 +305,6 @@ module sdr_egress_ctx
         out_keep_q <= SDR_MAC_KEEP_W'((9'd1 << pad_left_q[3:0]) - 9'd1);
       end
       out_user_q <= first_q ? user_q : '0;
-      out_len_q  <= len_pad_q;
     end
   end
 
@@ -318,14 +316,17 @@ module sdr_egress_ctx
   assign tx_ts_req_o = ts_req_q;
   assign tx_cookie_o = cookie_q;
 
-  // frame sent
+  // Frame sent. The length is taken with the last word and holds until the
+  // next frame's last word, at least seven cycles after done_o.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_o       <= 1'b0;
       done_bytes_o <= '0;
     end else begin
-      done_o       <= out_valid_q && tx_ready_i && out_last_q;
-      done_bytes_o <= out_len_q;
+      done_o <= out_valid_q && tx_ready_i && out_last_q;
+      if (move && emit_last) begin
+        done_bytes_o <= len_pad_q;
+      end
     end
   end
 
