@@ -162,14 +162,19 @@ the growth over the frame. A class is eligible only with no charge pending and
 a credit that is not negative. hold_req_o is gate_i.hold itself, with no
 flop between, so the pin changes in the cycle of the gate engine's event.
 
-The egress context edits tags, unpacks to 64 bits and presents beats to the
-MAC. The beat FIFO holds only data and the first and last flags. The edit
-actions, lengths, cookie, timestamp request and (on the CPU context) the CPU
-metadata are kept once per frame in a two-entry side FIFO, because a frame of
-at least 60 bytes takes two of the four beats. Words are unpacked from the
-tag editor window straight into the output register, and a beat leaves the
-FIFO with its last word. A preempted frame keeps its FIFO and read position
-and continues when tready returns.
+One tag editor serves every egress context, because at most one beat is read
+per cycle. It patches the first beat of each frame in place: DA, SA and a kept
+VLAN tag move by the frame's net shift, and a pushed or rewritten R-TAG is
+written next to them, so every later byte keeps its read position. A context
+stores the beats unchanged, one 256-bit slot per credit, and unpacks 64-bit
+words from the frame's shift onwards. Each word joins the word read in its
+cycle with the top six bytes of the word before. The shift, the edited length,
+the cookie, the timestamp request, the address bytes that a push moves ahead of
+the first slot and (on the CPU context) the CPU metadata are kept once per
+frame in a side FIFO of half the slot count, because a frame of at least 60
+bytes takes two beats. A slot is returned as a credit when its last word
+needed has been read. A preempted frame keeps its slots and read position and
+continues when tready returns.
 
 4 Unit boundaries
 =================
