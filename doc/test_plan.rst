@@ -116,6 +116,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        the express side sends
    * - egress credits
      - credit return per beat, no overrun
+   * - egress lengths
+     - every length from 60 to 200 bytes and from 2,008 to 2,048 bytes with
+       every tag combination
    * - cnt random
      - every counter bank under random events and host reads, each read
        between the model value 256 cycles earlier and the current one, then
