@@ -51,6 +51,7 @@ rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
 rtl/sdr_egress_pkg.sv
 rtl/sdr_egress_edit.sv
+rtl/sdr_egress_bank.sv
 rtl/sdr_egress_ctx.sv
 rtl/sdr_egress.sv
 rtl/sdr_time.sv

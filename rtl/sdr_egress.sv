@@ -51,6 +51,87 @@ module sdr_egress
   );
 
   // ===========================================================================
+  // Slot bank of the 1 GbE preemptable contexts
+  // ===========================================================================
+
+  // The preemptable side of a 1 GbE port has no latency bound and sends a
+  // word in about 37 cycles, so its beats wait in one shared RAM and each
+  // word is read from there when the output register is empty.
+
+  function automatic bit ctx_slow(input int unsigned x);
+    return sdr_port_slow(CFG.port_10g, CFG.cpu_port, x / 2);
+  endfunction
+
+  function automatic bit ctx_banked(input int unsigned x);
+    return ctx_slow(x) && (x % 2 == 1);
+  endfunction
+
+  function automatic int unsigned bank_index(input int unsigned x);
+    int unsigned count;
+    count = 0;
+    for (int unsigned y = 0; y < x; y++) begin
+      if (ctx_banked(y)) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned NBANKED = bank_index(NCTX);
+  localparam int unsigned NBANK = (NBANKED > 0) ? NBANKED : 1;
+  localparam int unsigned BANK_IDX_W = (NBANK > 1) ? $clog2(NBANK) : 1;
+  localparam int unsigned BANK_SLOTS = CFG.eg_fifo_beats_1g;
+  localparam int unsigned BANK_SLOT_W = (BANK_SLOTS > 1) ? $clog2(BANK_SLOTS) : 1;
+
+  // a build without 1 GbE ports reads none of these
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NBANK-1:0] bank_req;
+  logic [NBANK-1:0][BANK_SLOT_W-1:0] bank_wr_slot;
+  logic [NBANK-1:0][BANK_SLOT_W-1:0] bank_rd_slot;
+  logic [NBANK-1:0][EG_WORD_W-1:0] bank_rd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NBANK-1:0] bank_gnt;
+  logic [SDR_MAC_DATA_W-1:0] bank_rdata;
+
+  if (NBANKED > 0) begin : g_bank
+    logic wr_banked;
+    logic [BANK_IDX_W-1:0] wr_index;
+
+    always_comb begin
+      wr_banked = 1'b0;
+      wr_index  = '0;
+      for (int unsigned x = 0; x < NCTX; x++) begin
+        if (rd_i.ctx == SDR_CTX_W'(x) && ctx_banked(x)) begin
+          wr_banked = 1'b1;
+          wr_index  = BANK_IDX_W'(bank_index(x));
+        end
+      end
+    end
+
+    sdr_egress_bank #(
+        .NUM  (NBANKED),
+        .SLOTS(BANK_SLOTS)
+    ) u_bank (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr_valid_i(rd_valid_i && wr_banked),
+        .wr_index_i(wr_index),
+        .wr_slot_i (bank_wr_slot),
+        .wr_data_i (edit_data),
+        .req_i     (bank_req),
+        .rd_slot_i (bank_rd_slot),
+        .rd_word_i (bank_rd_word),
+        .gnt_o     (bank_gnt),
+        .rdata_o   (bank_rdata)
+    );
+  end else begin : g_no_bank
+    assign bank_req = '0;
+    assign bank_wr_slot = '0;
+    assign bank_rd_slot = '0;
+    assign bank_rd_word = '0;
+    assign bank_gnt = '0;
+    assign bank_rdata = '0;
+  end
+
+  // ===========================================================================
   // Contexts
   // ===========================================================================
 
@@ -71,33 +152,58 @@ module sdr_egress
   logic [NCTX-1:0][SDR_LEN_W-1:0] done_bytes;
 
   for (genvar x = 0; x < NCTX; x++) begin : g_ctx
-    localparam int unsigned PORT = x / 2;
-    localparam bit SLOW = sdr_port_slow(CFG.port_10g, CFG.cpu_port, PORT);
+    localparam bit SLOW = ctx_slow(x);
+    localparam bit BANKED = ctx_banked(x);
+    localparam int unsigned DEPTH = SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats;
+    localparam int unsigned SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int unsigned BANK = BANKED ? bank_index(x) : 0;
+
+    // a context with its own slots leaves these open
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic bank_req_ctx;
+    logic [SLOT_W-1:0] bank_wr_slot_ctx;
+    logic [SLOT_W-1:0] bank_rd_slot_ctx;
+    logic [EG_WORD_W-1:0] bank_rd_word_ctx;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     sdr_egress_ctx #(
-        .FIFO_BEATS(SLOW ? CFG.eg_fifo_beats_1g : CFG.eg_fifo_beats),
-        .IS_CPU    (x == NCTX - 1)
+        .FIFO_BEATS(DEPTH),
+        .IS_CPU    (x == NCTX - 1),
+        .BANKED    (BANKED)
     ) u_ctx (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .wr_valid_i  (rd_valid_i && rd_i.ctx == SDR_CTX_W'(x)),
-        .wr_sof_i    (rd_i.sof),
-        .wr_eof_i    (rd_i.eof),
-        .wr_data_i   (edit_data),
-        .wr_frame_i  (edit_frame),
-        .wr_meta_i   (rd_i.meta),
-        .credit_o    (eg_credit_o[x]),
-        .tx_valid_o  (tx_valid[x]),
-        .tx_data_o   (tx_data[x]),
-        .tx_keep_o   (tx_keep[x]),
-        .tx_last_o   (tx_last[x]),
-        .tx_user_o   (tx_user[x]),
-        .tx_ready_i  (tx_ready[x]),
-        .tx_ts_req_o (tx_ts_req[x]),
-        .tx_cookie_o (tx_cookie[x]),
-        .done_o      (tx_done_o[x]),
-        .done_bytes_o(done_bytes[x])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .wr_valid_i    (rd_valid_i && rd_i.ctx == SDR_CTX_W'(x)),
+        .wr_sof_i      (rd_i.sof),
+        .wr_eof_i      (rd_i.eof),
+        .wr_data_i     (edit_data),
+        .wr_frame_i    (edit_frame),
+        .wr_meta_i     (rd_i.meta),
+        .credit_o      (eg_credit_o[x]),
+        .bank_req_o    (bank_req_ctx),
+        .bank_wr_slot_o(bank_wr_slot_ctx),
+        .bank_rd_slot_o(bank_rd_slot_ctx),
+        .bank_rd_word_o(bank_rd_word_ctx),
+        .bank_gnt_i    (BANKED && bank_gnt[BANK]),
+        .bank_rdata_i  (bank_rdata),
+        .tx_valid_o    (tx_valid[x]),
+        .tx_data_o     (tx_data[x]),
+        .tx_keep_o     (tx_keep[x]),
+        .tx_last_o     (tx_last[x]),
+        .tx_user_o     (tx_user[x]),
+        .tx_ready_i    (tx_ready[x]),
+        .tx_ts_req_o   (tx_ts_req[x]),
+        .tx_cookie_o   (tx_cookie[x]),
+        .done_o        (tx_done_o[x]),
+        .done_bytes_o  (done_bytes[x])
     );
+
+    if (BANKED) begin : g_banked
+      assign bank_req[BANK] = bank_req_ctx;
+      assign bank_wr_slot[BANK] = BANK_SLOT_W'(bank_wr_slot_ctx);
+      assign bank_rd_slot[BANK] = BANK_SLOT_W'(bank_rd_slot_ctx);
+      assign bank_rd_word[BANK] = bank_rd_word_ctx;
+    end
   end
 
   // ===========================================================================

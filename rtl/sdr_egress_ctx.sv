@@ -7,20 +7,35 @@ module sdr_egress_ctx
   import sdr_egress_pkg::*;
 #(
     parameter int unsigned FIFO_BEATS = 4,
-    parameter bit IS_CPU = 1'b0
+    parameter bit IS_CPU = 1'b0,
+    // beats kept in the shared slot bank instead of own slots
+    parameter bit BANKED = 1'b0,
+    localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  wr_valid_i,
     input  logic                                  wr_sof_i,
     input  logic                                  wr_eof_i,
+    // beats go to the shared slot bank instead on banked contexts
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             [    SDR_BEAT_W-1:0] wr_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  eg_frame_t                             wr_frame_i,
     // only the CPU context reads the frame metadata
     /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_meta_t                             wr_meta_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  credit_o,
+    // shared slot bank, used by banked contexts only
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic                                  bank_req_o,
+    output logic             [        SLOT_W-1:0] bank_wr_slot_o,
+    output logic             [        SLOT_W-1:0] bank_rd_slot_o,
+    output logic             [     EG_WORD_W-1:0] bank_rd_word_o,
+    input  logic                                  bank_gnt_i,
+    input  logic             [SDR_MAC_DATA_W-1:0] bank_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  tx_valid_o,
     output logic             [SDR_MAC_DATA_W-1:0] tx_data_o,
     output logic             [SDR_MAC_KEEP_W-1:0] tx_keep_o,
@@ -37,7 +52,6 @@ module sdr_egress_ctx
   // Types
   // ===========================================================================
 
-  localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1;
   localparam int unsigned COUNT_W = $clog2(FIFO_BEATS + 1);
   localparam int unsigned LEFT_W = SDR_LEN_W + 1;
   localparam int unsigned WORD_W = SDR_MAC_DATA_W;
@@ -60,7 +74,6 @@ module sdr_egress_ctx
   // Each read beat takes one slot, and a frame starts at a slot of its own.
   // A slot is returned as a credit once its last word needed has been read.
 
-  logic [SDR_BEAT_W-1:0] slot_q[FIFO_BEATS];
   logic [SLOT_W-1:0] wr_slot_q;
   logic [SLOT_W-1:0] head_slot_q;
   logic [COUNT_W-1:0] fill_q;
@@ -79,12 +92,6 @@ module sdr_egress_ctx
         head_slot_q <= next_slot(head_slot_q);
       end
       fill_q <= fill_q + COUNT_W'(wr_valid_i) - COUNT_W'(free);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_valid_i) begin
-      slot_q[wr_slot_q] <= wr_data_i;
     end
   end
 
@@ -190,7 +197,6 @@ module sdr_egress_ctx
   logic out_last_q;
   sdr_cpu_tx_user_t out_user_q;
 
-  logic [EG_WORD_W-1:0] read_word;
   logic [WORD_W-1:0] word;
   logic [WORD_W+CARRY_W-1:0] window;
   logic [WORD_BYTES-1:0][7:0] shifted;
@@ -204,9 +210,97 @@ module sdr_egress_ctx
   logic emit_last;
   logic [SDR_LEN_W-1:0] len_pad;
 
-  assign start = !active_q && frame_valid && fill_q != '0;
-  assign read_word = start ? frame.skip - EG_WORD_W'(1) : word_q;
-  assign word = slot_q[head_slot_q][WORD_W*read_word+:WORD_W];
+  // ===========================================================================
+  // Word source
+  // ===========================================================================
+
+  logic [EG_WORD_W-1:0] word_first;
+  logic word_step;
+  logic carry_take;
+
+  if (!BANKED) begin : g_own
+
+    // Own slots are read in the cycle that the word is used, and a frame
+    // that removes bytes loads its first older word in the start cycle.
+    logic [SDR_BEAT_W-1:0] slot_q[FIFO_BEATS];
+    logic [EG_WORD_W-1:0] read_word;
+
+    always_ff @(posedge clk) begin
+      if (wr_valid_i) begin
+        slot_q[wr_slot_q] <= wr_data_i;
+      end
+    end
+
+    assign start = !active_q && frame_valid && fill_q != '0;
+    assign read_word = start ? frame.skip - EG_WORD_W'(1) : word_q;
+    assign word = slot_q[head_slot_q][WORD_W*read_word+:WORD_W];
+    assign move = active_q && out_free && (!read_needed || fill_q != '0);
+    assign read = move && read_needed;
+    assign word_first = frame.skip;
+    assign word_step = move;
+    assign carry_take = start || read;
+
+    assign bank_req_o = 1'b0;
+    assign bank_wr_slot_o = '0;
+    assign bank_rd_slot_o = '0;
+    assign bank_rd_word_o = '0;
+
+  end else begin : g_bank
+
+    // A bank read is granted with the output register empty, and its word
+    // arrives on the bank's read bus in the next cycle. A frame that
+    // removes bytes first reads its older word for the carry alone.
+    logic prime_q;
+    logic pend_q;
+    logic pend_prime_q;
+
+    assign start = !active_q && frame_valid && fill_q != '0;
+    assign word = bank_rdata_i;
+    assign bank_req_o = active_q && !pend_q && fill_q != '0 &&
+        (prime_q || (read_needed && !out_valid_q));
+    assign bank_wr_slot_o = wr_slot_q;
+    assign bank_rd_slot_o = head_slot_q;
+    assign bank_rd_word_o = word_q;
+    assign read = bank_gnt_i && !prime_q;
+    assign move = (pend_q && !pend_prime_q) ||
+        (active_q && !pend_q && !prime_q && !read_needed && out_free);
+    assign word_first = frame.skip - EG_WORD_W'(frame.skip != '0);
+    assign word_step = bank_gnt_i;
+    assign carry_take = pend_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prime_q      <= 1'b0;
+        pend_q       <= 1'b0;
+        pend_prime_q <= 1'b0;
+      end else begin
+        pend_q <= bank_gnt_i;
+        if (bank_gnt_i) begin
+          pend_prime_q <= prime_q;
+        end
+        if (start) begin
+          prime_q <= frame.skip != '0;
+        end else if (bank_gnt_i) begin
+          prime_q <= 1'b0;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_gnt_req :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_gnt_i |-> bank_req_o)
+    else $error("sdr_egress_ctx: bank grant without a request");
+    a_pend_room :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_q && !pend_prime_q |-> !out_valid_q)
+    else $error("sdr_egress_ctx: bank word arrived with the output register full");
+    a_pend_active :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> active_q)
+    else $error("sdr_egress_ctx: bank word arrived outside a frame");
+`endif
+
+  end
+
+  assign free = read && (word_q == EG_WORD_W'(EG_WORDS - 1) || last_read);
 
   // The window holds 8 - 2 x offset bytes before the word read, so the word
   // is needed while more data bytes are left than that.
@@ -215,9 +309,6 @@ module sdr_egress_ctx
   assign last_read = data_left_q <= read_floor + $signed(LEFT_W'(WORD_BYTES));
 
   assign out_free = !out_valid_q || tx_ready_i;
-  assign move = active_q && out_free && (!read_needed || fill_q != '0);
-  assign read = move && read_needed;
-  assign free = read && (word_q == EG_WORD_W'(EG_WORDS - 1) || last_read);
   assign emit_last = pad_left_q <= SDR_LEN_W'(WORD_BYTES);
 
   assign window = {word, carry_q};
@@ -254,7 +345,7 @@ module sdr_egress_ctx
         active_q    <= 1'b1;
         first_q     <= 1'b1;
         offset_q    <= frame.offset;
-        word_q      <= frame.skip;
+        word_q      <= word_first;
         data_left_q <= $signed(LEFT_W'(frame.len_out));
         pad_left_q  <= len_pad;
         len_pad_q   <= len_pad;
@@ -263,20 +354,22 @@ module sdr_egress_ctx
         user_q      <= frame_user;
       end else if (move) begin
         first_q     <= 1'b0;
-        word_q      <= word_q + EG_WORD_W'(1);
         data_left_q <= data_left_q - $signed(LEFT_W'(WORD_BYTES));
         pad_left_q  <= pad_left_q - SDR_LEN_W'(WORD_BYTES);
         if (emit_last) begin
           active_q <= 1'b0;
         end
       end
+      if (!start && word_step) begin
+        word_q <= word_q + EG_WORD_W'(1);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      carry_q <= frame.insert ? frame.prefix : word[WORD_W-1-:CARRY_W];
-    end else if (read) begin
+    if (start && frame.insert) begin
+      carry_q <= frame.prefix;
+    end else if (carry_take) begin
       carry_q <= word[WORD_W-1-:CARRY_W];
     end
   end

@@ -271,6 +271,9 @@ module sdr_egress_tb;
         stall_start_pct = 4;
         stall_min = 300;
         stall_max = 2500;
+        // The preemptable sides of the 1 GbE ports share one bank read per
+        // cycle, far below what this MAC model takes, so the run is longer.
+        max_cycles = 600_000;
         gen_resume(5, 40);
       end
       "lengths": begin
