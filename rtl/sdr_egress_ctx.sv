@@ -175,10 +175,10 @@ module sdr_egress_ctx
   // ===========================================================================
 
   // Output word k is cut from the word read in its step and the top six
-  // bytes of the word read before it, held in carry_q. A frame that removes bytes loads carry_q
-  // from its slot in the start cycle, and one that inserts bytes loads it
-  // with the address bytes that lie before the slot. Pad words past the
-  // read beats read nothing.
+  // bytes of the word read before it, held in carry_q. A frame that removes
+  // bytes first loads carry_q from its slot, and one that inserts bytes
+  // loads it with the address bytes that lie before the slot. Pad words
+  // past the read beats read nothing.
 
   logic active_q;
   logic first_q;
@@ -218,6 +218,8 @@ module sdr_egress_ctx
   logic word_step;
   logic carry_take;
 
+  assign start = !active_q && frame_valid && fill_q != '0;
+
   if (!BANKED) begin : g_own
 
     // Own slots are read in the cycle that the word is used, and a frame
@@ -231,7 +233,6 @@ module sdr_egress_ctx
       end
     end
 
-    assign start = !active_q && frame_valid && fill_q != '0;
     assign read_word = start ? frame.skip - EG_WORD_W'(1) : word_q;
     assign word = slot_q[head_slot_q][WORD_W*read_word+:WORD_W];
     assign move = active_q && out_free && (!read_needed || fill_q != '0);
@@ -254,7 +255,6 @@ module sdr_egress_ctx
     logic pend_q;
     logic pend_prime_q;
 
-    assign start = !active_q && frame_valid && fill_q != '0;
     assign word = bank_rdata_i;
     assign bank_req_o = active_q && !pend_q && fill_q != '0 &&
         (prime_q || (read_needed && !out_valid_q));
@@ -286,17 +286,6 @@ module sdr_egress_ctx
       end
     end
 
-`ifndef SYNTHESIS
-    a_gnt_req :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_gnt_i |-> bank_req_o)
-    else $error("sdr_egress_ctx: bank grant without a request");
-    a_pend_room :
-    assert property (@(posedge clk) disable iff (!rst_n) pend_q && !pend_prime_q |-> !out_valid_q)
-    else $error("sdr_egress_ctx: bank word arrived with the output register full");
-    a_pend_active :
-    assert property (@(posedge clk) disable iff (!rst_n) pend_q |-> active_q)
-    else $error("sdr_egress_ctx: bank word arrived outside a frame");
-`endif
 
   end
 
@@ -471,6 +460,18 @@ module sdr_egress_ctx
   a_last_bytes :
   assert property (@(posedge clk) disable iff (!rst_n) move && emit_last |-> pad_left_q != '0)
   else $error("sdr_egress_ctx: last word without bytes");
+  if (BANKED) begin : g_bank_checks
+    a_gnt_req :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_gnt_i |-> bank_req_o)
+    else $error("sdr_egress_ctx: bank grant without a request");
+    a_pend_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank.pend_q && !g_bank.pend_prime_q |-> !out_valid_q)
+    else $error("sdr_egress_ctx: bank word arrived with the output register full");
+    a_pend_active :
+    assert property (@(posedge clk) disable iff (!rst_n) g_bank.pend_q |-> active_q)
+    else $error("sdr_egress_ctx: bank word arrived outside a frame");
+  end
 `endif
 
 endmodule
