@@ -176,6 +176,14 @@ bytes takes two beats. A slot is returned as a credit when its last word
 needed has been read. A preempted frame keeps its slots and read position and
 continues when tready returns.
 
+The preemptable contexts of the 1 GbE ports keep their slots in one shared
+one-port RAM (one fakeram7_256x256 macro in the zone build), because each of
+them sends a word only every 37 cycles at line rate and has no latency bound.
+A beat from the buffer is written at once, and in the other cycles one word is
+read for one of these contexts, round-robin, when its output register is
+empty. Their peak rate is one word in three cycles, and one word per cycle is
+shared between all of them.
+
 4 Unit boundaries
 =================
 
