@@ -24,8 +24,15 @@ module sdr_egress_bank
     output logic [SDR_MAC_DATA_W-1:0]                rdata_o
 );
 
-  localparam int unsigned DEPTH = NUM * SLOTS;
+  // The RAM takes the full depth of one fakeram7_256x256 macro. Rows past
+  // the slots cost nothing there, while the 16 rows of the zone build alone
+  // are 4,096 bits, which the wrapper would build of flops.
+  localparam int unsigned DEPTH = 256;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  if (NUM * SLOTS > DEPTH) begin : g_too_many
+    $error("sdr_egress_bank: more slots than RAM rows");
+  end
 
   // ===========================================================================
   // Port arbitration
