@@ -28,62 +28,39 @@ module sdr_sched_cbs
   // Widths and units
   // ===========================================================================
 
-  // Credit is kept in units of 1,024 microbits with a 10-bit fraction below,
-  // so that IDLE_SLOPE (kbit/s) times elapsed ns (microbits) adds exactly.
-  localparam int unsigned FRAC_W = 10;
-  localparam int unsigned CREDIT_W = 32;
-  localparam int unsigned INC_W = SDR_SLOPE_W + 8;
+  // Credit and charge are kept in microbits, so IDLE_SLOPE (kbit/s) times ns
+  // adds exactly. The credit saturates at +-2^41 microbits.
+  localparam int unsigned CREDIT_W = 42;
+  localparam int unsigned CLIP_W = CREDIT_W + 1;
   localparam int unsigned HALF_W = SDR_SLOPE_W / 2;
   localparam int unsigned PART_W = HALF_W + TX_W;
-  localparam int unsigned SLOPE_T_W = PART_W + HALF_W - 9;
+  localparam int unsigned SLOPE_T_W = SDR_SLOPE_W + TX_W;
   localparam int unsigned WIRE_W = SDR_LEN_W + 14;
-  localparam int unsigned CHARGE_W = SLOPE_T_W + 2;
+  localparam int unsigned WIRE_SHIFT = 9;
+  localparam int unsigned CHARGE_W = SLOPE_T_W + 1;
   localparam int unsigned QUIET_W = TX_W;
   localparam int unsigned SINCE_W = 8;
+  localparam int unsigned PEND_W = 13;
+  localparam int unsigned PEND_LO_W = 7;
+  localparam int unsigned GROWTH_W = SDR_SLOPE_W + PEND_W;
 
   // 8 x 10^6 microbits per byte, in units of 512 microbits
   localparam int unsigned BYTE_UNITS = 15625;
 
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
-  localparam logic [CREDIT_W-1:0] CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
 
-  // ===========================================================================
-  // Growth per cycle
-  // ===========================================================================
-
-  // The growth of a cycle counts only the ns after a hold ends, so a hold
-  // that ends inside a cycle costs no credit. The ns are registered ahead of
-  // the multiply, which puts the growth two cycles behind the time.
-  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
-  logic [NCLS-1:0][7:0] grow_ns_q;
-  logic [NCLS-1:0][INC_W-1:0] inc_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grow_ns_q <= '0;
-      inc_q     <= '0;
-    end else begin
-      for (int c = 0; c < NCLS; c++) begin
-        if (quiet_q[c][QUIET_W-1:8] != '0 || quiet_q[c][7:0] >= elapsed_ns_i) begin
-          grow_ns_q[c] <= '0;
-        end else begin
-          grow_ns_q[c] <= elapsed_ns_i - quiet_q[c][7:0];
-        end
-        inc_q[c] <= INC_W'(idle_slope_i[c]) * INC_W'(grow_ns_q[c]);
-      end
-    end
-  end
+  localparam int unsigned OLD = 0;
+  localparam int unsigned NEW = 1;
 
   // ===========================================================================
   // Dispatch charge
   // ===========================================================================
 
   // The charge is IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits, formed over five
-  // registered stages so that no multiply is wider than 12 x 19 bits and the
-  // credit add is no wider than the credit.
+  // registered stages so that no multiply is wider than 12 x 19 bits.
 
   localparam int unsigned CHARGE_STAGES = 5;
-  localparam int unsigned CLIP_W = CREDIT_W + 1;
 
   logic [CHARGE_STAGES-1:0] charge_valid_q;
   logic [CHARGE_STAGES-1:0][SDR_CLASS_W-1:0] charge_class_q;
@@ -98,6 +75,7 @@ module sdr_sched_cbs
   logic signed [CHARGE_W-1:0] diff_q;
   logic signed [CHARGE_W-1:0] charge;
   logic [CLIP_W-1:0] charge_q;
+  logic [CHARGE_W-WIRE_SHIFT-1:0] diff_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,27 +87,35 @@ module sdr_sched_cbs
     end
   end
 
+  // The wire term has no bits below 512 microbits, so only the upper bits of
+  // the product take part in the subtract.
+  assign diff_high = (CHARGE_W - WIRE_SHIFT)'(slope_t_q[SLOPE_T_W-1:WIRE_SHIFT])
+      - (CHARGE_W - WIRE_SHIFT)'(wire_d_q);
+
   always_ff @(posedge clk) begin
     // operands
-    slope_q   <= idle_slope_i[sent_class_i];
-    tx_ns_q   <= sent_ns_i;
-    bytes_q   <= sent_bytes_i;
+    slope_q <= idle_slope_i[sent_class_i];
+    tx_ns_q <= sent_ns_i;
+    bytes_q <= sent_bytes_i;
 
     // partial products
     part_lo_q <= PART_W'(slope_q[HALF_W-1:0]) * PART_W'(tx_ns_q);
     part_hi_q <= PART_W'(slope_q[SDR_SLOPE_W-1:HALF_W]) * PART_W'(tx_ns_q);
-    wire_q    <= WIRE_W'(bytes_q) * WIRE_W'(BYTE_UNITS);
+    wire_q <= WIRE_W'(bytes_q) * WIRE_W'(BYTE_UNITS);
 
-    // slope times time in units of 512 microbits
-    slope_t_q <= SLOPE_T_W'(part_lo_q >> 9) + (SLOPE_T_W'(part_hi_q) << (HALF_W - 9));
-    wire_d_q  <= wire_q;
+    // slope times time in microbits
+    slope_t_q <= {
+      (SLOPE_T_W - HALF_W)'(part_hi_q) + (SLOPE_T_W - HALF_W)'(part_lo_q[PART_W-1:HALF_W]),
+      part_lo_q[HALF_W-1:0]
+    };
+    wire_d_q <= wire_q;
 
     // send slope over the frame
-    diff_q    <= $signed(CHARGE_W'(slope_t_q)) - $signed(CHARGE_W'(wire_d_q));
+    diff_q <= {diff_high, slope_t_q[WIRE_SHIFT-1:0]};
   end
 
-  // floor to units of 1,024 microbits, clipped to one bit above the credit
-  assign charge = diff_q >>> 1;
+  // clipped to one bit above the credit
+  assign charge = diff_q;
 
   always_ff @(posedge clk) begin
     if (charge[CHARGE_W-1:CLIP_W-1] == '0 || charge[CHARGE_W-1:CLIP_W-1] == '1) begin
@@ -140,48 +126,47 @@ module sdr_sched_cbs
   end
 
   // ===========================================================================
-  // Credits
+  // Growth per class
   // ===========================================================================
 
   // A dispatched class holds its credit from the dispatch until its charge is
   // applied (busy), then for the rest of its transmission time (quiet),
-  // because the charge already contains the growth over the frame. Growth is
-  // applied two cycles late, so the hold drops the growth of the dispatch
-  // cycle and of the one before it.
+  // because the charge already contains the growth over the frame.
+  //
+  // Growth is counted in ns in the cycle it happens and folded into the
+  // credit later by one multiplier per port. The ns grown with a frame
+  // waiting and those grown without one fold differently (the latter stop
+  // at zero), so each class keeps up to two segments, an old and a new one,
+  // each of one kind.
 
   logic [NCLS-1:0] busy_q;
+  logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
   logic [NCLS-1:0][SINCE_W-1:0] since_q;
-  logic [NCLS-1:0][CREDIT_W-1:0] credit_q;
-  logic [NCLS-1:0][FRAC_W-1:0] frac_q;
+  logic [NCLS-1:0][1:0] seg_valid_q;
+  logic [NCLS-1:0][1:0] seg_wait_q;
+  logic [NCLS-1:0][1:0][PEND_W-1:0] seg_ns_q;
 
-  logic apply;
-  logic [SDR_CLASS_W-1:0] apply_class;
+  logic [NCLS-1:0] grow;
+  logic [NCLS-1:0][7:0] grow_ns;
+  logic [NCLS-1:0][1:0] take;
+  logic charge_done;
+  logic [SDR_CLASS_W-1:0] charge_done_class;
 
-  assign apply = charge_valid_q[CHARGE_STAGES-1];
-  assign apply_class = charge_class_q[CHARGE_STAGES-1];
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      grow[c] = enable_i[c] && open_i[c] && !busy_q[c]
+          && (quiet_q[c][QUIET_W-1:8] == '0) && (quiet_q[c][7:0] < elapsed_ns_i || quiet_q[c] == '0);
+      grow_ns[c] = elapsed_ns_i - quiet_q[c][7:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q   <= '0;
-      quiet_q  <= '0;
-      since_q  <= '0;
-      credit_q <= '0;
-      frac_q   <= '0;
+      busy_q  <= '0;
+      quiet_q <= '0;
+      since_q <= '0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
-        logic [FRAC_W:0] frac_sum;
-        logic signed [CREDIT_W:0] grown;
-        logic [CLIP_W:0] charged;
-        logic grow;
-
-        frac_sum = (FRAC_W + 1)'(frac_q[c]) + (FRAC_W + 1)'(inc_q[c][FRAC_W-1:0]);
-        grown = $signed({credit_q[c][CREDIT_W-1], credit_q[c]}) +
-            $signed({1'b0, CREDIT_W'(inc_q[c][INC_W-1:FRAC_W])}) +
-            $signed({{CREDIT_W{1'b0}}, frac_sum[FRAC_W]});
-        charged = {credit_q[c][CREDIT_W-1], credit_q[c][CREDIT_W-1], credit_q[c]} +
-            {charge_q[CLIP_W-1], charge_q};
-        grow = enable_i[c] && open_i[c] && !busy_q[c] && (quiet_q[c] == '0);
-
         // hold over the transmission
         if (quiet_q[c] != '0) begin
           quiet_q[c] <= (quiet_q[c] > QUIET_W'(elapsed_ns_i)) ? quiet_q[c] - QUIET_W'(elapsed_ns_i) : '0;
@@ -195,30 +180,244 @@ module sdr_sched_cbs
         end
         if (dispatch_i && dispatch_class_i == SDR_CLASS_W'(c)) begin
           busy_q[c]  <= 1'b1;
-          since_q[c] <= elapsed_ns_i;
-        end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
+          since_q[c] <= '0;
+        end else if (charge_done && charge_done_class == SDR_CLASS_W'(c)) begin
           busy_q[c] <= 1'b0;
         end
+      end
+    end
+  end
 
-        // credit
+  // Segments. A fold takes the old segment before the new one, and growth
+  // of another kind than the new segment opens a new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_valid_q <= '0;
+      seg_wait_q  <= '0;
+      seg_ns_q    <= '0;
+    end else begin
+      for (int c = 0; c < NCLS; c++) begin
+        logic [1:0] valid;
+        logic [1:0] wait_kind;
+        logic [1:0][PEND_W-1:0] ns;
+
+        valid = seg_valid_q[c] & ~take[c];
+        wait_kind = seg_wait_q[c];
+        ns = seg_ns_q[c];
+
+        // a third segment is never needed, and would merge into the new one
+        if (grow[c]) begin
+          if (valid[NEW] && (wait_kind[NEW] == waiting_i[c] || valid[OLD])) begin
+            ns[NEW] = ns[NEW] + PEND_W'(grow_ns[c]);
+          end else begin
+            if (valid[NEW]) begin
+              valid[OLD] = 1'b1;
+              wait_kind[OLD] = wait_kind[NEW];
+              ns[OLD] = ns[NEW];
+            end
+            valid[NEW] = 1'b1;
+            wait_kind[NEW] = waiting_i[c];
+            ns[NEW] = PEND_W'(grow_ns[c]);
+          end
+        end
+
+        if (!enable_i[c]) begin
+          valid = '0;
+        end
+        seg_valid_q[c] <= valid;
+        seg_wait_q[c]  <= wait_kind;
+        seg_ns_q[c]    <= ns;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fold selection
+  // ===========================================================================
+
+  // A waiting charge goes first once no segment of its class grown without a
+  // frame is left ahead of it, because those stop at zero and must fold
+  // before it. Old segments come next, then a round over the new ones.
+
+  logic hold_valid_q;
+  logic [SDR_CLASS_W-1:0] hold_class_q;
+  logic [CLIP_W-1:0] hold_charge_q;
+  logic [SDR_CLASS_W-1:0] round_q;
+
+  logic apply;
+  logic [SDR_CLASS_W-1:0] apply_class;
+  logic [NCLS-1:0] idle_ahead;
+  logic [NCLS-1:0] old_valid;
+  logic issue;
+  logic issue_charge;
+  logic [SDR_CLASS_W-1:0] issue_class;
+  logic issue_seg;
+  logic round_served;
+
+  assign apply = charge_valid_q[CHARGE_STAGES-1];
+  assign apply_class = charge_class_q[CHARGE_STAGES-1];
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      idle_ahead[c] = (seg_valid_q[c][OLD] && !seg_wait_q[c][OLD])
+          || (seg_valid_q[c][NEW] && !seg_wait_q[c][NEW]);
+      old_valid[c] = seg_valid_q[c][OLD];
+    end
+  end
+
+  always_comb begin
+    issue        = 1'b0;
+    issue_charge = 1'b0;
+    issue_class  = round_q;
+    issue_seg    = seg_valid_q[round_q][OLD] ? 1'(OLD) : 1'(NEW);
+    round_served = 1'b1;
+    if (hold_valid_q && !idle_ahead[hold_class_q]) begin
+      issue        = 1'b1;
+      issue_charge = 1'b1;
+      issue_class  = hold_class_q;
+      round_served = 1'b0;
+    end else if (hold_valid_q) begin
+      issue        = 1'b1;
+      issue_class  = hold_class_q;
+      issue_seg    = seg_valid_q[hold_class_q][OLD] ? 1'(OLD) : 1'(NEW);
+      round_served = 1'b0;
+    end else if (old_valid != '0) begin
+      issue        = 1'b1;
+      round_served = 1'b0;
+      issue_seg    = 1'(OLD);
+      for (int c = NCLS - 1; c >= 0; c--) begin
+        if (old_valid[c]) begin
+          issue_class = SDR_CLASS_W'(c);
+        end
+      end
+    end else if (seg_valid_q[round_q][NEW]) begin
+      issue = 1'b1;
+    end
+  end
+
+  always_comb begin
+    take = '0;
+    if (issue && !issue_charge) begin
+      take[issue_class][issue_seg] = 1'b1;
+    end
+  end
+
+  // A charge waits here for the folds ahead of it. Dispatches are spaced
+  // wider than that wait, so one place is enough.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q  <= 1'b0;
+      hold_class_q  <= '0;
+      hold_charge_q <= '0;
+      round_q       <= '0;
+    end else begin
+      if (issue_charge) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (apply) begin
+        hold_valid_q  <= 1'b1;
+        hold_class_q  <= apply_class;
+        hold_charge_q <= charge_q;
+      end
+      if (round_served) begin
+        round_q <= round_q + SDR_CLASS_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fold pipeline
+  // ===========================================================================
+
+  // Stage 0 takes the operands, stage 1 the two partial products, stage 2
+  // the growth and the credit read, and the credit is written at the end of
+  // stage 2. A credit written in stage 2 is passed back to the read.
+
+  logic [2:0] fold_valid_q;
+  logic [2:0] fold_charge_q;
+  logic [2:0] fold_wait_q;
+  logic [2:0][SDR_CLASS_W-1:0] fold_class_q;
+  logic [1:0][CLIP_W-1:0] fold_value_q;
+  logic [SDR_SLOPE_W-1:0] fold_slope_q;
+  logic [PEND_W-1:0] fold_ns_q;
+  logic [SDR_SLOPE_W+PEND_LO_W-1:0] growth_lo_q;
+  logic [GROWTH_W-PEND_LO_W-1:0] growth_hi_q;
+  logic signed [CLIP_W-1:0] addend_q;
+  logic signed [CREDIT_W-1:0] credit_in_q;
+  logic signed [NCLS-1:0][CREDIT_W-1:0] credit_q;
+
+  logic signed [CLIP_W:0] total;
+  logic signed [CREDIT_W-1:0] credit_next;
+  logic [GROWTH_W-1:0] growth;
+
+  assign growth = GROWTH_W'(growth_lo_q) + {growth_hi_q, PEND_LO_W'(0)};
+
+  assign charge_done = fold_valid_q[2] && fold_charge_q[2];
+  assign charge_done_class = fold_class_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_valid_q  <= '0;
+      fold_charge_q <= '0;
+      fold_wait_q   <= '0;
+      fold_class_q  <= '0;
+    end else begin
+      fold_valid_q  <= {fold_valid_q[1:0], issue};
+      fold_charge_q <= {fold_charge_q[1:0], issue_charge};
+      fold_wait_q   <= {fold_wait_q[1:0], seg_wait_q[issue_class][issue_seg]};
+      fold_class_q  <= {fold_class_q[1:0], issue_class};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // operands
+    fold_slope_q    <= idle_slope_i[issue_class];
+    fold_ns_q       <= seg_ns_q[issue_class][issue_seg];
+    fold_value_q[0] <= hold_charge_q;
+
+    // partial products
+    growth_lo_q     <= (SDR_SLOPE_W + PEND_LO_W)'(fold_slope_q) * fold_ns_q[PEND_LO_W-1:0];
+    growth_hi_q     <= (GROWTH_W - PEND_LO_W)'(fold_slope_q) * fold_ns_q[PEND_W-1:PEND_LO_W];
+    fold_value_q[1] <= fold_value_q[0];
+
+    // growth, or the charge, and the credit it lands on
+    if (fold_charge_q[1]) begin
+      addend_q <= fold_value_q[1];
+    end else begin
+      addend_q <= CLIP_W'(growth);
+    end
+    if (fold_valid_q[2] && fold_class_q[2] == fold_class_q[1]) begin
+      credit_in_q <= credit_next;
+    end else begin
+      credit_in_q <= credit_q[fold_class_q[1]];
+    end
+  end
+
+  // Growth without a frame waiting stops at zero and clears a positive
+  // credit. Everything else saturates.
+  assign total = {{2{credit_in_q[CREDIT_W-1]}}, credit_in_q} + {addend_q[CLIP_W-1], addend_q};
+
+  always_comb begin
+    if (!enable_i[fold_class_q[2]]) begin
+      credit_next = '0;
+    end else if (!fold_charge_q[2] && !fold_wait_q[2]) begin
+      credit_next = (!credit_in_q[CREDIT_W-1] || !total[CLIP_W]) ? '0 : total[CREDIT_W-1:0];
+    end else if (total[CLIP_W:CREDIT_W-1] == '0 || total[CLIP_W:CREDIT_W-1] == '1) begin
+      credit_next = total[CREDIT_W-1:0];
+    end else begin
+      credit_next = total[CLIP_W] ? CREDIT_MIN : CREDIT_MAX;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      for (int c = 0; c < NCLS; c++) begin
         if (!enable_i[c]) begin
           credit_q[c] <= '0;
-          frac_q[c]   <= '0;
-        end else if (apply && apply_class == SDR_CLASS_W'(c)) begin
-          if (charged[CLIP_W:CREDIT_W-1] == '0 || charged[CLIP_W:CREDIT_W-1] == '1) begin
-            credit_q[c] <= charged[CREDIT_W-1:0];
-          end else begin
-            credit_q[c] <= charged[CLIP_W] ? CREDIT_MIN : CREDIT_MAX;
-          end
-        end else if (grow && !waiting_i[c] && !credit_q[c][CREDIT_W-1]) begin
-          credit_q[c] <= '0;
-          frac_q[c]   <= '0;
-        end else if (grow && !waiting_i[c] && !grown[CREDIT_W]) begin
-          credit_q[c] <= '0;
-          frac_q[c]   <= '0;
-        end else if (grow) begin
-          credit_q[c] <= (grown[CREDIT_W] != grown[CREDIT_W-1]) ? CREDIT_MAX : CREDIT_W'(grown);
-          frac_q[c]   <= frac_sum[FRAC_W-1:0];
+        end else if (fold_valid_q[2] && fold_class_q[2] == SDR_CLASS_W'(c)) begin
+          credit_q[c] <= credit_next;
         end
       end
     end
@@ -241,18 +440,30 @@ module sdr_sched_cbs
   a_dispatch_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_i |-> ready_o[dispatch_class_i])
   else $error("sdr_sched_cbs: dispatch of a class with negative credit");
+  a_one_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |-> !hold_valid_q || issue_charge)
+  else $error("sdr_sched_cbs: charge arrived while another one waited");
   for (genvar c = 0; c < NCLS; c++) begin : g_assert
     a_sent_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         sent_valid_i && sent_class_i == SDR_CLASS_W'(c) && enable_i[c] |-> busy_q[c])
     else $error("sdr_sched_cbs: class %0d result without a dispatch", c);
-    a_no_growth_busy :
+    a_two_segments :
     assert property (@(posedge clk) disable iff (!rst_n)
-        busy_q[c] && !(apply && apply_class == SDR_CLASS_W'(c)) && enable_i[c]
+        grow[c] && seg_valid_q[c][NEW] && seg_wait_q[c][NEW] != waiting_i[c]
+        |-> !seg_valid_q[c][OLD] || take[c][OLD])
+    else $error("sdr_sched_cbs: class %0d needs a third growth segment", c);
+    a_segment_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seg_valid_q[c][NEW] |-> seg_ns_q[c][NEW] < PEND_W'((1 << PEND_W) - 256))
+    else $error("sdr_sched_cbs: class %0d growth segment near overflow", c);
+    a_no_change_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[c] && enable_i[c] && !(fold_valid_q[2] && fold_class_q[2] == SDR_CLASS_W'(c))
         |=> $stable(
         credit_q[c]
     ))
-    else $error("sdr_sched_cbs: class %0d credit changed while its charge was pending", c);
+    else $error("sdr_sched_cbs: class %0d credit changed with no fold", c);
   end
 `endif
 
