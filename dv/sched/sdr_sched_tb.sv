@@ -71,6 +71,26 @@ module sdr_sched_tb;
       .hold_req_o   (hold_req)
   );
 
+  // A class is settled while it is quiet after a dispatch with its charge
+  // and every growth segment folded into the credit.
+  for (genvar gp = 0; gp < NPORT; gp++) begin : g_probe
+    for (genvar gc = 0; gc < 8; gc++) begin : g_class
+      always_comb begin
+        bit in_fold;
+        in_fold = 1'b0;
+        for (int i = 0; i < 3; i++)
+        in_fold |= u_dut.g_port[gp].u_port.u_cbs.fold_valid_q[i] &&
+              u_dut.g_port[gp].u_port.u_cbs.fold_class_q[i] == 3'(gc);
+        rtl_credit[gp][gc] = longint'($signed(u_dut.g_port[gp].u_port.u_cbs.credit_q[gc]));
+        rtl_settled[gp][gc] = !u_dut.g_port[gp].u_port.u_cbs.busy_q[gc] &&
+            u_dut.g_port[gp].u_port.u_cbs.quiet_q[gc] != '0 &&
+            u_dut.g_port[gp].u_port.u_cbs.seg_valid_q[gc] == '0 && !in_fold &&
+            !(u_dut.g_port[gp].u_port.u_cbs.hold_valid_q &&
+              u_dut.g_port[gp].u_port.u_cbs.hold_class_q == 3'(gc));
+      end
+    end
+  end
+
   // ===========================================================================
   // Testbench state
   // ===========================================================================
@@ -157,6 +177,13 @@ module sdr_sched_tb;
   longint                     cbs_open_ns      [NPORT] [8];
   longint                     cbs_prev_ns;
   int unsigned                cbs_checked;
+  bit                         cbs_unsettled    [NPORT] [8];
+  int unsigned                cbs_compared;
+  longint                     cbs_last_rtl;
+
+  // shaper state of the design, read where its credit holds every fold
+  longint                     rtl_credit       [NPORT] [8];
+  bit                         rtl_settled      [NPORT] [8];
 
   // ===========================================================================
   // Reporting
@@ -337,7 +364,7 @@ module sdr_sched_tb;
         from_ns = (cbs_quiet_end[p][c] > cbs_prev_ns) ? cbs_quiet_end[p][c] : cbs_prev_ns;
         if (!open || now_ns <= from_ns) continue;
         grow = longint'(rcfg.port[p].idle_slope[c]) * (now_ns - from_ns);
-        if (hoq_valid[8*p+c]) cbs_credit[p][c] += grow;
+        if (hoq_valid[8*p+c]) cbs_credit[p][c] = cbs_clip(cbs_credit[p][c] + grow);
         else if (cbs_credit[p][c] > 0) cbs_credit[p][c] = 0;
         else begin
           cbs_credit[p][c] += grow;
@@ -346,6 +373,37 @@ module sdr_sched_tb;
       end
     end
     cbs_prev_ns = now_ns;
+  endtask
+
+  function automatic longint cbs_clip(input longint credit);
+    if (credit > CBS_CREDIT_MAX) return CBS_CREDIT_MAX;
+    if (credit < CBS_CREDIT_MIN) return CBS_CREDIT_MIN;
+    return credit;
+  endfunction
+
+  // Once per dispatch, the credit of the design is compared with the model
+  // while both hold it over the transmission.
+  task automatic cbs_compare();
+    for (int p = 0; p < NPORT; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        longint diff;
+        if (!cbs_unsettled[p][c] || !rtl_settled[p][c] || !rcfg.port[p].cbs_en[c]) continue;
+        if (now_ns >= cbs_quiet_end[p][c]) continue;
+        cbs_unsettled[p][c] = 1'b0;
+        diff = rtl_credit[p][c] - cbs_credit[p][c];
+        if (diff < 0) diff = -diff;
+        if (diff > cbs_tolerance(p, c))
+          fail($sformatf(
+               "port %0d class %0d credit %0d microbits against %0d in the model",
+               p,
+               c,
+               rtl_credit[p][c],
+               cbs_credit[p][c]
+               ));
+        cbs_last_rtl = rtl_credit[p][c];
+        cbs_compared++;
+      end
+    end
   endtask
 
   task automatic cbs_dispatch(input int port, input int cls);
@@ -362,8 +420,10 @@ module sdr_sched_tb;
            cls,
            cbs_credit[port][cls]
            ));
-    cbs_credit[port][cls] += slope * tx - 8_000_000 * (len_e + SDR_WIRE_OVERHEAD);
+    cbs_credit[port][cls] =
+        cbs_clip(cbs_credit[port][cls] + slope * tx - 8_000_000 * (len_e + SDR_WIRE_OVERHEAD));
     cbs_quiet_end[port][cls] = now_ns + tx;
+    cbs_unsettled[port][cls] = 1'b1;
     if (time_ps >= win_low_ps && time_ps < win_high_ps)
       cbs_sent_bits[port][cls] += 8 * (len_e + SDR_WIRE_OVERHEAD);
     cbs_checked++;
@@ -599,8 +659,9 @@ module sdr_sched_tb;
       cls  = q % 8;
       ok   = hoq_valid[q] && ctx_idle[ctx_of(port, cls)];
       if (rcfg.port[port].cbs_en[cls])
-        ok = ok && now_ns >= cbs_quiet_end[port][cls] &&
-            cbs_credit[port][cls] >= cbs_tolerance(port, cls);
+        ok = ok && now_ns >= cbs_quiet_end[port][cls] && cbs_credit[port][cls] >= cbs_tolerance(
+            port, cls
+        );
       if (port != CPU)
         ok = ok && gate[port].open[cls] && gate[port].ttc[cls] == TTC_NONE && map_settled[port][cls];
       elig_run[q] = ok ? elig_run[q] + 1 : 0;
@@ -679,11 +740,12 @@ module sdr_sched_tb;
     // handshake of the cycle that ended
     update_runs();
     cbs_step();
+    cbs_compare();
     for (int p = 0; p < NMAC; p++) begin
       if (!rst_n && hold_req[p]) fail($sformatf("port %0d hold request high in reset", p));
       if (running && cycle > 4 && hold_req[p] != hold_drv1[p])
-        fail($sformatf("port %0d hold request %0d against a gate hold of %0d", p, hold_req[p],
-                       hold_drv1[p]));
+        fail($sformatf(
+             "port %0d hold request %0d against a gate hold of %0d", p, hold_req[p], hold_drv1[p]));
     end
     if (running) begin
       if (pend_valid && !(deq_valid && deq == pend_deq))
@@ -817,17 +879,19 @@ module sdr_sched_tb;
     pre_held_starts = 0;
     pre_free_starts = 0;
     cbs_checked = 0;
+    cbs_compared = 0;
     cbs_prev_ns = SCHED_BASE;
     for (int p = 0; p < NPORT; p++) begin
       for (int c = 0; c < 8; c++) begin
         cbs_credit[p][c] = 0;
         cbs_quiet_end[p][c] = 0;
+        cbs_unsettled[p][c] = 1'b0;
         cbs_sent_bits[p][c] = 0;
         cbs_open_ns[p][c] = 0;
       end
     end
     for (int p = 0; p < NMAC; p++) begin
-      hold_in[p]  = 1'b0;
+      hold_in[p]   = 1'b0;
       hold_drv1[p] = 1'b0;
       for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
       hold_run[p] = 0;
@@ -981,7 +1045,8 @@ module sdr_sched_tb;
         ahead_start = cycle;
         while (flight[2*port+1].size() == 0) begin
           tick();
-          if (cycle - ahead_start > 400) fail($sformatf("port %0d long preemptable frame not sent", port));
+          if (cycle - ahead_start > 400)
+            fail($sformatf("port %0d long preemptable frame not sent", port));
         end
         run(8);
         tail_seen++;
@@ -1082,8 +1147,8 @@ module sdr_sched_tb;
            ));
     if (with_pmac && (partial_seen < 20 || tail_seen < 20))
       fail($sformatf("%0d partial and %0d tail trials, too few", partial_seen, tail_seen));
-    $display("fit: %0d trials, %0d dispatched, %0d refused, %0d partial, %0d behind a tail", trials,
-             required_seen, refused_seen, partial_seen, tail_seen);
+    $display("fit: %0d trials, %0d dispatched, %0d refused, %0d partial, %0d behind a tail",
+             trials, required_seen, refused_seen, partial_seen, tail_seen);
   endtask
 
   // ===========================================================================
@@ -1219,7 +1284,7 @@ module sdr_sched_tb;
     reset_all();
     gates_all_open();
     windows_pre_only = 1'b1;
-    check_pre_close = 1'b1;
+    check_pre_close  = 1'b1;
     for (int p = 0; p < NMAC; p++) win_reopen[p] = now_ns + $urandom_range(0, 2000);
     gate_cycling = 1'b1;
     repeat (1600) begin
@@ -1394,16 +1459,17 @@ module sdr_sched_tb;
         sent = cbs_sent_bits[p][c];
         frame_bits = 8 * (400 + 6 + SDR_WIRE_OVERHEAD);
         tol = cbs_tolerance(p, c) / 1_000_000;
-        $display("cbs: port %0d class %0d slope %0d kbit/s open %0d of %0d ns, sent %0d bits, expected %0d",
-                 p, c, rcfg.port[p].idle_slope[c], cbs_open_ns[p][c], window_ns, sent, expected);
+        $display(
+            "cbs: port %0d class %0d slope %0d kbit/s open %0d of %0d ns, sent %0d bits, expected %0d",
+            p, c, rcfg.port[p].idle_slope[c], cbs_open_ns[p][c], window_ns, sent, expected);
         if (expected > 50 * frame_bits && sent * 1000 / expected < worst_permille)
           worst_permille = sent * 1000 / expected;
         if (sent > expected + frame_bits + tol)
-          fail($sformatf("port %0d class %0d sent %0d bits, above %0d + one frame", p, c, sent,
-                         expected));
+          fail($sformatf(
+               "port %0d class %0d sent %0d bits, above %0d + one frame", p, c, sent, expected));
         if (sent * 100 < expected * 95 - 200 * frame_bits)
-          fail($sformatf("port %0d class %0d sent %0d bits, below 95%% of %0d", p, c, sent,
-                         expected));
+          fail($sformatf("port %0d class %0d sent %0d bits, below 95%% of %0d", p, c, sent, expected
+               ));
       end
     end
     $display("FIGURE sched cbs: lowest shaped rate %0d.%0d%% of the idle slope over the open time",
@@ -1412,6 +1478,32 @@ module sdr_sched_tb;
     for (int p = 0; p < NPORT; p++) rcfg.port[p].cbs_en = '0;
     drain(40_000);
     if (cbs_checked < 500) fail($sformatf("only %0d shaped dispatches checked", cbs_checked));
+    if (cbs_compared < 250) fail($sformatf("only %0d shaper credits compared", cbs_compared));
+  endtask
+
+  // ===========================================================================
+  // Test: cbs_limit
+  // ===========================================================================
+
+  // A 4,071-byte frame at the slowest byte time and the largest idle slope
+  // charges more than the credit can hold, so the credit must saturate at
+  // its upper limit.
+  task automatic test_cbs_limit();
+    int queue;
+    watchdog = 20_000;
+    queue = 8 * 2 + 5;
+    rcfg.port[2].ps_per_byte = 16'hFFFF;
+    rcfg.port[2].preempt_map = '0;
+    rcfg.port[2].cbs_en = 8'b0010_0000;
+    rcfg.port[2].idle_slope[5] = '1;
+    reset_all();
+    gates_all_open();
+    push_frame(queue, 4071, 1'b0, 1'b0, 1'b0);
+    while (cbs_compared == 0) tick();
+    if (cbs_credit[2][5] != CBS_CREDIT_MAX)
+      fail($sformatf("model credit %0d did not reach the limit", cbs_credit[2][5]));
+    if (cbs_last_rtl != CBS_CREDIT_MAX)
+      fail($sformatf("credit %0d against the limit %0d", cbs_last_rtl, CBS_CREDIT_MAX));
   endtask
 
   // ===========================================================================
@@ -1436,6 +1528,7 @@ module sdr_sched_tb;
       "fit_pmac": test_fit(1'b1);
       "hold": test_hold();
       "cbs": test_cbs();
+      "cbs_limit": test_cbs_limit();
       "txl_change": test_txl_change();
       "one_at_a_time": test_one_at_a_time();
       "class_map": test_class_map();

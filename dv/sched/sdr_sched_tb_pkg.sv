@@ -16,6 +16,10 @@ package sdr_sched_tb_pkg;
   localparam longint NONBLOCK_BYTES = 124;
   localparam longint CBS_SLACK_CYCLES = 40;
 
+  // shaper credit limits in microbits
+  localparam longint CBS_CREDIT_MAX = (64'sd1 << 41) - 1;
+  localparam longint CBS_CREDIT_MIN = -(64'sd1 << 41);
+
   // ===========================================================================
   // Records
   // ===========================================================================
