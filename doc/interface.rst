@@ -612,6 +612,10 @@ grow during the T(L_e) that follows a dispatch, because the charge already
 contains the growth over the frame. A shaped class therefore never sends more
 than IDLE_SLOPE plus one frame over any window.
 
+The credit is held in microbits (10^-6 bit) and saturates at -2^41 and
+2^41 - 1 microbits, about 2.2 Mbit either way. A charge that would carry it
+past a limit leaves it at that limit.
+
 8.4 Gate lists
 --------------
 
