@@ -153,13 +153,19 @@ entry (hold_close) fits when T(min(L_e, 124)) fits, and is taken as T(124)
 until its own time is known. A check that cannot finish in time counts as a
 miss, so a fit is never granted on a stale time to close or a stale head.
 
-Each class with a shaper keeps its credit in units of 1,024 microbits with a
-10-bit fraction, so IDLE_SLOPE (kbit/s) times elapsed ns adds exactly. The
-dispatch charge IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits is formed over four
-registered stages (two 12 x 19-bit partial products), and the credit is held
-from the dispatch until T(L_e) has passed, because the charge already contains
-the growth over the frame. A class is eligible only with no charge pending and
-a credit that is not negative. hold_req_o is gate_i.hold itself, with no
+Each class with a shaper keeps its credit in microbits, so IDLE_SLOPE
+(kbit/s) times elapsed ns adds exactly. Growth is counted per class in ns in
+the cycle it happens and folded into the credit by one multiplier per port,
+which serves pending charges first, then classes whose growth changed kind,
+then every class in turn. Growth with a frame waiting and growth without one
+(which stops at zero) are kept as separate segments, at most two per class,
+so the folds apply them in order. The dispatch charge IDLE_SLOPE x T(L_e) -
+8 x (L_e + 24) bits is formed over five registered stages (two 12 x 19-bit
+partial products), and the credit is held from the dispatch until T(L_e) has
+passed, because the charge already contains the growth over the frame. A
+class is eligible only with no charge pending and a folded credit that is not
+negative, which may see a credit turn non-negative up to about 12 cycles late
+but never loses growth. hold_req_o is gate_i.hold itself, with no
 flop between, so the pin changes in the cycle of the gate engine's event.
 
 The egress context edits tags, unpacks to 64 bits and presents beats to the
