@@ -242,14 +242,12 @@ The items below are specified or required but not complete.
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32, M39 and M40
+   * - Mutants M32 and M39
      - Not run: no test catches them and no equivalence proof was made. M32
        (a walker flag of sdr_gcl reset to 1) is equivalent in context,
        because every path from reset to its only reader passes a restart
        that clears it. M39 (a hold event of sdr_gcl known one cycle early)
-       survives every gcl unit test and the top-level gate tests. M40 (the
-       credit clip of a shaper above about 2^32 units) delays a dispatch by
-       less than one byte time and needs a unit check of the credit value.
+       survives every gcl unit test and the top-level gate tests.
 
 4 Weaknesses
 ============
@@ -271,10 +269,16 @@ or by reasoning. None of them fails a test today.
        lines, over the 600-line guide.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. Shaper growth is applied two cycles late, so about one cycle of
-       growth is lost per dispatch. With two long preemptable frames in
-       flight the express guard can hold an express frame past the
-       minimum fragment plus 16 cycles.
+       6. With two long preemptable frames in flight the express guard can
+       hold an express frame past the minimum fragment plus 16 cycles. A
+       shaped class can see its credit turn non-negative up to about 12
+       cycles late, because one multiplier per port folds the growth of
+       the eight classes in turn. Growth stays blocked until a charge lands
+       (about 15 cycles after the dispatch), so with a time increment above
+       about 4 ns a 60-byte frame at 10 GbE can end before its charge and
+       the growth in between is lost. The transmission time unit scales ps
+       to ns by 1049 / 2^20, so T(L_e) can come out up to 0.04 % plus 1 ns
+       long, which lowers the fit limit by as much.
    * - sdr_psfp
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a
