@@ -141,7 +141,8 @@ module sdr_sched_cbs
 
   logic [NCLS-1:0] busy_q;
   logic [NCLS-1:0][QUIET_W-1:0] quiet_q;
-  logic [NCLS-1:0][SINCE_W-1:0] since_q;
+  logic [SINCE_W-1:0] since_q;
+  logic [QUIET_W-1:0] quiet_start;
   logic [NCLS-1:0][1:0] seg_valid_q;
   logic [NCLS-1:0][1:0] seg_wait_q;
   logic [NCLS-1:0][1:0][PEND_W-1:0] seg_ns_q;
@@ -160,27 +161,36 @@ module sdr_sched_cbs
     end
   end
 
+  // The result of a dispatch comes before the next dispatch, so one count
+  // of the ns since the last dispatch serves every class.
+  assign quiet_start = (sent_ns_i > QUIET_W'(since_q) + QUIET_W'(elapsed_ns_i)) ?
+      sent_ns_i - QUIET_W'(since_q) - QUIET_W'(elapsed_ns_i) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q <= '0;
+    end else if (dispatch_i) begin
+      since_q <= '0;
+    end else begin
+      since_q <= (since_q > ~elapsed_ns_i) ? '1 : since_q + elapsed_ns_i;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= '0;
       quiet_q <= '0;
-      since_q <= '0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
         // hold over the transmission
         if (quiet_q[c] != '0) begin
           quiet_q[c] <= (quiet_q[c] > QUIET_W'(elapsed_ns_i)) ? quiet_q[c] - QUIET_W'(elapsed_ns_i) : '0;
         end
-        if (busy_q[c]) begin
-          since_q[c] <= (since_q[c] > ~elapsed_ns_i) ? '1 : since_q[c] + elapsed_ns_i;
-        end
         if (sent_valid_i && sent_class_i == SDR_CLASS_W'(c)) begin
-          quiet_q[c] <= (sent_ns_i > QUIET_W'(since_q[c]) + QUIET_W'(elapsed_ns_i)) ?
-              sent_ns_i - QUIET_W'(since_q[c]) - QUIET_W'(elapsed_ns_i) : '0;
+          quiet_q[c] <= quiet_start;
         end
         if (dispatch_i && dispatch_class_i == SDR_CLASS_W'(c)) begin
-          busy_q[c]  <= 1'b1;
-          since_q[c] <= '0;
+          busy_q[c] <= 1'b1;
         end else if (charge_done && charge_done_class == SDR_CLASS_W'(c)) begin
           busy_q[c] <= 1'b0;
         end
@@ -434,6 +444,18 @@ module sdr_sched_cbs
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [SDR_CLASS_W-1:0] last_dispatch_q;
+
+  always_ff @(posedge clk) begin
+    if (dispatch_i) begin
+      last_dispatch_q <= dispatch_class_i;
+    end
+  end
+
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid_i |-> sent_class_i == last_dispatch_q && !dispatch_i)
+  else $error("sdr_sched_cbs: result of a dispatch that is not the last one");
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dispatch_i, sent_valid_i}))
   else $error("sdr_sched_cbs: unknown dispatch or result valid");
