@@ -109,15 +109,14 @@ architecture. Each names the make target that measured it.
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
        sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
-       (about 38,500 per MAC port, half of it the shapers with a multiplier
-       per class) and sdr_ingress (178,559) are the largest.
+       (about 30,600 per MAC port, 11,703 of it the shapers) and
+       sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
      - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized), sdr_ingress (-332 ps before its last
-       timing fix, not synthesized) and sdr_sched (-256 ps per port, the
-       idle slope input through the growth multiplier). The complete zone
-       build has not been timed: a run of an earlier tree was still in
-       technology mapping after two hours.
+       which was not synthesized) and sdr_ingress (-332 ps before its last
+       timing fix, not synthesized). The complete zone build has not been
+       timed: a run of an earlier tree was still in technology mapping
+       after two hours.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -176,11 +175,11 @@ unit.
      - oper bank register to the hold borrow register, fixed afterwards
        and not synthesized again
    * - sdr_sched_port
-     - 38,524
+     - 30,600
      - 0
-     - -256
-     - port_cfg_i (idle slope, under the unit run's input delay) through
-       the 24 x 8 growth multiply to the shaper increment
+     - 275.4
+     - elapsed_ns_i to the hold count of a shaper (met), with the shapers
+       at 11,703 cells and the express guard at 4,095
    * - sdr_egress
      - 172,955
      - 0
