@@ -1410,8 +1410,11 @@ module sdr_sched_tb;
   // Classes 6 and 4 are shaped on every port and class 1 fills the rest of
   // the wire. On even MAC ports the class 6 gate opens and closes, and its
   // credit must hold while it is closed.
-  task automatic test_cbs();
+  // With sparse traffic the shaped queues run empty between frames, so the
+  // credit also grows and stops at zero with no frame waiting.
+  task automatic test_cbs(input bit sparse);
     longint rate_kbps, window_ns, worst_permille;
+    longint next_push[NPORT][2];
     int shaped[2] = '{6, 4};
     watchdog  = 150_000;
     ready_pct = 95;
@@ -1432,10 +1435,18 @@ module sdr_sched_tb;
     win_low_ps  = time_ps + 3000 * CLK_PS;
     win_high_ps = win_low_ps + 100_000 * CLK_PS;
     for (int p = 0; p < NMAC; p++) win_reopen[p] = 0;
+    for (int p = 0; p < NPORT; p++) next_push[p] = '{0, 0};
     while (time_ps < win_high_ps + 2000 * CLK_PS) begin
       for (int p = 0; p < NPORT; p++) begin
-        if (frames[8*p+6].size() < 3) push_random(8 * p + 6, 60, 400);
-        if (frames[8*p+4].size() < 3) push_random(8 * p + 4, 60, 400);
+        foreach (shaped[i]) begin
+          int queue;
+          queue = 8 * p + shaped[i];
+          if (!sparse && frames[queue].size() < 3) push_random(queue, 60, 400);
+          if (sparse && frames[queue].size() == 0 && now_ns >= next_push[p][i]) begin
+            push_random(queue, 60, 400);
+            next_push[p][i] = now_ns + longint'($urandom_range(0, 6000));
+          end
+        end
         if (frames[8*p+1].size() < 3) push_random(8 * p + 1, 60, 400);
       end
       for (int p = 0; p < NMAC; p += 2) begin
@@ -1467,18 +1478,25 @@ module sdr_sched_tb;
         if (sent > expected + frame_bits + tol)
           fail($sformatf(
                "port %0d class %0d sent %0d bits, above %0d + one frame", p, c, sent, expected));
-        if (sent * 100 < expected * 95 - 200 * frame_bits)
+        if (!sparse && sent * 100 < expected * 95 - 200 * frame_bits)
           fail($sformatf("port %0d class %0d sent %0d bits, below 95%% of %0d", p, c, sent, expected
                ));
       end
     end
-    $display("FIGURE sched cbs: lowest shaped rate %0d.%0d%% of the idle slope over the open time",
-             worst_permille / 10, worst_permille % 10);
+    if (!sparse)
+      $display(
+          "FIGURE sched cbs: lowest shaped rate %0d.%0d%% of the idle slope over the open time",
+          worst_permille / 10,
+          worst_permille % 10
+      );
     for (int p = 0; p < NMAC; p++) gate_enable[p][6] = 1'b1;
     for (int p = 0; p < NPORT; p++) rcfg.port[p].cbs_en = '0;
     drain(40_000);
-    if (cbs_checked < 500) fail($sformatf("only %0d shaped dispatches checked", cbs_checked));
-    if (cbs_compared < 250) fail($sformatf("only %0d shaper credits compared", cbs_compared));
+    if (cbs_checked < (sparse ? 200 : 500))
+      fail($sformatf("only %0d shaped dispatches checked", cbs_checked));
+    if (cbs_compared < (sparse ? 100 : 250))
+      fail($sformatf("only %0d shaper credits compared", cbs_compared));
+    $display("cbs: %0d shaped dispatches, %0d credits compared", cbs_checked, cbs_compared);
   endtask
 
   // ===========================================================================
@@ -1527,7 +1545,8 @@ module sdr_sched_tb;
       "fit": test_fit(1'b0);
       "fit_pmac": test_fit(1'b1);
       "hold": test_hold();
-      "cbs": test_cbs();
+      "cbs": test_cbs(1'b0);
+      "cbs_sparse": test_cbs(1'b1);
       "cbs_limit": test_cbs_limit();
       "txl_change": test_txl_change();
       "one_at_a_time": test_one_at_a_time();
