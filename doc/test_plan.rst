@@ -105,6 +105,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - back-to-back minimum frames keep every wire busy
    * - sched txl_change
      - a lowered TX_LATENCY applies on an idle port
+   * - sched cbs, cbs_sparse
+     - shaped rates against the idle slope with a gate that opens and
+       closes, and every settled credit against the model, with queues
+       kept full or running empty between frames
+   * - sched cbs_limit
+     - a charge beyond the credit range saturates the credit
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
