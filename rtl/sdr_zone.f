@@ -63,6 +63,11 @@ rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
 rtl/sdr_gcl_seek.sv
+rtl/sdr_gcl_list.sv
+rtl/sdr_gcl_host.sv
+rtl/sdr_gcl_change.sv
+rtl/sdr_gcl_gate.sv
+rtl/sdr_gcl_hold.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv
 rtl/sdr_switch.sv
