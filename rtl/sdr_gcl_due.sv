@@ -19,30 +19,38 @@ module sdr_gcl_due
     output logic                  due_o
 );
 
-  // The 64-bit difference to the schedule time of two cycles back is
-  // registered in halves. The current cycle then only compares its low bits
-  // with the time elapsed since, so due_o is high from exactly the first
-  // cycle whose schedule time is at or after at_i. The elapsed time of two
-  // cycles must stay below 1,024 ns.
+  // The 64-bit difference to the schedule time of two cycles back (R) is
+  // registered in halves, so due_o is high from exactly the first cycle whose
+  // schedule time S is at or after at_i - LEAD_NS. S - R stays below 1,024 ns
+  // for every legal increment. When the event lies within 1,024 ns of R, the
+  // current cycle only compares the low ten bits of S with those of the event
+  // and of R, two compares side by side, because S and the event both lie in
+  // the window from R.
 
-  localparam int unsigned NEAR_W = $clog2(LEAD_NS + 1024) + 1;
+  localparam int unsigned WIN_W = 10;
+  localparam int unsigned NEAR_W = $clog2(LEAD_NS + 2 ** WIN_W) + 1;
+  localparam logic [WIN_W-1:0] LEAD_LOW = WIN_W'(LEAD_NS);
 
-  logic [      31:0] low_q;
-  logic              borrow_q;
-  logic [      31:0] at_high_q;
-  logic [      31:0] now_high_q;
-  logic [       9:0] ref_q;
-  logic              valid_q;
+  logic [     31:0] low_q;
+  logic             borrow_q;
+  logic [     31:0] at_high_q;
+  logic [     31:0] now_high_q;
+  logic [WIN_W-1:0] ref_q;
+  logic [WIN_W-1:0] target_low_q;
+  logic             valid_q;
 
-  logic              past_q;
-  logic              far_q;
-  logic [NEAR_W-1:0] near_q;
-  logic [       9:0] ref2_q;
-  logic              known_q;
+  logic             early_q;
+  logic             wait_q;
+  logic             wrap_q;
+  logic [WIN_W-1:0] target_q;
+  logic [WIN_W-1:0] ref2_q;
+  logic             known_q;
 
-  logic [      31:0] high;
-  logic [       9:0] since;
-  logic [NEAR_W-1:0] elapsed;
+  logic [     31:0] high;
+  logic             far;
+  logic [ NEAR_W:0] rel;
+  logic             reached;
+  logic             passed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,24 +63,29 @@ module sdr_gcl_due
   end
 
   assign high = at_high_q - now_high_q - 32'(borrow_q);
+  assign far  = !high[31] && ((high != '0) || (low_q[31:NEAR_W] != '0));
+  assign rel  = {1'b0, low_q[NEAR_W-1:0]} - (NEAR_W + 1)'(LEAD_NS);
 
   always_ff @(posedge clk) begin
     {borrow_q, low_q} <= {1'b0, at_i[31:0]} - {1'b0, sched_i[31:0]};
     at_high_q <= at_i[63:32];
     now_high_q <= sched_i[63:32];
-    ref_q <= sched_i[9:0];
+    ref_q <= sched_i[WIN_W-1:0];
+    target_low_q <= at_i[WIN_W-1:0] - LEAD_LOW;
 
-    past_q <= high[31];
-    far_q <= !high[31] && ((high != '0) || (low_q[31:NEAR_W] != '0));
-    near_q <= low_q[NEAR_W-1:0];
+    early_q <= high[31] || (!far && rel[NEAR_W]);
+    wait_q <= !high[31] && (far || (!rel[NEAR_W] && (rel[NEAR_W-1:WIN_W] != '0)));
+    wrap_q <= (target_low_q < ref_q);
+    target_q <= target_low_q;
     ref2_q <= ref_q;
   end
 
-  // the 10-bit difference wraps on its own before the lead is added
-  assign since   = sched_i[9:0] - ref2_q;
-  assign elapsed = NEAR_W'(since) + NEAR_W'(LEAD_NS);
+  // S passed the window boundary after R, and S reached the event's low bits
+  assign passed = (sched_i[WIN_W-1:0] < ref2_q);
+  assign reached = (sched_i[WIN_W-1:0] >= target_q);
   assign known_o = known_q;
-  assign due_o   = known_q && (past_q || (!far_q && (near_q <= elapsed)));
+  assign due_o   = known_q && (early_q || (!wait_q && (wrap_q ? (passed && reached) :
+                                                               (passed || reached))));
 
   // ===========================================================================
   // Assertions

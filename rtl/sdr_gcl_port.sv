@@ -62,6 +62,7 @@ module sdr_gcl_port
   logic takeover;
   logic gate_change;
   logic step_late;
+  logic takeover_q;
 
   logic [NWALK-1:0] walk_restart;
   gcl_pos_t [NWALK-1:0] walk_pos;
@@ -184,7 +185,6 @@ module sdr_gcl_port
   );
 
   assign pending_o = pending;
-  assign gate_change_o = gate_change;
 
   // ===========================================================================
   // List RAM
@@ -210,7 +210,7 @@ module sdr_gcl_port
       .search_rd_req_i(search_rd_req),
       .search_rd_idx_i(search_rd_idx),
       .search_rd_gnt_o(search_rd_gnt),
-      .refill_i       (gate_change),
+      .refill_i       (takeover_q),
       .refill_done_o  (refill_done),
       .rdata_o        (ram_rdata)
   );
@@ -427,12 +427,13 @@ module sdr_gcl_port
 
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc;
   logic [NCLS-1:0] hold_close;
-  logic takeover_q;
   logic search_reset;
 
   // The search stays in reset through a realignment and starts afresh with
   // the gate state it leaves. A takeover resets it a cycle late, once the
-  // entry in force and the oper registers belong to the new list.
+  // entry in force and the oper registers belong to the new list. The
+  // refill and the status flag take the same late copy, which keeps them
+  // off the path from the schedule time to the gates.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       takeover_q <= 1'b0;
@@ -476,6 +477,7 @@ module sdr_gcl_port
   assign gate_o.hold = hold;
 
   assign realign_o = realign_q;
+  assign gate_change_o = takeover_q;
 
   // ===========================================================================
   // Assertions

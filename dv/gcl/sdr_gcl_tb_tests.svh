@@ -195,7 +195,7 @@ task automatic test_change();
       @(negedge clk);
       if (stat.gate_change) seen = now.sched;
     end
-    if (seen < tc || seen > tc + 2) fail($sformatf("gate change at %0d, Tc %0d", seen, tc));
+    if (seen < tc || seen > tc + 4) fail($sformatf("gate change at %0d, Tc %0d", seen, tc));
     expect_reg(0, 'h048, second.cycle[31:0]);
     expect_reg(0, 'h04C, second.ext[31:0]);
     wait_refill(0);
