@@ -80,19 +80,28 @@ module sdr_gcl_change
   logic want_change;
   logic recompute;
   logic change_known;
+  logic change_want_q;
+  logic stale_q;
+  logic cc_free;
+  logic change_start;
 
   assign takeover = takeover_i && (chg_q == CHG_KNOWN);
   assign want_change = (chg_q == CHG_LATCHED) && done_i;
-  assign recompute = realign_walk_i && (chg_q == CHG_KNOWN || chg_q == CHG_COMPUTE);
+  assign recompute = realign_walk_i && stale_q && (chg_q == CHG_KNOWN || chg_q == CHG_COMPUTE);
   assign change_known = cc_done && (cc_use_q == CC_CHANGE) && (chg_q == CHG_COMPUTE);
+
+  // A change time waits while the unit finds the cycle in force after a
+  // step, because a start would discard that search and leave the
+  // realignment without its result. The cap holds its reference time.
+  assign cc_free = !step_i && (cc_use_q == CC_IDLE || cc_use_q == CC_CHANGE);
+  assign change_start = change_want_q && cc_free;
 
   // ===========================================================================
   // Change time unit
   // ===========================================================================
 
   // One unit serves the change time and, after a time step, the cycle start
-  // in force. A change and a realignment meet only after a step, and the
-  // position comes first, then the recomputed change time.
+  // in force. The position comes first, then a change time that waits.
 
   sdr_gate_cc u_cc (
       .clk       (clk),
@@ -119,11 +128,9 @@ module sdr_gcl_change
       cc_ns = oper_q.base_ns;
       cc_cycle = oper_q.cycle;
       cc_ref = sched_i;
-    end else if (want_change) begin
+    end else if (change_start) begin
       cc_start = 1'b1;
-    end else if (recompute) begin
-      cc_start = 1'b1;
-      cc_ref   = step_ref_q;
+      cc_ref   = cap_q;
     end
   end
 
@@ -143,9 +150,7 @@ module sdr_gcl_change
       if (step_i && oper_q.enable) begin
         cc_use_q  <= CC_POSITION;
         pos_ref_q <= sched_i;
-      end else if (want_change) begin
-        cc_use_q <= CC_CHANGE;
-      end else if (recompute) begin
+      end else if (change_start) begin
         cc_use_q <= CC_CHANGE;
       end else if (cc_done && cc_use_q == CC_POSITION) begin
         cc_use_q <= CC_START_LOW;
@@ -200,16 +205,35 @@ module sdr_gcl_change
       cap_q <= '0;
       oper_q <= GCL_PARAMS_RESET;
       oper_bank_q <= 1'b0;
+      change_want_q <= 1'b0;
+      stale_q <= 1'b0;
     end else begin
+      if (change_start) begin
+        change_want_q <= 1'b0;
+      end
+
+      // A step makes a change under way stale, including one whose commit
+      // was done up to two cycles before the step reached this engine.
+      if (step_i && (chg_q == CHG_COMPUTE || chg_q == CHG_KNOWN)) begin
+        stale_q <= 1'b1;
+      end
+      if (want_change && (step_i || step_delay_q[0] || step_delay_q[1])) begin
+        stale_q <= 1'b1;
+      end
+
       if (takeover) begin
         oper_q <= admin_i;
         oper_bank_q <= !oper_bank_q;
         chg_q <= CHG_REFILL;
         cap_valid_q <= 1'b0;
+        change_want_q <= 1'b0;
+        stale_q <= 1'b0;
       end else if (cancel_i && (chg_q != CHG_REFILL) && (chg_q != CHG_NONE)) begin
         chg_q <= CHG_NONE;
         pending_q <= 1'b0;
         cap_valid_q <= 1'b0;
+        change_want_q <= 1'b0;
+        stale_q <= 1'b0;
       end else begin
         unique case (chg_q)
           CHG_NONE: begin
@@ -223,6 +247,7 @@ module sdr_gcl_change
               chg_q <= CHG_COMPUTE;
               cap_valid_q <= 1'b1;
               cap_q <= done_ref_i;
+              change_want_q <= 1'b1;
             end
           end
           CHG_COMPUTE: begin
@@ -246,6 +271,8 @@ module sdr_gcl_change
         if (recompute) begin
           chg_q <= CHG_COMPUTE;
           cap_q <= step_ref_q;
+          change_want_q <= 1'b1;
+          stale_q <= 1'b0;
         end
       end
     end
@@ -270,6 +297,11 @@ module sdr_gcl_change
   a_pending_state :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q == (chg_q != CHG_NONE))
   else $error("sdr_gcl_change: PENDING out of step with the change state");
+
+  a_position_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cc_use_q == CC_POSITION) && !step_i |-> !cc_start)
+  else $error("sdr_gcl_change: cycle start search discarded");
 
   a_cap_state :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -80,9 +80,34 @@ module sdr_gcl_due
     ref2_q <= ref_q;
   end
 
+  // Both compares are built as trees of bit pairs, because the flow maps
+  // a plain compare to a ripple chain on the path from the schedule time to
+  // the gates.
+  function automatic logic at_least(input logic [WIN_W-1:0] a, input logic [WIN_W-1:0] b);
+    logic [WIN_W-1:0] greater;
+    logic [WIN_W-1:0] equal;
+    int count;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    count   = WIN_W;
+    for (int level = 0; level < $clog2(WIN_W); level++) begin
+      for (int k = 0; k < (WIN_W + 1) / 2; k++) begin
+        if (2 * k + 1 < count) begin
+          greater[k] = greater[2*k+1] | (equal[2*k+1] & greater[2*k]);
+          equal[k]   = equal[2*k+1] & equal[2*k];
+        end else if (2 * k < count) begin
+          greater[k] = greater[2*k];
+          equal[k]   = equal[2*k];
+        end
+      end
+      count = (count + 1) / 2;
+    end
+    return greater[0] | equal[0];
+  endfunction
+
   // S passed the window boundary after R, and S reached the event's low bits
-  assign passed = (sched_i[WIN_W-1:0] < ref2_q);
-  assign reached = (sched_i[WIN_W-1:0] >= target_q);
+  assign passed = !at_least(sched_i[WIN_W-1:0], ref2_q);
+  assign reached = at_least(sched_i[WIN_W-1:0], target_q);
   assign known_o = known_q;
   assign due_o   = known_q && (early_q || (!wait_q && (wrap_q ? (passed && reached) :
                                                                (passed || reached))));

@@ -508,6 +508,7 @@ module sdr_gcl_tb;
       "step": test_step();
       "dense": test_dense();
       "realign": test_realign();
+      "step_commit": test_step_commit();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

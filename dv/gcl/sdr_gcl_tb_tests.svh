@@ -506,3 +506,69 @@ task automatic test_realign();
   end
   $display("FIGURE gcl realign 256 entries worst %0d cycles", worst);
 endtask
+
+// ============================================================================
+// Commit done while a port realigns after a step
+// ============================================================================
+
+task automatic test_step_commit();
+  gcl_list list, second;
+  longint unsigned step_at, tc;
+  int port, gap;
+  for (int p = 0; p < NMAC; p++) begin
+    list = random_list(20, 9000, 1'b0);
+    list.base = now.sched - 64'd2_000_000_000;
+    write_list(p, list);
+    check_on[p] = 1'b1;
+    ttc_on[p] = 1'b1;
+  end
+  commit_now('1, 2);
+  run_us(30);
+
+  for (int round = 0; round < 8; round++) begin
+    port = round % NMAC;
+    gap = $urandom_range(0, 120);
+    second = random_list(12, 9000, 1'b0);
+    second.base = now.sched - 64'd1_000_000_000 + longint'($urandom_range(0, 5000));
+    write_list(port, second);
+
+    // in odd rounds the commit latches before the step and is done after it
+    @(negedge clk);
+    if (round % 2 == 1) begin
+      commit.latch = 1'b1;
+      @(negedge clk);
+      commit.latch = 1'b0;
+    end
+    step_ns = (round % 4 < 2) ? -longint'($urandom_range(1000, 300_000)) :
+        longint'($urandom_range(1000, 2_000_000));
+    step_req = 1'b1;
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
+    @(negedge clk);
+    step_at = cycle;
+    repeat (gap) @(negedge clk);
+    if (round % 2 == 1) begin
+      commit.done = 1'b1;
+      commit.done_time = now.sched;
+      tc = change_time(admin[port], now.sched + LEAD);
+      model[port].take(admin[port].copy(), tc);
+      cap_from[port] = now.sched;
+      cap_to[port] = tc;
+      @(negedge clk);
+      commit.done = 1'b0;
+    end else begin
+      commit_now(1 << port, 2);
+    end
+
+    while (stat.realign) begin
+      for (int p = 0; p < NMAC; p++) begin
+        if (realigning(p) && gate[p].open !== 8'h00)
+          fail($sformatf("port %0d open while realigning", p));
+      end
+      if (cycle - step_at > REALIGN_CYCLES) fail("realignment over 1,024 cycles");
+      @(negedge clk);
+    end
+    for (int p = 0; p < NMAC; p++) check_on[p] = 1'b1;
+    run_us(25);
+    wait_refill(port);
+  end
+endtask
