@@ -244,12 +244,19 @@ The items below are specified or required but not complete.
        waivers that the mutant rules allow are taken by M08 and M14.
    * - Mutants M32, M39 and M40
      - Not run: no test catches them and no equivalence proof was made. M32
-       (a walker flag of sdr_gcl reset to 1) is equivalent in context,
-       because every path from reset to its only reader passes a restart
-       that clears it. M39 (a hold event of sdr_gcl known one cycle early)
-       survives every gcl unit test and the top-level gate tests. M40 (the
-       credit clip of a shaper above about 2^32 units) delays a dispatch by
-       less than one byte time and needs a unit check of the credit value.
+       (a read-ahead flag of the sdr_gcl walker set at a restart) is
+       equivalent, because a restart always enters the read state, which
+       clears the flag before the only state that reads it. M39 (the first
+       stage of sdr_gcl_due set whenever no event loads) changes only the
+       pace check of the hold walker, whose input never loads. That check
+       is then known one cycle sooner with the same value, as its registers
+       already hold the waiting event, so the walker takes an event a cycle
+       sooner but never more than 8,192 ns ahead of it, and every hold still
+       fires in its own cycle. Outputs can differ only in the end of a
+       realignment, which 8.8 leaves free within 1,024 cycles, or where the
+       unchanged engine would land a hold late. M40 (the credit clip of a
+       shaper above about 2^32 units) delays a dispatch by less than one
+       byte time and needs a unit check of the credit value.
 
 4 Weaknesses
 ============
@@ -267,8 +274,12 @@ or by reasoning. None of them fails a test today.
      - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
-       about 14 cycles then (not simulated). sdr_gcl_port.sv is about 1,250
-       lines, over the 600-line guide.
+       about 14 cycles then (not simulated). When a change time becomes
+       known, the hold walker starts again at the entry in force and passes
+       each entry up to the largest advance ahead in about ten cycles, so
+       with short entries and a large advance a hold or release can land
+       late for a few microseconds after the commit (found by reasoning,
+       not simulated).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. Shaper growth is applied two cycles late, so about one cycle of
