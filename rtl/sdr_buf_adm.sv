@@ -443,6 +443,82 @@ module sdr_buf_adm
   a_cnt_one :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_o.valid |-> cnt_o.kind == SDR_EVT_DROP)
   else $error("sdr_buf_adm: admission event of the wrong kind");
+
+  // Destination set split
+
+  localparam logic [SDR_MAX_PORTS-1:0] BUILD_PORTS = SDR_MAX_PORTS'((64'd1 << NP) - 64'd1);
+
+  // A verdict that is not dropped must name at least one port of the build,
+  // because an empty set would leave here with no copy and no drop counted.
+  a_vd_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vd_valid_i && vd_ready_o && !vd_i.drop |->
+      (vd_i.dst_mask[NP-1:0] != '0) && ((vd_i.dst_mask & ~BUILD_PORTS) == '0))
+  else $error("sdr_buf_adm: verdict passed with no destination in the build");
+
+  logic [NP-1:0] chk_refused_q;
+  logic [NP-1:0] refused_final;
+  logic [NP-1:0] dest_set;
+  logic [1:0] chk_walk_q;
+
+  assign refused_final = chk_refused_q | (refuse ? d_sel_q : '0);
+  assign dest_set = d_vd_q.drop ? '0 : d_vd_q.dst_mask[NP-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_refused_q <= '0;
+    end else if (d_valid_q) begin
+      chk_refused_q <= d_last_q ? '0 : refused_final;
+    end
+  end
+
+  // frames between the verdict FIFO and their last decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_walk_q <= '0;
+    end else begin
+      chk_walk_q <= chk_walk_q + 2'(fifo_pop) - 2'(d_valid_q && d_last_q);
+    end
+  end
+
+  a_split_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid_q |-> (mask_final & refused_final) == '0)
+  else $error("sdr_buf_adm: a port both admitted and refused");
+  a_split_union :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid_q && d_last_q |-> (mask_final | refused_final) == dest_set)
+  else
+    $error(
+        "sdr_buf_adm: admitted and refused ports %0h and %0h do not make up %0h",
+        mask_final,
+        refused_final,
+        dest_set
+    );
+  a_split_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) d_copy |-> (d_sel_q & ~dest_set) == '0)
+  else $error("sdr_buf_adm: copy decided for a port outside the destination set");
+  a_decided_once :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid_q && d_last_q |-> $onehot(
+      {frm_push, rel_push}
+  ))
+  else $error("sdr_buf_adm: frame neither queued nor released, or both");
+  a_walk_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_walk_q <= 2'd2)
+  else $error("sdr_buf_adm: verdict taken without a last decision");
+
+  // one drop event per refused copy, at its own port with its reason
+  a_refuse_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refuse |=> cnt_o.valid && (cnt_o.port == $past(
+      d_port_q
+  )) && (cnt_o.drop == $past(
+      reason
+  )) && (cnt_o.drop != SDR_DROP_NONE))
+  else $error("sdr_buf_adm: refused copy without its drop event");
+  a_count_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_o.valid |-> $past(refuse))
+  else $error("sdr_buf_adm: drop event without a refused copy");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -283,6 +283,132 @@ module sdr_buf_qm
   ))
   else $error("sdr_buf_qm: read start withdrawn or changed while stalled");
   /* verilator lint_on SYNCASYNCNET */
+
+  // Copies of each frame
+
+  // Frames between admission and release, by head cell. No flop holds which
+  // copies of a frame are still out, so this table exists in simulation only.
+  typedef struct {
+    logic [SDR_MAX_PORTS-1:0] admitted;
+    logic [SDR_MAX_PORTS-1:0] started;
+    logic [SDR_MAX_PORTS-1:0] finished;
+    sdr_release_t frame;
+  } chk_frame_t;
+
+  chk_frame_t chk_frames[int unsigned];
+
+  logic chk_frm_take;
+  logic chk_start_take;
+  logic [SDR_PORT_W-1:0] chk_start_port;
+  logic [SDR_PORT_W-1:0] chk_done_port;
+  logic [SDR_MAX_PORTS-1:0] chk_start_sel;
+  logic [SDR_MAX_PORTS-1:0] chk_done_sel;
+
+  assign chk_frm_take   = frm_valid && frm_ready;
+  assign chk_start_take = start_valid_o && start_ready_i;
+  assign chk_start_port = SDR_PORT_W'(start_o.ctx >> 1);
+  assign chk_done_port  = SDR_PORT_W'(done_i.ctx >> 1);
+  assign chk_start_sel  = SDR_MAX_PORTS'(1) << chk_start_port;
+  assign chk_done_sel   = SDR_MAX_PORTS'(1) << chk_done_port;
+
+  // The table is a simulation model, updated in order within the cycle.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_frames.delete();
+    end else begin
+      // admitted frame
+      if (chk_frm_take) begin
+        a_frame_new :
+        assert (!chk_frames.exists(int'(frm.head)))
+        else $error("sdr_buf_qm: frame at cell %0d admitted while still held", frm.head);
+        chk_frames[int'(frm.head)] = '{
+            admitted: frm.dst_mask,
+            started: '0,
+            finished: '0,
+            frame: '{head: frm.head, tail: frm.tail, ncells: frm.ncells}
+        };
+      end
+
+      // queue entry read, once per admitted port
+      if (chk_start_take) begin
+        if (chk_frames.exists(int'(start_o.head))) begin
+          a_start_once :
+          assert (((chk_frames[int'(start_o.head)].admitted & chk_start_sel) != '0) &&
+                  ((chk_frames[int'(start_o.head)].started & chk_start_sel) == '0))
+          else
+            $error(
+                "sdr_buf_qm: copy of cell %0d for port %0d read twice or never queued",
+                start_o.head,
+                chk_start_port
+            );
+          a_start_multi :
+          assert (start_o.multi == ($countones(chk_frames[int'(start_o.head)].admitted) > 1))
+          else $error("sdr_buf_qm: copy of cell %0d with the wrong multicast flag", start_o.head);
+          chk_frames[int'(start_o.head)].started |= chk_start_sel;
+        end else begin
+          a_start_known :
+          assert (1'b0)
+          else $error("sdr_buf_qm: read start for cell %0d, which holds no frame", start_o.head);
+        end
+      end
+
+      // copy finished, once per read
+      if (done_accept) begin
+        if (chk_frames.exists(int'(done_i.head))) begin
+          a_done_once :
+          assert (((chk_frames[int'(done_i.head)].started & chk_done_sel) != '0) &&
+                  ((chk_frames[int'(done_i.head)].finished & chk_done_sel) == '0))
+          else
+            $error(
+                "sdr_buf_qm: copy of cell %0d for port %0d finished twice or unread",
+                done_i.head,
+                chk_done_port
+            );
+          chk_frames[int'(done_i.head)].finished |= chk_done_sel;
+        end else begin
+          a_done_held :
+          assert (1'b0)
+          else $error("sdr_buf_qm: copy done for cell %0d, which holds no frame", done_i.head);
+        end
+      end
+
+      // release only after every admitted copy finished
+      for (int s = 1; s < NSRC; s++) begin
+        if (src_valid[s] && src_ready[s]) begin
+          if (chk_frames.exists(int'(src_rel[s].head))) begin
+            a_release_complete :
+            assert (chk_frames[int'(src_rel[s].head)].finished ==
+                    chk_frames[int'(src_rel[s].head)].admitted)
+            else
+              $error(
+                  "sdr_buf_qm: cell %0d released with copies %0h of %0h finished",
+                  src_rel[s].head,
+                  chk_frames[int'(src_rel[s].head)].finished,
+                  chk_frames[int'(src_rel[s].head)].admitted
+              );
+            a_release_chain :
+            assert (src_rel[s] == chk_frames[int'(src_rel[s].head)].frame)
+            else
+              $error(
+                  "sdr_buf_qm: release of cell %0d with another tail or length", src_rel[s].head
+              );
+            chk_frames.delete(int'(src_rel[s].head));
+          end else begin
+            a_release_once :
+            assert (1'b0)
+            else $error("sdr_buf_qm: cell %0d released twice", src_rel[s].head);
+          end
+        end
+      end
+      if (src_valid[0] && src_ready[0]) begin
+        a_release_uncopied :
+        assert (!chk_frames.exists(int'(src_rel[0].head)))
+        else $error("sdr_buf_qm: cell %0d released as uncopied while queued", src_rel[0].head);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 `endif
 
 endmodule

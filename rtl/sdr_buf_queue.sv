@@ -681,7 +681,85 @@ module sdr_buf_queue
       {e_fire, d0_valid_q, f1_valid_q}
   ))
   else $error("sdr_buf_queue: unknown enqueue or dequeue control");
+
+  // Each copy once, in order
+
+  logic [NP-1:0] chk_enq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_enq_q <= '0;
+    end else if (frm_take) begin
+      chk_enq_q <= '0;
+    end else if (e_fire) begin
+      chk_enq_q <= chk_enq_q | e_sel_q;
+    end
+  end
+
+  a_enq_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) e_fire |-> $onehot(
+      e_sel_q
+  ) && ((e_sel_q & chk_enq_q) == '0) && (32'(e_queue_q) == 32'(sdr_queue_of(
+      index_of(e_sel_q), e_vd_q.cls
+  ))))
+  else $error("sdr_buf_queue: copy queued twice for one port or into another queue");
+  a_enq_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_fire && e_last |-> (chk_enq_q | e_sel_q) == e_vd_q.dst_mask[NP-1:0])
+  else $error("sdr_buf_queue: frame left enqueue without a copy for every admitted port");
   /* verilator lint_on SYNCASYNCNET */
+
+  // Shadow of every queue and of the entries in use. The head cells in queue
+  // order are held by no flop, so this model exists in simulation only.
+  logic [SDR_CELL_W-1:0] chk_order[NQ][$];
+  logic chk_entry_used[int unsigned];
+
+  // The model is updated in order within the cycle.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NQ; q++) begin
+        chk_order[q].delete();
+      end
+      chk_entry_used.delete();
+    end else begin
+      // dequeue pops the head, which the read start carries
+      if (d0_valid_q) begin
+        a_deq_order :
+        assert ((chk_order[d0_queue_q].size() != 0) && (chk_order[d0_queue_q][0] == start_in.head))
+        else
+          $error(
+              "sdr_buf_queue: queue %0d gave cell %0d out of order or from nothing",
+              d0_queue_q,
+              start_in.head
+          );
+        if (chk_order[d0_queue_q].size() != 0) begin
+          void'(chk_order[d0_queue_q].pop_front());
+        end
+        a_entry_read_once :
+        assert (chk_entry_used.exists(int'(head_entry_q[d0_queue_q])))
+        else $error("sdr_buf_queue: entry %0d dequeued while free", head_entry_q[d0_queue_q]);
+        chk_entry_used.delete(int'(head_entry_q[d0_queue_q]));
+      end
+      if (e_fire) begin
+        a_entry_free :
+        assert (!chk_entry_used.exists(int'(ent)))
+        else $error("sdr_buf_queue: entry %0d taken while in use", ent);
+        chk_entry_used[int'(ent)] = 1'b1;
+        chk_order[e_queue_q].push_back(e_vd_q.head);
+      end
+      for (int q = 0; q < NQ; q++) begin
+        a_order_depth :
+        assert (32'(chk_order[q].size()) == 32'(depth_q[q]) + 32'(e_fire && (e_queue_q == QIDX_W'(q)))
+                - 32'(d0_valid_q && (d0_queue_q == QIDX_W'(q))))
+        else
+          $error(
+              "sdr_buf_queue: queue %0d depth %0d, model %0d", q, depth_q[q], chk_order[q].size()
+          );
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 `endif
 
 endmodule

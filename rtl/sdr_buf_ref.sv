@@ -274,6 +274,73 @@ module sdr_buf_ref
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ram_req, rel_push, fifo_pop}))
   else $error("sdr_buf_ref: unknown control");
   /* verilator lint_on SYNCASYNCNET */
+
+  // Count model
+
+  // Copies still out per frame, counted at the ports (chk_open) and as the
+  // compute stage has seen them (chk_seen). Both exist in simulation only.
+  int unsigned chk_open[int unsigned];
+  int unsigned chk_seen[int unsigned];
+
+  // The model is updated in order within the cycle.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_open.delete();
+      chk_seen.delete();
+    end else begin
+      if (init_valid_i && init_ready_o) begin
+        a_init_once :
+        assert (!chk_open.exists(int'(init_head_i)))
+        else $error("sdr_buf_ref: second count for frame %0d", init_head_i);
+        chk_open[int'(init_head_i)] = int'(init_count_i);
+      end
+
+      // a done event needs a count above zero
+      if (done_valid_i && done_ready_o) begin
+        a_done_counted :
+        assert (chk_open.exists(int'(done_i.head)) && (chk_open[int'(done_i.head)] != 0))
+        else
+          $error("sdr_buf_ref: copy of frame %0d finished with no copy outstanding", done_i.head);
+        if (chk_open.exists(int'(done_i.head)) && (chk_open[int'(done_i.head)] != 0)) begin
+          chk_open[int'(done_i.head)] -= 1;
+        end
+      end
+
+      // the count read or bypassed is the count left by the events before
+      if (c_valid_q && c_q.init) begin
+        chk_seen[int'(c_q.frame.head)] = int'(c_q.amount);
+      end
+      if (c_read) begin
+        a_count_read :
+        assert (chk_seen.exists(
+            int'(c_q.frame.head)
+        ) && (chk_seen[int'(c_q.frame.head)] == int'(base)))
+        else
+          $error(
+              "sdr_buf_ref: frame %0d read count %0d, expected %0d",
+              c_q.frame.head,
+              base,
+              chk_seen.exists(
+                  int'(c_q.frame.head)
+              ) ? chk_seen[int'(c_q.frame.head)] : 0
+          );
+        if (chk_seen.exists(int'(c_q.frame.head))) begin
+          chk_seen[int'(c_q.frame.head)] -= int'(c_q.amount);
+        end
+      end
+
+      // a frame is released exactly when its last copy finished
+      if (rel_push) begin
+        a_release_at_zero :
+        assert (chk_open.exists(int'(c_q.frame.head)) && (chk_open[int'(c_q.frame.head)] == 0))
+        else $error("sdr_buf_ref: frame %0d released with copies outstanding", c_q.frame.head);
+        chk_open.delete(int'(c_q.frame.head));
+        chk_seen.delete(int'(c_q.frame.head));
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 `endif
 
 endmodule
