@@ -8,12 +8,25 @@ class sdr_tb_test_reset_core extends sdr_tb_test;
     super.new(env);
   endfunction
 
+  task drain_port(int port, int limit = 400_000);
+    int quiet = 0;
+    for (int i = 0; i < limit; i++) begin
+      bit idle = env.rx[port].idle() && env.sb.pending() == 0;
+      for (int p = 0; p < TB_NPORTS; p++) idle &= env.tx[p].idle();
+      quiet = idle ? quiet + 1 : 0;
+      if (quiet >= 300) return;
+      env.wait_cycles(1);
+    end
+    env.report.fail($sformatf("port %0d did not drain after the core reset", port));
+  endtask
+
   virtual task body();
     bit             [31:0] data;
     longint                value;
     sdr_fdb_entry_t        entry;
     int                    index;
 
+    env.watchdog = 1_000_000;
     env.learn_stations();
     env.write_reg(TB_REG_MAX_FRAME_LEN, 32'd1600);
     env.model.max_frame_len = 1600;
@@ -50,8 +63,14 @@ class sdr_tb_test_reset_core extends sdr_tb_test;
     index = int'(sdr_fdb_hash(env.station[0], 12'd1)) * 4;
     for (int w = 0; w < 4; w++) env.check_fdb(index + w);
 
-    // traffic carries on, cut frames first
-    for (int p = 0; p < TB_NPORTS; p++) env.rx[p].paused = 1'b0;
+    // Traffic resumes one port at a time, cut frames first, and each port
+    // drains before the next starts. The table is empty again and frames of
+    // different ports may be classified in either order, so a station
+    // learned on one port while another port sends to it could go either way.
+    for (int p = TB_NPORTS - 1; p >= 0; p--) begin
+      env.rx[p].paused = 1'b0;
+      drain_port(p);
+    end
     env.wait_drain(200_000);
     env.learn_stations();
     for (int i = 0; i < 20; i++) begin
