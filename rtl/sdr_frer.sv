@@ -696,6 +696,20 @@ module sdr_frer
       cm_gen_write |-> !(b_valid_q && b_active_q && b_map_q.gen_en))
   else $error("sdr_frer: generator written by a commit and a frame together");
 
+  // one drop event for each frame that recovery discards, none otherwise
+  a_discard_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_o.valid == $past(
+      b_valid_q && b_active_q && b_discard
+  ))
+  else $error("sdr_frer: discarded frame and drop event disagree");
+
+  a_discard_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && b_active_q && b_discard |-> out_push && out_data.stream.drop &&
+      ((out_data.stream.drop_reason == SDR_DROP_FRER_DUP) ||
+      (out_data.stream.drop_reason == SDR_DROP_FRER_ROGUE)))
+  else $error("sdr_frer: discarded frame leaves without its drop flag");
+
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {in_valid_i, out_ready_i, stage_valid_i, hrd_valid_i}

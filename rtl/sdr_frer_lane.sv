@@ -289,6 +289,54 @@ module sdr_frer_lane
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) use_i |-> !s1_valid_q && !s2_valid_q)
   else $error("sdr_frer_lane: operations closer than three cycles");
+
+  // Acceptance rules
+
+  logic [POS_W-1:0] chk_pos_q;
+  logic chk_vector;
+  logic chk_match;
+  logic [SDR_SEQ_W-1:0] chk_ahead;
+  logic [SDR_SEQ_W-1:0] chk_behind;
+
+  // distances modulo 2^16
+  assign chk_ahead  = s2_seq_q - s2_word_q.recov_seq;
+  assign chk_behind = s2_word_q.recov_seq - s2_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      chk_pos_q <= s1_behind_q[POS_W-1:0];
+    end
+  end
+
+  assign chk_vector = s2_valid_q && active && pass && !take && !s2_word_q.match;
+  assign chk_match  = s2_valid_q && active && pass && !take && s2_word_q.match;
+
+  a_vector_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_vector && !s2_ahead_q |-> !s2_word_q.seen[chk_pos_q] && next.seen[chk_pos_q] &&
+      (next.recov_seq == s2_word_q.recov_seq))
+  else $error("sdr_frer_lane: number %0d passed with its history bit set", s2_seq_q);
+  a_vector_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_vector && s2_ahead_q |-> next.seen[0] && (next.recov_seq == s2_seq_q))
+  else $error("sdr_frer_lane: number %0d passed ahead without taking bit 0", s2_seq_q);
+  a_vector_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_vector |-> (s2_ahead_q ? chk_ahead : chk_behind) < SDR_SEQ_W'(s2_word_q.history))
+  else $error("sdr_frer_lane: number %0d passed outside the history", s2_seq_q);
+  a_match_differs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_match |-> (s2_seq_q != s2_word_q.recov_seq) && (next.recov_seq == s2_seq_q))
+  else $error("sdr_frer_lane: match recovery passed its last number %0d again", s2_seq_q);
+  a_take_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && active && take |-> pass && !next.take_any && (next.recov_seq == s2_seq_q) &&
+      (next.seen == (s2_above | FRER_HIST_MAX'(1))))
+  else $error("sdr_frer_lane: take-any frame %0d not passed as the new start", s2_seq_q);
+  a_inactive_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && !active |-> pass && (next == s2_word_q))
+  else $error("sdr_frer_lane: frame without a tag or function changed the state");
 `endif
 
 endmodule

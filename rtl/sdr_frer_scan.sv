@@ -432,6 +432,27 @@ module sdr_frer_scan
   a_expire_visit :
   assert property (@(posedge clk) disable iff (!rst_n) s3_expire_q |-> s3_valid_q)
   else $error("sdr_frer_scan: expiry outside a visit");
+
+  // An expiry resets a function to take any number, so the idle time is
+  // checked again here in one 64-bit step. Visits do not overlap, so the
+  // register of stage 0 holds until the decision.
+  logic [SDR_TIME_W-1:0] chk_idle_q;
+  logic [SDR_TIME_W-1:0] chk_limit_q;
+  logic chk_armed_q;
+
+  always_ff @(posedge clk) begin
+    if (s0_valid_q) begin
+      chk_idle_q  <= s0_mono_q - s0_word_q.last_pass;
+      chk_limit_q <= SDR_TIME_W'(frer_timeout_ns(s0_word_q.reset_timeout));
+      chk_armed_q <= s0_word_q.valid && (s0_word_q.reset_timeout != '0) && !s0_word_q.take_any;
+    end
+  end
+
+  a_expire_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expire_o |-> chk_armed_q && !chk_idle_q[SDR_TIME_W-1] && (chk_idle_q >= chk_limit_q))
+  else
+    $error("sdr_frer_scan: function %0d reset %0d ns after its last pass", s2_func_q, chk_idle_q);
 `endif
 
 endmodule

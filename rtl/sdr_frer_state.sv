@@ -71,6 +71,7 @@ module sdr_frer_state
 );
 
   localparam int unsigned WORD_W = $bits(frer_func_t);
+  localparam int unsigned POS_W = $clog2(FRER_HIST_MAX);
 
   typedef struct packed {
     logic valid;
@@ -391,6 +392,174 @@ module sdr_frer_state
       (init_i || cm_read_i || cm_write_i) |-> !frame_read && !ind_write_q.valid &&
       !rcvy_write_q.valid && !scan_read_i && !host_read_i)
   else $error("sdr_frer_state: frame access during init or a commit");
+
+  // Accepted numbers per function
+
+  // Frame fields for stage b, taken at the use cycle. Descriptors are at
+  // least four cycles apart, so one register per field covers a frame.
+  logic [SDR_SEQ_W-1:0] chk_seq_q;
+  logic [SDR_TIME_W-1:0] chk_mono_q;
+  logic chk_tagged_q;
+
+  always_ff @(posedge clk) begin
+    if (use_i) begin
+      chk_seq_q    <= seq_i;
+      chk_mono_q   <= mono_i;
+      chk_tagged_q <= tagged_i;
+    end
+  end
+
+  // Per function, the numbers accepted since it last took any number, kept
+  // as a model apart from the banks. It exists in simulation only.
+  typedef struct {
+    bit started;
+    bit take_ok;
+    bit match;
+    logic [SDR_SEQ_W-1:0] last;
+    logic [FRER_HIST_MAX-1:0] accepted;
+    logic [SDR_TIME_W-1:0] last_pass;
+  } chk_func_t;
+
+  chk_func_t chk_func[FUNCS];
+
+  // One recovery decision against the model. A take-any acceptance needs a
+  // reset, a commit that found the function unmapped, a scan expiry or its
+  // own timeout. Any other acceptance must be new within the history.
+  // Only the recovery fields of the result are checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void chk_decide(input logic [FUNC_W-1:0] func, input frer_func_t result,
+                                     input logic [7:0] incr, input logic consumed);
+    logic [SDR_SEQ_W-1:0] delta;
+    logic [SDR_SEQ_W-1:0] behind;
+    logic [SDR_TIME_W-1:0] idle;
+    int unsigned pos;
+
+    if (!result.valid || !chk_tagged_q) begin
+      return;
+    end
+
+    if (consumed) begin
+      a_take_allowed :
+      assert (chk_func[func].take_ok || incr[SDR_RF_RESETS])
+      else
+        $error(
+            "sdr_frer_state: function %0d took number %0d without a reset or timeout",
+            func,
+            chk_seq_q
+        );
+      if (incr[SDR_RF_RESETS]) begin
+        idle = chk_mono_q - chk_func[func].last_pass;
+        a_timeout_due :
+        assert (!chk_func[func].started || ((result.reset_timeout != '0) && !idle[SDR_TIME_W-1] &&
+                (idle >= SDR_TIME_W'(frer_timeout_ns(
+            result.reset_timeout
+        )))))
+        else
+          $error("sdr_frer_state: function %0d timed out %0d ns after its last pass", func, idle);
+      end
+      chk_func[func] = '{
+          started: 1'b1,
+          take_ok: 1'b0,
+          match: result.match,
+          last: chk_seq_q,
+          accepted: FRER_HIST_MAX'(1),
+          last_pass: chk_mono_q
+      };
+      return;
+    end
+
+    a_started :
+    assert (chk_func[func].started || !incr[SDR_RF_PASSED])
+    else
+      $error("sdr_frer_state: function %0d passed number %0d before taking any", func, chk_seq_q);
+    if (!chk_func[func].started) begin
+      return;
+    end
+
+    // A switch to vector recovery marks every position seen.
+    if (chk_func[func].match != result.match) begin
+      chk_func[func].match = result.match;
+      if (!result.match) begin
+        chk_func[func].accepted = '1;
+      end
+    end
+
+    if (incr[SDR_RF_PASSED]) begin
+      chk_func[func].last_pass = chk_mono_q;
+      if (result.match) begin
+        a_match_new :
+        assert (chk_seq_q != chk_func[func].last)
+        else $error("sdr_frer_state: function %0d passed %0d twice in a row", func, chk_seq_q);
+        chk_func[func].last = chk_seq_q;
+      end else begin
+        delta = chk_seq_q - chk_func[func].last;
+        if (delta[SDR_SEQ_W-1] || (delta == '0)) begin
+          behind = chk_func[func].last - chk_seq_q;
+          pos = 32'(behind);
+          a_vector_new :
+          assert ((pos < FRER_HIST_MAX) && !chk_func[func].accepted[pos[POS_W-1:0]])
+          else
+            $error(
+                "sdr_frer_state: function %0d passed %0d again within its history", func, chk_seq_q
+            );
+          if (pos < FRER_HIST_MAX) begin
+            chk_func[func].accepted[pos[POS_W-1:0]] = 1'b1;
+          end
+        end else begin
+          chk_func[func].accepted = (delta >= SDR_SEQ_W'(FRER_HIST_MAX)) ? FRER_HIST_MAX'(1) :
+              ((chk_func[func].accepted << delta) | FRER_HIST_MAX'(1));
+          chk_func[func].last = chk_seq_q;
+        end
+      end
+    end
+
+    // the state written back keeps every number the model holds
+    a_state_kept :
+    assert ((result.recov_seq == chk_func[func].last) &&
+            (result.match || ((chk_func[func].accepted & ~result.seen) == '0)))
+    else
+      $error(
+          "sdr_frer_state: function %0d state %0d/%h, model %0d/%h",
+          func,
+          result.recov_seq,
+          result.seen,
+          chk_func[func].last,
+          chk_func[func].accepted
+      );
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The model is updated in order within the cycle.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FUNCS; f++) begin
+        chk_func[f] = '{default: '0};
+      end
+    end else begin
+      if (init_i) begin
+        chk_func[init_index_i] = '{default: '0};
+        chk_func[init_index_i].take_ok = 1'b1;
+      end
+      if (cm_fresh_i) begin
+        for (int f = 0; f < FUNCS; f++) begin
+          if (!mapped_i[f]) begin
+            chk_func[f].take_ok = 1'b1;
+          end
+        end
+      end
+      if (expire_i) begin
+        chk_func[expire_func_i].take_ok = 1'b1;
+      end
+      if (b_valid_i && b_ind_i) begin
+        chk_decide(b_ind_func_i, ind_result, ind_incr, ind_consumed);
+      end
+      if (b_valid_i && b_rcvy_i && !rcvy_cancel) begin
+        chk_decide(b_rcvy_func_i, rcvy_result, rcvy_incr, rcvy_consumed);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 `endif
 
 endmodule
