@@ -55,14 +55,6 @@ table says.
        reads right. sdr_time run alone with the same two steps gives the
        right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
        path or in the testbench. Not traced further.
-   * - reset_core (backbone, 3)
-     - Frame 218 (port 2 to a station on port 3) leaves port 1 after the
-       core reset, so the switch flooded it while the model expected its
-       learned port. The failure first appears with the six-cycle sdr_frer
-       pipeline (found by building the merges before and after it), which
-       does not touch the destination of a frame without a stream. A
-       timing edge of the reference model around the core reset is
-       suspected and not traced.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
        port 8). The backbone build passes.
@@ -231,11 +223,17 @@ The items below are specified or required but not complete.
        state over a cycle, port gate entries close at most four classes
        and use no hold, and recovery remaps and match recovery are not
        changed while frames are in flight.
-   * - Invariants as concurrent assertions
+   * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. The exactly-once rule and "no sequence
-       number passes recovery twice" are checked by the scoreboard and the
-       sdr_frer unit testbench, not by RTL assertions.
+       number passes recovery twice" are RTL assertions in sdr_buf and
+       sdr_frer (test plan, section 5) besides the scoreboard checks, but
+       neither is proved. Their per-frame and per-function parts compare
+       the units with models kept in simulation only. A copy that never
+       leaves its queue is not an assertion failure, and only the drain
+       check at the end of a test finds it. The drop events of ingress,
+       the stream filters and the join are not tied to their drops by
+       assertions in those units.
    * - Mutant M30
      - Not run. It turns a range guard on the source port number of
        sdr_fdb (port below 11) into port at most 11. No build produces port

@@ -56,7 +56,8 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - cpu
      - CPU port metadata in both directions
    * - reset_core
-     - core reset alone in mid-traffic, first access after it
+     - core reset alone in mid-traffic, first access after it, then
+       traffic resumed one port at a time with the cut frames first
    * - reset_host
      - host reset alone in mid-traffic, first access after it
    * - commit_reset
@@ -362,6 +363,64 @@ The same properties run in simulation as the concurrent assertions below.
    * - dv/buf cell ownership model
      - a cell handed out is not held; this is a testbench check, not an
        assertion in the unit
+
+The other two invariants of the requirements have no proof. They are
+checked by the assertions below in every simulation, at the top level and
+in the unit testbenches, as well as by the scoreboard. The rows marked
+(model) are immediate assertions in a clocked block that compare the unit
+with a model kept in simulation only (associative arrays and queues under
+``ifndef SYNTHESIS``), because no flop of the design holds the fact they
+check. The others are concurrent assertions on the unit's own state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Part of the invariant it checks
+   * - sdr_buf_adm a_vd_dest
+     - a verdict that is not dropped names at least one port of the build
+   * - sdr_buf_adm a_split_disjoint, a_split_union, a_split_subset,
+       a_decided_once, a_walk_bound
+     - the admitted and the refused ports of a frame are disjoint and make
+       up its destination set, and every frame is queued or released
+       exactly once
+   * - sdr_buf_adm a_refuse_counted, a_count_refused
+     - each refused copy raises exactly one drop event, at its port, and
+       no other event is raised
+   * - sdr_buf_queue a_enq_queue, a_enq_all
+     - a frame enters the queue of each admitted port exactly once
+   * - sdr_buf_queue a_deq_order, a_order_depth, a_entry_free,
+       a_entry_read_once (model)
+     - every queue gives its frames back in the order they entered, each
+       queue entry is taken while free and read once
+   * - sdr_buf_qm a_frame_new, a_start_once, a_start_multi, a_done_once,
+       a_release_complete, a_release_chain, a_release_once,
+       a_release_uncopied (model)
+     - each admitted copy is read and finished exactly once, and its frame
+       is released once, after the last copy, with its own chain
+   * - sdr_buf_ref a_init_once, a_done_counted, a_count_read,
+       a_release_at_zero (model)
+     - a reference count never goes below zero, the count read or bypassed
+       is the one left by the events before it, and cells are freed only at
+       zero
+   * - sdr_frer a_discard_counted, a_discard_marked
+     - each frame discarded by recovery carries its drop flag and raises
+       exactly one drop event
+   * - sdr_frer_lane a_vector_behind, a_vector_ahead, a_vector_window,
+       a_match_differs, a_take_any, a_inactive_kept
+     - vector recovery passes a number only with its history bit clear and
+       then sets it, match recovery passes only a number other than the
+       last, and a take-any frame starts the history afresh
+   * - sdr_frer_state a_take_allowed, a_timeout_due, a_started,
+       a_match_new, a_vector_new, a_state_kept (model)
+     - per function, no number passes twice between two take-any starts
+       within the history, take-any follows only a reset, a commit that
+       found the function unmapped or a timeout, and the state written back
+       holds every number the model holds
+   * - sdr_frer_scan a_expire_due
+     - the background scan resets a function only after RESET_TIMEOUT, by
+       an independent 64-bit compare
 
 The mode sequencer (sdr_table_mode) has no proof. Its commit ends only when
 its environment clears pipe_busy_i and raises commit_end_i, so a bound on it
