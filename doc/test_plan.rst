@@ -422,6 +422,13 @@ check. The others are concurrent assertions on the unit's own state.
      - the background scan resets a function only after RESET_TIMEOUT, by
        an independent 64-bit compare
 
+The models were tried against faults applied to copies of the units. Vector
+recovery that ignored its history bit was caught by a_vector_behind (frer
+vector, random), recovery state not forwarded between back-to-back frames
+by a_take_allowed (frer back_to_back, same_function, random), and a
+reference count without its write bypass by a_count_read (buf mcast_burst,
+random).
+
 The mode sequencer (sdr_table_mode) has no proof. Its commit ends only when
 its environment clears pipe_busy_i and raises commit_end_i, so a bound on it
 belongs to a proof that includes the owning unit.
