@@ -222,6 +222,7 @@ module sdr_psfp_gate
   logic wk_lr_we;
   logic [LIST_W-1:0] wk_lr_addr;
   gentry_t wk_lr_wdata;
+  logic [ENTRIES-1:0] wk_lr_mask;
   logic wk_tc_req;
   logic wk_tc_we;
   logic [GATE_W-1:0] wk_tc_addr;
@@ -363,7 +364,8 @@ module sdr_psfp_gate
       mask_we    = 1'b1;
       mask_wdata = h_mask_q | (ENTRIES'(1) << h_entry_q);
     end else if (lr_req && lr_we && (refilled != '0)) begin
-      mask_we = 1'b1;
+      mask_we    = 1'b1;
+      mask_wdata = wk_lr_mask;
     end
   end
 
@@ -474,6 +476,8 @@ module sdr_psfp_gate
       .lr_wdata_o    (wk_lr_wdata),
       .lr_gnt_i      (wk_lr_gnt),
       .lr_rdata_i    (lr_rdata),
+      .lr_mask_o     (wk_lr_mask),
+      .lr_mask_i     (mask_rdata),
       .tc_req_o      (wk_tc_req),
       .tc_we_o       (wk_tc_we),
       .tc_addr_o     (wk_tc_addr),

@@ -8,6 +8,7 @@ module sdr_psfp_gwalk
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     localparam int unsigned GATES = CFG.num_stream_gates,
+    localparam int unsigned ENTRIES = CFG.stream_gate_len,
     localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates),
     localparam int unsigned LIST_W = 1 + GATE_W + SG_ENTRY_W
 ) (
@@ -49,6 +50,8 @@ module sdr_psfp_gwalk
     output gentry_t                          lr_wdata_o,
     input  logic                             lr_gnt_i,
     input  gentry_t                          lr_rdata_i,
+    output logic            [   ENTRIES-1:0] lr_mask_o,
+    input  logic            [   ENTRIES-1:0] lr_mask_i,
     // change times
     output logic                             tc_req_o,
     output logic                             tc_we_o,
@@ -71,8 +74,8 @@ module sdr_psfp_gwalk
   // this close and the current interval began longer ago than any descriptor
   // can be old, so a short interval cut at a change time is never missed.
   localparam logic [31:0] AHEAD_NS = 32'd8_000;
-  // Records are visited three times between two realignments or change time
-  // starts, so the gates realigned first stay current while the rest wait.
+  // Records are visited three times between two realignment jobs, so the
+  // gates realigned first stay current while the rest wait.
   localparam logic [1:0] VISITS_PER_TURN = 2'd3;
 
   // List position at t_after of the record, and the n_ copy at t_next, from
@@ -408,9 +411,8 @@ module sdr_psfp_gwalk
   logic [GATES-1:0] refill_clr;
   logic [GATES-1:0] cc_want;
   logic cc_any;
+  logic cc_go;
   logic [GATE_W-1:0] cc_pick;
-  logic refill_any;
-  logic [GATE_W-1:0] refill_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,8 +443,6 @@ module sdr_psfp_gwalk
     cc_pick = '0;
     realign_any = 1'b0;
     realign_pick = '0;
-    refill_any = 1'b0;
-    refill_pick = '0;
     for (int g = GATES - 1; g >= 0; g--) begin
       if (cc_want[g]) begin
         cc_any  = 1'b1;
@@ -453,12 +453,60 @@ module sdr_psfp_gwalk
         realign_any  = 1'b1;
         realign_pick = GATE_W'(g);
       end
-      if (refill_q[g]) begin
-        refill_any  = 1'b1;
-        refill_pick = GATE_W'(g);
+    end
+  end
+
+  // ===========================================================================
+  // Gates near their takeover
+  // ===========================================================================
+
+  // A gate whose next record edge is its change time, less than AHEAD_NS
+  // away, gets every other visit. The takeover and the admin refill then
+  // follow the change time by a few hundred cycles, not by a whole round of
+  // visits, which alone takes over 1,024 cycles.
+  logic [GATES-1:0] watch_q;
+  logic [GATES-1:0] watch_set;
+  logic [GATES-1:0] watch_clr;
+  logic watch_any_q;
+  logic [GATE_W-1:0] watch_pick_q;
+  logic [GATE_W-1:0] watch_last_q;
+  logic watch_turn_q;
+  logic watch_go;
+  logic watch_first_any;
+  logic [GATE_W-1:0] watch_first;
+  logic watch_later_any;
+  logic [GATE_W-1:0] watch_later;
+
+  always_comb begin
+    watch_first_any = 1'b0;
+    watch_first = '0;
+    watch_later_any = 1'b0;
+    watch_later = '0;
+    for (int g = GATES - 1; g >= 0; g--) begin
+      if (watch_q[g]) begin
+        watch_first_any = 1'b1;
+        watch_first = GATE_W'(g);
+      end
+      if (watch_q[g] && GATE_W'(g) > watch_last_q) begin
+        watch_later_any = 1'b1;
+        watch_later = GATE_W'(g);
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q      <= '0;
+      watch_any_q  <= 1'b0;
+      watch_pick_q <= '0;
+    end else begin
+      watch_q <= now_i.step ? '0 : (watch_q | watch_set) & ~watch_clr & ~cancel_i & ~refill_set;
+      watch_any_q <= watch_first_any && !now_i.step;
+      watch_pick_q <= watch_later_any ? watch_later : watch_first;
+    end
+  end
+
+  assign watch_go = watch_any_q && !watch_turn_q;
 
   // ===========================================================================
   // List position RAM
@@ -537,9 +585,10 @@ module sdr_psfp_gwalk
   logic vis_high_gt_q;
   logic vis_high_eq_q;
   logic vis_low_ge_q;
-  logic [1:0] ahead_high_gt_q;
-  logic [1:0] ahead_high_eq_q;
-  logic [1:0] ahead_low_ge_q;
+  logic [2:0] ahead_high_gt_q;
+  logic [2:0] ahead_high_eq_q;
+  logic [2:0] ahead_low_ge_q;
+  logic near_tc;
   logic cc_pend_q;
   logic cc_res_q;
   logic cc_stepped_q;
@@ -555,12 +604,20 @@ module sdr_psfp_gwalk
   grec_t rec_adv;
   front_t front_out;
 
+  // A change time starts ahead of realignment jobs and visits, because the
+  // unit then runs beside them and a step must not delay a takeover.
+  assign cc_go = !cc_pend_q && cc_any;
+
   // a result is kept only if no step came and the gate still wants it
   assign cc_store = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
 
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
   assign take_now = !short_q && (front_q.tc_at == 2'd1);
+
+  // the change time is the next edge of the record and less than AHEAD_NS away
+  assign near_tc = (front_q.tc_at == 2'd1) && tc_known &&
+      (ahead_high_gt_q[2] || (ahead_high_eq_q[2] && ahead_low_ge_q[2]));
 
   // A change time that a step made stale is not cut into the record. The
   // recomputed one enters through the new change path, and a fresh front
@@ -575,7 +632,8 @@ module sdr_psfp_gwalk
   // cycle after it leaves the list RAM
   assign walk_tail = (ent_index_q == (SG_ENTRY_W + 1)'(job_q.len) - (SG_ENTRY_W + 1)'(1));
   assign walk_found = ent_valid_q && (walk_tail || (ent_q.interval > left_q));
-  assign ph_take = (state_q == W_IDLE) && run_i && !cc_res_q && ph_valid && (turn_q == '0);
+  assign ph_take = (state_q == W_IDLE) && run_i && !cc_res_q && !watch_go && !cc_go && ph_valid &&
+      (turn_q == '0);
 
   // ===========================================================================
   // Realignment walk
@@ -635,12 +693,13 @@ module sdr_psfp_gwalk
   // RAM requests
   // ===========================================================================
 
-  logic rf_busy_q;
-  logic [GATE_W-1:0] rf_gate_q;
-  logic [SG_ENTRY_W-1:0] rf_entry_q;
-  gentry_t rf_data_q;
-  logic rf_read;
-  logic rf_write;
+  logic rf_req;
+  logic rf_we;
+  logic [LIST_W-1:0] rf_addr;
+  gentry_t rf_wdata;
+  logic rf_gnt;
+
+  assign rf_gnt = lr_gnt_i && !fsm_lr;
 
   always_comb begin
     ap_req_o = 1'b0;
@@ -716,13 +775,11 @@ module sdr_psfp_gwalk
     end
 
     // the admin bank refill takes the list RAM when the walk leaves it free
-    lr_req_o   = fsm_lr || rf_read || rf_write;
-    lr_we_o    = !fsm_lr && rf_write;
-    lr_wdata_o = rf_data_q;
-    if (!fsm_lr && rf_write) begin
-      lr_addr_o = {!oper_bank_i[rf_gate_q], rf_gate_q, rf_entry_q};
-    end else if (!fsm_lr && rf_read) begin
-      lr_addr_o = {oper_bank_i[rf_gate_q], rf_gate_q, rf_entry_q};
+    lr_req_o   = fsm_lr || rf_req;
+    lr_we_o    = !fsm_lr && rf_we;
+    lr_wdata_o = rf_wdata;
+    if (!fsm_lr && rf_req) begin
+      lr_addr_o = rf_addr;
     end
   end
 
@@ -777,57 +834,23 @@ module sdr_psfp_gwalk
   // Admin bank refill
   // ===========================================================================
 
-  // After a takeover the new oper list is copied back into the admin bank,
-  // one entry read and one written at a time.
-  logic [1:0] rf_phase_q;
-  logic rf_gnt;
-
-  assign rf_read  = rf_busy_q && (rf_phase_q == 2'd0);
-  assign rf_write = rf_busy_q && (rf_phase_q == 2'd2);
-  assign rf_gnt   = lr_gnt_i && !fsm_lr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rf_busy_q  <= 1'b0;
-      rf_gate_q  <= '0;
-      rf_entry_q <= '0;
-      rf_phase_q <= '0;
-    end else if (!rf_busy_q) begin
-      rf_phase_q <= '0;
-      if (refill_any) begin
-        rf_busy_q  <= 1'b1;
-        rf_gate_q  <= refill_pick;
-        rf_entry_q <= '0;
-      end
-    end else begin
-      unique case (rf_phase_q)
-        2'd0: if (rf_gnt) rf_phase_q <= 2'd1;
-        2'd1: rf_phase_q <= 2'd2;
-        default: begin
-          if (rf_gnt) begin
-            rf_phase_q <= 2'd0;
-            rf_entry_q <= rf_entry_q + SG_ENTRY_W'(1);
-            if (rf_entry_q == '1) begin
-              rf_busy_q <= 1'b0;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rf_phase_q == 2'd1) begin
-      rf_data_q <= lr_rdata_i;
-    end
-  end
-
-  always_comb begin
-    refill_clr = '0;
-    if (rf_write && rf_gnt && rf_entry_q == '1) begin
-      refill_clr[rf_gate_q] = 1'b1;
-    end
-  end
+  sdr_psfp_grefill #(
+      .CFG(CFG)
+  ) u_refill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .refill_i   (refill_q),
+      .oper_bank_i(oper_bank_i),
+      .done_o     (refill_clr),
+      .lr_req_o   (rf_req),
+      .lr_we_o    (rf_we),
+      .lr_addr_o  (rf_addr),
+      .lr_wdata_o (rf_wdata),
+      .lr_mask_o  (lr_mask_o),
+      .lr_gnt_i   (rf_gnt),
+      .lr_rdata_i (lr_rdata_i),
+      .lr_mask_i  (lr_mask_i)
+  );
 
   // ===========================================================================
   // ALU operands
@@ -951,6 +974,12 @@ module sdr_psfp_gwalk
     refill_set     = '0;
     realigned_o    = '0;
     change_taken_o = '0;
+    watch_set      = '0;
+    watch_clr      = '0;
+    if (state_q == W_V_CMP) begin
+      watch_set[gate_q] = near_tc;
+      watch_clr[gate_q] = !near_tc;
+    end
     if (state_q == W_TAKE_WR && op_gnt_i) begin
       refill_set[gate_q]   = 1'b1;
       tc_valid_clr[gate_q] = 1'b1;
@@ -981,6 +1010,8 @@ module sdr_psfp_gwalk
       cc_stepped_q <= 1'b0;
       cc_gate_q    <= '0;
       turn_q       <= '0;
+      watch_turn_q <= 1'b0;
+      watch_last_q <= '0;
     end else begin
       if (now_i.step) begin
         cc_stepped_q <= 1'b1;
@@ -998,19 +1029,26 @@ module sdr_psfp_gwalk
               cc_pend_q <= 1'b0;
               gate_q    <= cc_gate_q;
               state_q   <= W_CC_STORE;
-            end else if (ph_valid && turn_q == '0) begin
-              turn_q  <= VISITS_PER_TURN;
-              gate_q  <= ph_gate;
-              state_q <= W_R_BEGIN;
-            end else if (!cc_pend_q && cc_any && turn_q == '0) begin
-              turn_q       <= VISITS_PER_TURN;
+            end else if (watch_go) begin
+              watch_turn_q <= 1'b1;
+              watch_last_q <= watch_pick_q;
+              gate_q       <= watch_pick_q;
+              state_q      <= W_V_READ;
+            end else if (cc_go) begin
+              watch_turn_q <= 1'b0;
               cc_gate_q    <= cc_pick;
               gate_q       <= cc_pick;
               cc_stepped_q <= 1'b0;
               state_q      <= W_CC_PARAM;
+            end else if (ph_valid && turn_q == '0) begin
+              watch_turn_q <= 1'b0;
+              turn_q       <= VISITS_PER_TURN;
+              gate_q       <= ph_gate;
+              state_q      <= W_R_BEGIN;
             end else begin
-              turn_q  <= (turn_q == '0) ? '0 : turn_q - 2'd1;
-              gate_q  <= visit_q;
+              watch_turn_q <= 1'b0;
+              turn_q <= (turn_q == '0) ? '0 : turn_q - 2'd1;
+              gate_q <= visit_q;
               visit_q <= visit_q + GATE_W'(1);
               state_q <= W_V_READ;
             end
@@ -1036,16 +1074,19 @@ module sdr_psfp_gwalk
             vis_high_gt_q <= now_i.sched[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_high_eq_q <= now_i.sched[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
             vis_low_ge_q <= now_i.sched[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
-            // ahead >= t_after and behind >= t_cur
+            // ahead >= t_next, behind >= t_cur and ahead >= t_after
             ahead_high_gt_q <= {
+              ahead_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W],
               behind_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
               ahead_q[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
             };
             ahead_high_eq_q <= {
+              ahead_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W],
               behind_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
               ahead_q[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
             };
             ahead_low_ge_q <= {
+              ahead_q[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0],
               behind_q[HALF_W-1:0] >= rec_rdata_i.t_cur[HALF_W-1:0],
               ahead_q[HALF_W-1:0] >= rec_rdata_i.t_after[HALF_W-1:0]
             };
@@ -1058,7 +1099,7 @@ module sdr_psfp_gwalk
           // a new change time waits until the record is current
           W_V_CMP: begin
             if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q ||
-                (&(ahead_high_gt_q | (ahead_high_eq_q & ahead_low_ge_q)) &&
+                (&(ahead_high_gt_q[1:0] | (ahead_high_eq_q[1:0] & ahead_low_ge_q[1:0])) &&
                  rec_q.t_after != '1)) begin
               state_q <= W_A_PARAM;
             end else if (tc_new_q[gate_q]) begin
