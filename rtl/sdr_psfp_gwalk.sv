@@ -589,6 +589,7 @@ module sdr_psfp_gwalk
   logic [2:0] ahead_high_eq_q;
   logic [2:0] ahead_low_ge_q;
   logic near_tc;
+  logic next_passed;
   logic cc_pend_q;
   logic cc_res_q;
   logic cc_stepped_q;
@@ -614,6 +615,9 @@ module sdr_psfp_gwalk
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
   assign take_now = !short_q && (front_q.tc_at == 2'd1);
+
+  // the schedule time at the visit was at or after t_next
+  assign next_passed = vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q);
 
   // the change time is the next edge of the record and less than AHEAD_NS away
   assign near_tc = (front_q.tc_at == 2'd1) && tc_known &&
@@ -1096,14 +1100,17 @@ module sdr_psfp_gwalk
               state_q <= W_V_CMP;
             end
           end
-          // a new change time waits until the record is current
+          // A new change time enters the record before any advance. An
+          // advance that cut at it first would end an interval that starts
+          // after the change time, which a short record after a step or an
+          // interval longer than CONFIG_LEAD both give.
           W_V_CMP: begin
-            if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q ||
-                (&(ahead_high_gt_q[1:0] | (ahead_high_eq_q[1:0] & ahead_low_ge_q[1:0])) &&
-                 rec_q.t_after != '1)) begin
-              state_q <= W_A_PARAM;
-            end else if (tc_new_q[gate_q]) begin
+            if (tc_new_q[gate_q]) begin
               state_q <= W_T_READ;
+            end else if (vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q) || short_q ||
+                         (&(ahead_high_gt_q[1:0] | (ahead_high_eq_q[1:0] & ahead_low_ge_q[1:0])) &&
+                          rec_q.t_after != '1)) begin
+              state_q <= W_A_PARAM;
             end else begin
               state_q <= W_IDLE;
             end
@@ -1261,8 +1268,11 @@ module sdr_psfp_gwalk
             end
           end
           W_T_CAP:   new_param_q <= ap_rdata_i;
+          // A cycle start at t_next that has passed already began its cycle,
+          // so only one still ahead may be stretched to Tc.
           W_T_NXT: begin
-            if (!alu_ge && front_q.n_entry == '0 && !front_q.n_still && !front_q.n_fresh) begin
+            if (!alu_ge && !next_passed && front_q.n_entry == '0 && !front_q.n_still &&
+                !front_q.n_fresh) begin
               state_q <= W_T_OPRD;
             end else if (!alu_ge) begin
               rec_q.t_after <= rec_q.t_next;

@@ -1225,6 +1225,56 @@ module sdr_psfp_tb;
     pending_watch(first_gate);
   endtask
 
+  // A step places the schedule time early in a 100 us interval of the old
+  // lists, so every recomputed change time falls inside the interval that the
+  // realigned record holds.
+  localparam logic [63:0] LONG_CYCLE = 64'd100_000;
+
+  task automatic long_step_test();
+    logic [63:0] done_time;
+    logic [63:0] stepped;
+    int unsigned first_gate;
+    ns_per_cycle = 2;
+    first_gate = 8;
+    pend_cycle = '{64'd10_000, 64'd12_000, 64'd15_000};
+
+    commit_random(24, 1'b1);
+    wait_idle();
+    for (int f = 0; f < 200; f++) begin
+      send_frame(random_frame(FILTERS));
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+    end
+    wait_idle();
+
+    // old lists of one 100 us interval, taken over first
+    for (int i = 0; i < PEND_GATES; i++) write_still(first_gate + i, LONG_CYCLE, 1'b1);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    done_time = now.sched - 64'(ns_per_cycle);
+    for (int i = 0; i < PEND_GATES; i++) begin
+      pend_tc[i] = next_boundary(done_time + 64'(CFG.config_change_lead_ns), LONG_CYCLE);
+    end
+    pending_watch(first_gate);
+
+    // new lists, then a step to 20 us into an old interval
+    for (int i = 0; i < PEND_GATES; i++) write_still(first_gate + i, pend_cycle[i], 1'b0);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    repeat (500) @(posedge clk);
+    step_ns  = LONG_CYCLE + 64'd20_000 - (now.sched % LONG_CYCLE);
+    step_req = 1'b1;
+    while (now.step !== 1'b1) @(posedge clk);
+    stepped = now.sched;
+    for (int i = 0; i < PEND_GATES; i++) begin
+      pend_tc[i] = next_boundary(stepped + 64'(CFG.config_change_lead_ns), pend_cycle[i]);
+      if (pend_tc[i] >= next_boundary(stepped, LONG_CYCLE)) begin
+        $error("test setup: change time %0d not inside the old interval", pend_tc[i]);
+        errors++;
+      end
+    end
+    $display("step to %0d: change times %0d %0d %0d", stepped, pend_tc[0], pend_tc[1],
+             pend_tc[2]);
+    pending_watch(first_gate);
+  endtask
+
   // ===========================================================================
   // Latency and issue rate test
   // ===========================================================================
@@ -1526,6 +1576,7 @@ module sdr_psfp_tb;
       "short_pair": short_pair_test();
       "pending_commits": pending_commits_test();
       "pending_step": pending_step_test();
+      "long_step": long_step_test();
       default: all_test(frames);
     endcase
 
