@@ -632,10 +632,10 @@ module sdr_psfp_gate
               K_ADMIN_LIST: begin
                 if (!ureg_i.write) begin
                   h_state_q <= H_ISSUE;
-                end else if (ureg_i.addr[2]) begin
-                  hold_q <= ureg_i.wdata;
                 end else if (pending_q[dec_gate]) begin
                   h_err_q <= SDR_UREG_LATCHED;
+                end else if (ureg_i.addr[2]) begin
+                  hold_q <= ureg_i.wdata;
                 end else if (hold_q < 32'(SG_MIN_INTERVAL)) begin
                   h_err_q <= SDR_UREG_BAD_VALUE;
                 end else begin

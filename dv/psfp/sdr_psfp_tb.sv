@@ -884,6 +884,7 @@ module sdr_psfp_tb;
     gate_status_expect(model_gate, 32'h0000_0007, 32'h0000_0001);
     ureg_expect(1'b1, gate_reg(model_gate, 'h0C), 7, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
     ureg_expect(1'b1, list_reg(0, model_gate, 0, 0), 1, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, list_reg(0, model_gate, 0, 1), 20_000, SDR_UREG_LATCHED, 1'b0, 1'b0, '0);
     gate_frames(20, 40);
     done_time = now.sched;
     commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
