@@ -395,9 +395,13 @@ module sdr_psfp_gwalk
   );
 
   // ===========================================================================
-  // Per-gate flags
+  // Per-gate flags and gate choice
   // ===========================================================================
 
+  // A gate whose next record edge is its change time, less than AHEAD_NS
+  // away, is watched and gets every other visit. The takeover and the admin
+  // refill then follow the change time by a few hundred cycles, not by a
+  // whole round of visits, which alone takes over 1,024 cycles.
   logic [GATES-1:0] tc_valid_q;
   logic [GATES-1:0] tc_new_q;
   logic [GATES-1:0] recalc_q;
@@ -409,104 +413,60 @@ module sdr_psfp_gwalk
   logic [GATES-1:0] recalc_clr;
   logic [GATES-1:0] refill_set;
   logic [GATES-1:0] refill_clr;
-  logic [GATES-1:0] cc_want;
+  logic [GATES-1:0] watch_set;
+  logic [GATES-1:0] watch_clr;
+  logic watch_take;
+  logic watch_any;
+  logic [GATE_W-1:0] watch_pick;
+  logic watch_turn_q;
+  logic watch_go;
   logic cc_any;
   logic cc_go;
   logic [GATE_W-1:0] cc_pick;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tc_valid_q <= '0;
-      tc_new_q   <= '0;
-      recalc_q   <= '0;
-      refill_q   <= '0;
-    end else begin
-      tc_valid_q <= (tc_valid_q | tc_valid_set) & ~tc_valid_clr & ~cancel_i;
-      tc_new_q   <= (tc_new_q | tc_new_set) & ~tc_new_clr & ~cancel_i;
-      recalc_q   <= ((now_i.step ? tc_valid_q : '0) | recalc_q) & ~recalc_clr & ~cancel_i;
-      refill_q   <= (refill_q | refill_set) & ~refill_clr;
-    end
-  end
+  sdr_psfp_gflags #(
+      .CFG(CFG)
+  ) u_flags (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .step_i        (now_i.step),
+      .change_i      (change_i),
+      .stale_i       (stale_i),
+      .cancel_i      (cancel_i),
+      .tc_valid_set_i(tc_valid_set),
+      .tc_valid_clr_i(tc_valid_clr),
+      .tc_new_set_i  (tc_new_set),
+      .tc_new_clr_i  (tc_new_clr),
+      .recalc_clr_i  (recalc_clr),
+      .refill_set_i  (refill_set),
+      .refill_clr_i  (refill_clr),
+      .watch_set_i   (watch_set),
+      .watch_clr_i   (watch_clr),
+      .watch_take_i  (watch_take),
+      .phase_busy_i  (ph_busy),
+      .phase_gate_i  (ph_gate),
+      .walk_busy_i   (walk_busy_q),
+      .walk_gate_i   (walk_gate_q),
+      .tc_valid_o    (tc_valid_q),
+      .tc_new_o      (tc_new_q),
+      .recalc_o      (recalc_q),
+      .refill_o      (refill_q),
+      .cc_any_o      (cc_any),
+      .cc_pick_o     (cc_pick),
+      .realign_any_o (realign_any),
+      .realign_pick_o(realign_pick),
+      .watch_any_o   (watch_any),
+      .watch_pick_o  (watch_pick)
+  );
 
-  assign refill_o = refill_q;
+  assign refill_o   = refill_q;
 
   // a cancel after the change time is known rebuilds the record, which may
   // already hold states of the cancelled list
-  assign rebuild_o = cancel_i & tc_valid_q;
+  assign rebuild_o  = cancel_i & tc_valid_q;
   assign takeover_o = refill_set;
   assign refilled_o = refill_clr;
-  assign cc_want = change_i | recalc_q;
-
-  // lowest pending gate of each kind
-  always_comb begin
-    cc_any = 1'b0;
-    cc_pick = '0;
-    realign_any = 1'b0;
-    realign_pick = '0;
-    for (int g = GATES - 1; g >= 0; g--) begin
-      if (cc_want[g]) begin
-        cc_any  = 1'b1;
-        cc_pick = GATE_W'(g);
-      end
-      if (stale_i[g] && !(ph_busy && ph_gate == GATE_W'(g)) &&
-          !(walk_busy_q && walk_gate_q == GATE_W'(g))) begin
-        realign_any  = 1'b1;
-        realign_pick = GATE_W'(g);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Gates near their takeover
-  // ===========================================================================
-
-  // A gate whose next record edge is its change time, less than AHEAD_NS
-  // away, gets every other visit. The takeover and the admin refill then
-  // follow the change time by a few hundred cycles, not by a whole round of
-  // visits, which alone takes over 1,024 cycles.
-  logic [GATES-1:0] watch_q;
-  logic [GATES-1:0] watch_set;
-  logic [GATES-1:0] watch_clr;
-  logic watch_any_q;
-  logic [GATE_W-1:0] watch_pick_q;
-  logic [GATE_W-1:0] watch_last_q;
-  logic watch_turn_q;
-  logic watch_go;
-  logic watch_first_any;
-  logic [GATE_W-1:0] watch_first;
-  logic watch_later_any;
-  logic [GATE_W-1:0] watch_later;
-
-  always_comb begin
-    watch_first_any = 1'b0;
-    watch_first = '0;
-    watch_later_any = 1'b0;
-    watch_later = '0;
-    for (int g = GATES - 1; g >= 0; g--) begin
-      if (watch_q[g]) begin
-        watch_first_any = 1'b1;
-        watch_first = GATE_W'(g);
-      end
-      if (watch_q[g] && GATE_W'(g) > watch_last_q) begin
-        watch_later_any = 1'b1;
-        watch_later = GATE_W'(g);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_q      <= '0;
-      watch_any_q  <= 1'b0;
-      watch_pick_q <= '0;
-    end else begin
-      watch_q <= now_i.step ? '0 : (watch_q | watch_set) & ~watch_clr & ~cancel_i & ~refill_set;
-      watch_any_q <= watch_first_any && !now_i.step;
-      watch_pick_q <= watch_later_any ? watch_later : watch_first;
-    end
-  end
-
-  assign watch_go = watch_any_q && !watch_turn_q;
+  assign watch_go   = watch_any && !watch_turn_q;
 
   // ===========================================================================
   // List position RAM
@@ -608,6 +568,7 @@ module sdr_psfp_gwalk
   // A change time starts ahead of realignment jobs and visits, because the
   // unit then runs beside them and a step must not delay a takeover.
   assign cc_go = !cc_pend_q && cc_any;
+  assign watch_take = (state_q == W_IDLE) && run_i && !cc_res_q && watch_go;
 
   // a result is kept only if no step came and the gate still wants it
   assign cc_store = (change_i[gate_q] || recalc_q[gate_q]) && !cc_stepped_q;
@@ -1015,7 +976,6 @@ module sdr_psfp_gwalk
       cc_gate_q    <= '0;
       turn_q       <= '0;
       watch_turn_q <= 1'b0;
-      watch_last_q <= '0;
     end else begin
       if (now_i.step) begin
         cc_stepped_q <= 1'b1;
@@ -1035,8 +995,7 @@ module sdr_psfp_gwalk
               state_q   <= W_CC_STORE;
             end else if (watch_go) begin
               watch_turn_q <= 1'b1;
-              watch_last_q <= watch_pick_q;
-              gate_q       <= watch_pick_q;
+              gate_q       <= watch_pick;
               state_q      <= W_V_READ;
             end else if (cc_go) begin
               watch_turn_q <= 1'b0;
@@ -1454,9 +1413,6 @@ module sdr_psfp_gwalk
   assert property (@(posedge clk) disable iff (!rst_n) cc_start |-> !cc_pend_q)
   else $error("sdr_psfp_gwalk: change time unit started twice");
 
-  a_refill_latched :
-  assert property (@(posedge clk) disable iff (!rst_n) (refill_set & refill_q) == '0)
-  else $error("sdr_psfp_gwalk: takeover while the admin bank is refilled");
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
 rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gphase.sv
+rtl/sdr_psfp_gflags.sv
 rtl/sdr_psfp_grefill.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv

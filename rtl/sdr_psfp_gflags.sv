@@ -1,0 +1,172 @@
+// =============================================================================
+// sdr_psfp_gflags.sv : stream gate walker flags and gate choice
+// =============================================================================
+
+module sdr_psfp_gflags
+  import sdr_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned GATES = CFG.num_stream_gates,
+    localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              step_i,
+    // bank flags of the gate unit
+    input  logic [ GATES-1:0] change_i,
+    input  logic [ GATES-1:0] stale_i,
+    input  logic [ GATES-1:0] cancel_i,
+    // updates from the walk
+    input  logic [ GATES-1:0] tc_valid_set_i,
+    input  logic [ GATES-1:0] tc_valid_clr_i,
+    input  logic [ GATES-1:0] tc_new_set_i,
+    input  logic [ GATES-1:0] tc_new_clr_i,
+    input  logic [ GATES-1:0] recalc_clr_i,
+    input  logic [ GATES-1:0] refill_set_i,
+    input  logic [ GATES-1:0] refill_clr_i,
+    input  logic [ GATES-1:0] watch_set_i,
+    input  logic [ GATES-1:0] watch_clr_i,
+    input  logic              watch_take_i,
+    // gates that a realignment job holds already
+    input  logic              phase_busy_i,
+    input  logic [GATE_W-1:0] phase_gate_i,
+    input  logic              walk_busy_i,
+    input  logic [GATE_W-1:0] walk_gate_i,
+    // flags
+    output logic [ GATES-1:0] tc_valid_o,
+    output logic [ GATES-1:0] tc_new_o,
+    output logic [ GATES-1:0] recalc_o,
+    output logic [ GATES-1:0] refill_o,
+    // choices
+    output logic              cc_any_o,
+    output logic [GATE_W-1:0] cc_pick_o,
+    output logic              realign_any_o,
+    output logic [GATE_W-1:0] realign_pick_o,
+    output logic              watch_any_o,
+    output logic [GATE_W-1:0] watch_pick_o
+);
+
+  // ===========================================================================
+  // Change time and refill flags
+  // ===========================================================================
+
+  logic [GATES-1:0] tc_valid_q;
+  logic [GATES-1:0] tc_new_q;
+  logic [GATES-1:0] recalc_q;
+  logic [GATES-1:0] refill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_valid_q <= '0;
+      tc_new_q   <= '0;
+      recalc_q   <= '0;
+      refill_q   <= '0;
+    end else begin
+      tc_valid_q <= (tc_valid_q | tc_valid_set_i) & ~tc_valid_clr_i & ~cancel_i;
+      tc_new_q   <= (tc_new_q | tc_new_set_i) & ~tc_new_clr_i & ~cancel_i;
+      recalc_q   <= ((step_i ? tc_valid_q : '0) | recalc_q) & ~recalc_clr_i & ~cancel_i;
+      refill_q   <= (refill_q | refill_set_i) & ~refill_clr_i;
+    end
+  end
+
+  assign tc_valid_o = tc_valid_q;
+  assign tc_new_o   = tc_new_q;
+  assign recalc_o   = recalc_q;
+  assign refill_o   = refill_q;
+
+  // ===========================================================================
+  // Lowest gate wanting a change time or a realignment
+  // ===========================================================================
+
+  logic [GATES-1:0] cc_want;
+
+  assign cc_want = change_i | recalc_q;
+
+  always_comb begin
+    cc_any_o = 1'b0;
+    cc_pick_o = '0;
+    realign_any_o = 1'b0;
+    realign_pick_o = '0;
+    for (int g = GATES - 1; g >= 0; g--) begin
+      if (cc_want[g]) begin
+        cc_any_o  = 1'b1;
+        cc_pick_o = GATE_W'(g);
+      end
+      if (stale_i[g] && !(phase_busy_i && phase_gate_i == GATE_W'(g)) &&
+          !(walk_busy_i && walk_gate_i == GATE_W'(g))) begin
+        realign_any_o  = 1'b1;
+        realign_pick_o = GATE_W'(g);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Gates near their takeover, in turn
+  // ===========================================================================
+
+  logic [GATES-1:0] watch_q;
+  logic watch_any_q;
+  logic [GATE_W-1:0] watch_pick_q;
+  logic [GATE_W-1:0] watch_last_q;
+  logic watch_first_any;
+  logic [GATE_W-1:0] watch_first;
+  logic watch_later_any;
+  logic [GATE_W-1:0] watch_later;
+
+  always_comb begin
+    watch_first_any = 1'b0;
+    watch_first = '0;
+    watch_later_any = 1'b0;
+    watch_later = '0;
+    for (int g = GATES - 1; g >= 0; g--) begin
+      if (watch_q[g]) begin
+        watch_first_any = 1'b1;
+        watch_first = GATE_W'(g);
+      end
+      if (watch_q[g] && GATE_W'(g) > watch_last_q) begin
+        watch_later_any = 1'b1;
+        watch_later = GATE_W'(g);
+      end
+    end
+  end
+
+  // The choice is registered, so it may name a gate that left the set a
+  // cycle ago. A visit of that gate is harmless.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q      <= '0;
+      watch_any_q  <= 1'b0;
+      watch_pick_q <= '0;
+      watch_last_q <= '0;
+    end else begin
+      watch_q <= step_i ? '0 : (watch_q | watch_set_i) & ~watch_clr_i & ~cancel_i & ~refill_set_i;
+      watch_any_q <= watch_first_any && !step_i;
+      watch_pick_q <= watch_later_any ? watch_later : watch_first;
+      if (watch_take_i) begin
+        watch_last_q <= watch_pick_q;
+      end
+    end
+  end
+
+  assign watch_any_o  = watch_any_q;
+  assign watch_pick_o = watch_pick_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_refill_latched :
+  assert property (@(posedge clk) disable iff (!rst_n) (refill_set_i & refill_q) == '0)
+  else $error("sdr_psfp_gflags: takeover while the admin bank is refilled");
+
+  a_watch_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (watch_q & ~tc_valid_q) == '0)
+  else $error("sdr_psfp_gflags: gate watched with no change time");
+
+  a_take_watched :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_take_i |-> watch_any_q)
+  else $error("sdr_psfp_gflags: watched visit with no gate watched");
+`endif
+
+endmodule
