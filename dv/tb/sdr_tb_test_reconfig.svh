@@ -12,6 +12,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   localparam bit [19:0] REG_TIME_INCR_NS = 20'h0_0054;
   localparam int MAX_PPM = 200;
   localparam longint MAX_STEP_NS = 50_000;
+  // step landing, port realignment and the change time computed after it
+  localparam longint STEP_CHANGE_CYCLES = 64 + 1_024 + 140;
 
   sdr_tb_stream_servo                       servo;
   sdr_tb_reconf_streams                     streams;
@@ -119,6 +121,13 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     servo.clock.step(env.cycle, amount_ns);
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
+    if (trace) begin
+      for (int p = 0; p < TB_NMAC; p++) begin
+        if (!env.gm.pending[p]) continue;
+        $display("TRACE cycle %0d port %0d change moved to %0d ns (or %0d ns)", env.cycle, p,
+                 env.gm.change_time(p), env.gm.alt_change[p]);
+      end
+    end
     env.wait_cycles(int'(streams.STEP_LAND_CYCLES) + 16);
     for (waited = 0; waited < STREAM_REALIGN_LIMIT; waited += 64) begin
       env.read_reg(TB_REG_STATUS, status);
@@ -130,7 +139,28 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     end
     streams.realign_done(env.cycle);
     streams.step_landed(servo.clock.now_ns(env.cycle));
+    if (env.cycle < issue + STEP_CHANGE_CYCLES) env.wait_cycles(int'(issue + STEP_CHANGE_CYCLES - env.cycle));
+    if (port_gates) adopt_changes();
     check_sched("a step");
+  endtask
+
+  // A boundary near the step may or may not be the recomputed change time,
+  // so the one CHANGE_TIME gives is kept.
+  task adopt_changes();
+    for (int p = 0; p < TB_NMAC; p++) begin
+      longint seen;
+      if (!env.gm.pending[p] || env.gm.spans[p].size() < 2) continue;
+      read_change_time(p, seen);
+      if (trace) $display("TRACE cycle %0d port %0d CHANGE_TIME %0d ns", env.cycle, p, seen);
+      if (seen == env.gm.change_time(p) || env.gm.adopt_change(p, seen)) continue;
+      env.report.error($sformatf(
+                       "port %0d: CHANGE_TIME reads %0d ns after a step, the model gives %0d or %0d ns",
+                       p,
+                       seen,
+                       env.gm.change_time(p),
+                       env.gm.alt_change[p]
+                       ));
+    end
   endtask
 
   // the schedule time read back against the gate model and the servo clock
@@ -309,11 +339,21 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     return list;
   endfunction
 
+  function void trace_list(int port, sdr_tb_gate_list list);
+    string entries = "";
+    foreach (list.gates[i]) entries = {entries, $sformatf(" %02h/%0d", list.gates[i], list.interval[i])};
+    $display("TRACE cycle %0d port %0d bank: %s, entries%s", env.cycle, port, list.describe(),
+             entries);
+  endfunction
+
   task stage_port_gates();
     for (int p = 0; p < TB_NMAC; p++) begin
+      sdr_tb_gate_list list;
       if (env.gm.pending[p] || $urandom_range(3, 0) != 0) continue;
-      write_bank(p, port_list(p, now_sched()));
+      list = port_list(p, now_sched());
+      write_bank(p, list);
       port_gate_writes++;
+      if (trace) trace_list(p, list);
     end
   endtask
 
@@ -323,7 +363,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       bit [31:0] status;
       if (!env.gm.pending[p] || now_sched() < env.gm.change_time(p)) continue;
       env.read_reg(gate_reg(p, GATE_STATUS), status);
-      if (!status[STATUS_PENDING]) env.gm.settle(p, now_sched());
+      if (!status[STATUS_PENDING]) begin
+        env.gm.settle(p, now_sched());
+        if (trace) $display("TRACE cycle %0d port %0d no longer pending", env.cycle, p);
+      end
     end
   endtask
 
@@ -351,7 +394,14 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.read_reg(REG_COMMIT_TIME_LO, low);
       env.read_reg(REG_COMMIT_TIME_HI, high);
       commit_time = longint'({high, low});
-      for (int p = 0; p < TB_NMAC; p++) if (latched[p]) void'(env.gm.commit_done(p, commit_time));
+      for (int p = 0; p < TB_NMAC; p++) begin
+        if (!latched[p]) continue;
+        void'(env.gm.commit_done(p, commit_time));
+        if (trace) begin
+          $display("TRACE cycle %0d port %0d change at %0d ns, commit at %0d ns", env.cycle, p,
+                   env.gm.change_time(p), commit_time);
+        end
+      end
       streams.commit_time(commit_time);
     end
     commits++;
