@@ -14,6 +14,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   localparam longint MAX_STEP_NS = 50_000;
   // step landing, port realignment and the change time computed after it
   localparam longint STEP_CHANGE_CYCLES = 64 + 1_024 + 140;
+  localparam longint STEP_LAND_CYCLES = 64 + 8;
 
   sdr_tb_stream_servo                       servo;
   sdr_tb_reconf_streams                     streams;
@@ -35,6 +36,14 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   int                                       near_bases;
   bit                                       port_gates;
   bit                                       trace;
+
+  // A step and a commit never overlap between the request and the change
+  // time the model computes, because the model cannot tell which of the two
+  // landed first.
+  bit                                       commit_busy;
+  bit                                       step_busy;
+  longint                                   step_issue;
+  longint                                   committed_cycle  [  TB_NMAC];
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -111,16 +120,25 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     longint        issue;
     bit     [31:0] status;
     int            waited;
+    while (commit_busy) env.wait_cycles(8);
+    step_busy = 1'b1;
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_NS, 32'(amount_ns % 1_000_000_000));
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_LO, seconds[31:0]);
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_HI, 32'(seconds[47:32]));
-    issue = env.cycle;
+    issue      = env.cycle;
+    step_issue = issue;
     streams.step_written(issue);
     env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
     if (trace) $display("TRACE cycle %0d time step of %0d ns written", env.cycle, amount_ns);
     servo.clock.step(env.cycle, amount_ns);
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
+    fork
+      begin
+        env.wait_cycles(int'(STEP_LAND_CYCLES));
+        step_busy = 1'b0;
+      end
+    join_none
     if (trace) begin
       for (int p = 0; p < TB_NMAC; p++) begin
         if (!env.gm.pending[p]) continue;
@@ -149,7 +167,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   task adopt_changes();
     for (int p = 0; p < TB_NMAC; p++) begin
       longint seen;
-      if (!env.gm.pending[p] || env.gm.spans[p].size() < 2) continue;
+      if (!env.gm.pending[p] || env.gm.spans[p].size() < 2 || committed_cycle[p] > step_issue) continue;
       read_change_time(p, seen);
       if (trace) $display("TRACE cycle %0d port %0d CHANGE_TIME %0d ns", env.cycle, p, seen);
       if (seen == env.gm.change_time(p) || env.gm.adopt_change(p, seen)) continue;
@@ -380,6 +398,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     bit            latched     [TB_NMAC];
     bit            any = 1'b0;
     longint        commit_time;
+    while (step_busy) env.wait_cycles(8);
+    commit_busy = 1'b1;
     for (int p = 0; p < TB_NMAC; p++) begin
       latched[p] = env.gm.written[p];
       any |= latched[p];
@@ -397,6 +417,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       for (int p = 0; p < TB_NMAC; p++) begin
         if (!latched[p]) continue;
         void'(env.gm.commit_done(p, commit_time));
+        committed_cycle[p] = env.cycle;
         if (trace) begin
           $display("TRACE cycle %0d port %0d change at %0d ns, commit at %0d ns", env.cycle, p,
                    env.gm.change_time(p), commit_time);
@@ -404,6 +425,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       end
       streams.commit_time(commit_time);
     end
+    commit_busy = 1'b0;
     commits++;
   endtask
 
