@@ -35,12 +35,17 @@ class sdr_tb_gate_model;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam longint STEP_WINDOW = 64 + 1024 + 64;
   localparam longint STEP_LATE = 96;
+  // cycles from a step to the read of the recomputed change time
+  localparam longint STEP_CHECK_CYCLES = 400;
   localparam longint HOLD_SLACK_NS = 5_100;
   // The time to close may be 16 cycles old, so a frame that close to the
   // limit may still be sent (8.5).
   localparam real OVERRUN_SLACK_NS = 2.0 + 16.0 * TB_MONO_PS / 1000.0;
   localparam longint TTC_HORIZON = 200_000;
   localparam longint TTC_SLACK_NS = 16 * 2 + 2;
+  // a change time is known at most this long after commit done or after
+  // the realignment of a step
+  localparam longint CHANGE_KNOWN_CYCLES = 140;
 
   sdr_tb_report             report;
   sdr_tb_scoreboard         sb;
@@ -64,6 +69,7 @@ class sdr_tb_gate_model;
   bit                       written           [NMAC];
   bit                       pending           [NMAC];
   longint                   alt_change        [NMAC];
+  longint                   taken_change      [NMAC];
   longint                   config_lead;
 
   // observations
@@ -71,6 +77,10 @@ class sdr_tb_gate_model;
   bit                       probe_seen;
   longint                   check_from;
   longint                   epoch_from;
+  longint                   timeline_from;
+  longint                   now_cycle;
+  longint                   step_decided;
+  longint                   step_known;
   longint                   hold_cycle        [NMAC] [$];
   bit                       hold_value        [NMAC] [$];
   bit                       hold_last         [NMAC];
@@ -115,12 +125,14 @@ class sdr_tb_gate_model;
       written[p] = 1'b0;
       pending[p] = 1'b0;
       alt_change[p] = -1;
+      taken_change[p] = -1;
       hold_cycle[p].delete();
       hold_value[p].delete();
       hold_last[p] = 1'b0;
     end
-    check_from = zero + 16;
-    epoch_from = zero + 16;
+    check_from    = zero + 16;
+    epoch_from    = zero + 16;
+    timeline_from = zero;
   endfunction
 
   function longint offset_at(longint cycle);
@@ -191,7 +203,10 @@ class sdr_tb_gate_model;
     step_ns.push_back(amount_ns);
     exempt_from.push_back(write_cycle - 2);
     exempt_to.push_back(write_cycle + STEP_WINDOW);
-    epoch_from = write_cycle + STEP_WINDOW;
+    epoch_from    = write_cycle + STEP_WINDOW;
+    timeline_from = write_cycle - 2;
+    step_decided  = sched_of_cycle(write_cycle + STEP_LATE);
+    step_known    = sched_of_cycle(write_cycle + STEP_WINDOW + CHANGE_KNOWN_CYCLES);
     for (int p = 0; p < NMAC; p++) begin
       sdr_tb_gate_span last = spans[p][$];
       bit              changing = spans[p].size() > 1 && last.start > now;
@@ -202,11 +217,18 @@ class sdr_tb_gate_model;
       current.commit_sched = -1;
       spans[p].delete();
       spans[p].push_back(current);
-      alt_change[p] = -1;
+      alt_change[p]   = -1;
+      taken_change[p] = -1;
       if (changing) begin
+        // a takeover inside the landing window may come before the step
+        if (last.start <= sched_of_cycle(write_cycle + STEP_LATE) - amount_ns) begin
+          taken_change[p] = last.start;
+          exempt_to[$]    = write_cycle + STEP_WINDOW + STEP_CHECK_CYCLES;
+        end
         last.commit_sched = 0;
         spans[p].push_back(last);
-        retime(p, last, sched_of_cycle(write_cycle + STEP_LATE) + config_lead);
+        retime(p, last, sched_of_cycle(write_cycle + STEP_LATE) + config_lead, step_decided,
+               step_known);
         alt_change[p] = last.list.boundary_at_or_after(now + amount_ns + config_lead);
         if (alt_change[p] == last.start) alt_change[p] = -1;
       end
@@ -257,13 +279,17 @@ class sdr_tb_gate_model;
     change = list.boundary_at_or_after(commit_time + config_lead);
     span   = new(list, change);
     span.commit_sched = commit_time;
-    close_old(port, change);
+    close_old(port, change, commit_time,
+              commit_time + (CHANGE_KNOWN_CYCLES * INCR_FP >>> 32) + 1);
     spans[port].push_back(span);
     return change;
   endfunction
 
-  // the old list ends at the change time, stretched or cut
-  function void close_old(int port, longint change);
+  // The old list ends at the change time, stretched or cut. A boundary
+  // reached before the change time is known is cut. Between the commit or
+  // step and the latest time the change is known, the engine may do either,
+  // so the gates of that stretch are not judged.
+  function void close_old(int port, longint change, longint decided, longint known);
     sdr_tb_gate_span old = spans[port][$];
     longint          boundary;
     old.stop         = change;
@@ -271,25 +297,44 @@ class sdr_tb_gate_model;
     if (!old.list.enable || change <= old.list.base()) return;
     boundary = old.list.base() +
         ((change - old.list.base()) / old.list.cycle_time) * old.list.cycle_time;
-    if (boundary < old.start) return;
-    if (change != boundary && change - boundary < old.list.cycle_ext && boundary > old.start) begin
-      old.stretch_from  = boundary;
-      old.stretch_gates = old.gates_at(boundary - 1);
+    if (boundary < old.start || boundary <= decided) return;
+    if (change == boundary || change - boundary >= old.list.cycle_ext || boundary <= old.start)
+      return;
+    if (boundary <= known) begin
+      exempt_from.push_back(cycle_of_sched(boundary, now_cycle) - 4);
+      exempt_to.push_back(cycle_of_sched(change, now_cycle) + 4);
+      return;
     end
+    old.stretch_from  = boundary;
+    old.stretch_gates = old.gates_at(boundary - 1);
   endfunction
 
-  function void retime(int port, sdr_tb_gate_span span, longint reference_time);
+  function void retime(int port, sdr_tb_gate_span span, longint reference_time, longint decided,
+                       longint known);
     span.start = span.list.boundary_at_or_after(reference_time);
     spans[port].pop_back();
-    close_old(port, span.start);
+    close_old(port, span.start, decided, known);
     spans[port].push_back(span);
   endfunction
 
   // The step lands within 64 cycles of its write, so a boundary in that
-  // window may or may not be the new change time. The one read is kept.
+  // window may or may not be the new change time, and a change due in that
+  // window may have taken over before the step. The one read is kept.
   function bit adopt_change(int port, longint seen);
+    if (taken_change[port] >= 0 && seen == taken_change[port]) begin
+      sdr_tb_gate_span taken = spans[port][$];
+      taken.start        = 0;
+      taken.stop         = NEVER;
+      taken.stretch_from = -1;
+      taken.commit_sched = -1;
+      spans[port].delete();
+      spans[port].push_back(taken);
+      taken_change[port] = -1;
+      alt_change[port]   = -1;
+      return 1'b1;
+    end
     if (alt_change[port] < 0 || seen != alt_change[port]) return 1'b0;
-    retime(port, spans[port][$], seen);
+    retime(port, spans[port][$], seen, step_decided, step_known);
     alt_change[port] = -1;
     return 1'b1;
   endfunction
@@ -422,6 +467,7 @@ class sdr_tb_gate_model;
   // ===========================================================================
 
   function void step(longint cycle, bit [SDR_MAX_MAC_PORTS-1:0] hold_pins);
+    now_cycle = cycle;
     for (int p = 0; p < NMAC; p++) begin
       if (hold_pins[p] != hold_last[p]) begin
         hold_cycle[p].push_back(cycle);
@@ -447,6 +493,13 @@ class sdr_tb_gate_model;
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
     if (exempt_range(present - 2, first_seen + 2)) begin
+      skipped++;
+      return;
+    end
+
+    // The timeline before the last step is gone, so a frame that started
+    // under it and ends after the step is not judged.
+    if (present - 2 < timeline_from) begin
       skipped++;
       return;
     end

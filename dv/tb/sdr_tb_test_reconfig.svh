@@ -33,6 +33,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   int                                       port_gate_writes;
   int                                       past_bases;
   int                                       future_bases;
+  int                                       hold_lists;
   int                                       near_bases;
   bit                                       port_gates;
   bit                                       trace;
@@ -147,6 +148,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       end
     end
     env.wait_cycles(int'(streams.STEP_LAND_CYCLES) + 16);
+    if (env.cycle < issue + STEP_CHANGE_CYCLES) env.wait_cycles(int'(issue + STEP_CHANGE_CYCLES - env.cycle));
+    if (port_gates) adopt_changes();
     for (waited = 0; waited < STREAM_REALIGN_LIMIT; waited += 64) begin
       env.read_reg(TB_REG_STATUS, status);
       if (!status[3]) break;
@@ -157,8 +160,6 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     end
     streams.realign_done(env.cycle);
     streams.step_landed(servo.clock.now_ns(env.cycle));
-    if (env.cycle < issue + STEP_CHANGE_CYCLES) env.wait_cycles(int'(issue + STEP_CHANGE_CYCLES - env.cycle));
-    if (port_gates) adopt_changes();
     check_sched("a step");
   endtask
 
@@ -317,23 +318,34 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   // Port gate lists
   // ===========================================================================
 
-  // Random entries close some classes for at most a fifth of the cycle, and
-  // the list ends with every gate open for the longest frame and more, so
-  // every queue drains. The base lies in the past, on the reference time of
-  // the commit or ahead of it.
+  // Random entries close any classes for at most a fifth of the cycle, some
+  // with set-and-hold, and the list ends with every gate open and the hold
+  // released for the longest frame and more, so every queue drains. The hold
+  // advance covers T(124), as 8.5 asks, and the release advance is no larger,
+  // so hold and release never swap. The base lies in the past, on the
+  // reference time of the commit or ahead of it.
   function sdr_tb_gate_list port_list(int port, longint now_ns);
     sdr_tb_gate_list list = new();
     longint          scale = byte_ps(port) / 800;
     longint          open_ns = guard_ns(port) * 4;
     longint          closed = 0;
-    int              entries = $urandom_range(2, 1);
+    int              entries = $urandom_range(3, 1);
+    bit              hold = $urandom_range(1, 0);
     list.enable = 1'b1;
+    if (hold) begin
+      list.hold_advance    = frame_ns(port, 124) + longint'($urandom_range(1_500, 0));
+      list.release_advance = longint'($urandom_range(int'(list.hold_advance), 0));
+    end
     for (int i = 0; i < entries; i++) begin
       longint interval = longint'($urandom_range(600, 100)) * scale;
-      list.add(8'($urandom) | 8'h0F, interval);
+      int     op = hold ? $urandom_range(sdr_tb_gate_list::OP_RELEASE, sdr_tb_gate_list::OP_SET) :
+          sdr_tb_gate_list::OP_SET;
+      list.add(8'($urandom), interval, op);
       closed += interval;
     end
-    list.add(8'hFF, open_ns + closed * 4);
+    list.add(8'hFF, open_ns + closed * 4,
+             hold ? sdr_tb_gate_list::OP_RELEASE : sdr_tb_gate_list::OP_SET);
+    if (hold) hold_lists++;
     list.cycle_time = closed * 5 + open_ns;
     list.cycle_ext  = longint'($urandom_range(3, 0)) * list.cycle_time / 4;
     case ($urandom_range(
@@ -359,9 +371,11 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
 
   function void trace_list(int port, sdr_tb_gate_list list);
     string entries = "";
-    foreach (list.gates[i]) entries = {entries, $sformatf(" %02h/%0d", list.gates[i], list.interval[i])};
-    $display("TRACE cycle %0d port %0d bank: %s, entries%s", env.cycle, port, list.describe(),
-             entries);
+    foreach (list.gates[i]) begin
+      entries = {entries, $sformatf(" %02h/%0d/%0d", list.gates[i], list.interval[i], list.op[i])};
+    end
+    $display("TRACE cycle %0d port %0d bank: %s, hold %0d ns, release %0d ns, entries%s",
+             env.cycle, port, list.describe(), list.hold_advance, list.release_advance, entries);
   endfunction
 
   task stage_port_gates();
@@ -506,6 +520,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.report.figure("reconfig_port_gate_past_bases", real'(past_bases));
     env.report.figure("reconfig_port_gate_near_bases", real'(near_bases));
     env.report.figure("reconfig_port_gate_future_bases", real'(future_bases));
+    env.report.figure("reconfig_port_gate_hold_lists", real'(hold_lists));
     env.report.figure("reconfig_listener_numbers", real'(numbers));
     env.report.figure("reconfig_listener_duplicates", real'(duplicates));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
