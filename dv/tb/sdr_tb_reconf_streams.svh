@@ -9,11 +9,24 @@
 // rewritten in flight. Talker streams are numbered by a generator whose
 // NEXT_SEQ is rewritten only while none of their frames is near the commit.
 //
-// Every rewrite in flight gives a verdict that needs no state of the old or
-// new set: a meter is open, all red or wide enough for any line rate, and a
-// stream gate list holds one state over its whole cycle. So the old and the
-// new set each give the frame exact outcomes, and the recovery result comes
-// from the model once, since no change in flight moves recovery state.
+// Every rewrite in flight gives a verdict that needs no meter state of the
+// old or new set: a meter is open, all red or wide enough for any line rate.
+// Stream gates run lists of several states, and a frame meets the old or the
+// new list by its schedule time and the change time. The recovery result
+// comes from the model once, since no change in flight moves recovery state.
+
+// a stream gate list with its cycle-time extension
+class sdr_tb_reconf_gate extends sdr_tb_stream_gate;
+  longint ext_ns;
+
+  // last boundary at or before t
+  function longint boundary_before(longint t);
+    longint offset = (t - base_ns) % cycle_ns;
+    if (offset < 0) offset += cycle_ns;
+    return t - offset;
+  endfunction
+endclass
+
 class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   localparam int KIND_FILTERED = 0;
@@ -46,6 +59,10 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // the admin bank is refilled within 1,024 cycles of the takeover
   localparam longint REFILL_NS = 2_000;
 
+  // a frame within this many ns of a gate edge may take either state
+  localparam longint TOLERANCE_NS = 16;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
   // spacing of stream frames on their own source, in cycles
   localparam longint FILTERED_GAP = 2_500;
   localparam longint LISTENER_GAP = 1_500;
@@ -65,6 +82,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   sdr_tb_env                         env;
   bit                                trace;
   bit                                fixed_gates;
+  bit                                fixed_states;
 
   // ===========================================================================
   // Streams
@@ -109,10 +127,15 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   bit                                open;
   longint                            open_cycle;
 
-  // stream gates: state now, and the state a latched bank brings
-  bit                                gate_open[int];
+  // stream gates: the list in operation, the one a latched bank brings, and
+  // the one before the last takeover with its end
+  sdr_tb_reconf_gate                 gate_now[int];
+  sdr_tb_reconf_gate                 gate_next[int];
+  sdr_tb_reconf_gate                 gate_prev[int];
+  longint                            gate_prev_until[int];
+  bit                                gate_prev_loose[int];
+  longint                            gate_change[int];
   bit                                gate_written[int];
-  bit                                gate_next[int];
   bit                                gate_pending[int];
   longint                            gate_from[int];
 
@@ -334,20 +357,26 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     return cfg;
   endfunction
 
-  // A stream gate list of one to three intervals that all hold one state, or
-  // the bank disabled with that state. The base is in the past, near now or
-  // up to 60 us ahead.
+  // A stream gate list of one to three intervals, each open or closed, or
+  // the bank disabled with a state of its own. The base is in the past, near
+  // now or up to 60 us ahead.
   task stage_gate(int g, bit state, longint now_ns);
-    bit     [19:0] regs = REG_GATE + 20'(g) * 20'h80;
-    bit     [19:0] list = REG_GATE_LIST + 20'(g) * 20'h200;
-    int            entries = $urandom_range(3, 1);
-    bit            enable = $urandom_range(3, 0) != 0;
-    longint        cycle = 0;
-    longint        base;
+    bit                [19:0] regs = REG_GATE + 20'(g) * 20'h80;
+    bit                [19:0] list = REG_GATE_LIST + 20'(g) * 20'h200;
+    int                       entries = $urandom_range(3, 1);
+    bit                       enable = $urandom_range(3, 0) != 0;
+    longint                   cycle = 0;
+    longint                   base;
+    sdr_tb_reconf_gate        bank = new();
     for (int i = 0; i < entries; i++) begin
       longint interval = longint'($urandom_range(30_000, 10_000));
+      bit     entry_open = fixed_states ? state : $urandom_range(2, 0) != 0;
       env.write_reg(list + 20'(i) * 20'h8 + 20'h4, 32'(interval));
-      env.write_reg(list + 20'(i) * 20'h8, 32'(state));
+      env.write_reg(list + 20'(i) * 20'h8, 32'(entry_open));
+      bank.entry_open.push_back(entry_open);
+      bank.entry_ipv_valid.push_back(1'b0);
+      bank.entry_ipv.push_back(3'd0);
+      bank.entry_ns.push_back(interval);
       cycle += interval;
     end
     case ($urandom_range(
@@ -361,14 +390,19 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     env.write_reg(regs + 'h04, 32'(entries));
     gate_cycle_ns[g] = cycle + longint'($urandom_range(1, 0)) * 10_000;
     gate_base_ns[g]  = base;
+    bank.enable   = enable;
+    bank.open     = state;
+    bank.base_ns  = base;
+    bank.cycle_ns = gate_cycle_ns[g];
+    bank.ext_ns   = $urandom_range(1, 0) ? 0 : 5_000;
     env.write_reg(regs + 'h08, 32'(gate_cycle_ns[g]));
-    env.write_reg(regs + 'h0C, 32'($urandom_range(1, 0) ? 0 : 5_000));
+    env.write_reg(regs + 'h0C, 32'(bank.ext_ns));
     env.write_reg(regs + 'h10, 32'(base % 1_000_000_000));
     env.write_reg(regs + 'h14, 32'(base / 1_000_000_000));
     env.write_reg(regs + 'h18, 32'((base / 1_000_000_000) >> 32));
     env.write_reg(regs + 'h00, {30'h0, state, enable});
     gate_written[g] = 1'b1;
-    gate_next[g]    = state;
+    gate_next[g]    = bank;
     gate_writes++;
     if (trace) begin
       $display(
@@ -388,7 +422,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
         stage_filter(handle[k][i], cfg);
         stage_map(k, handle[k][i], $urandom_range(1, 0), 1'b0);
         stage_meter(meter[k][i], METER_OPEN);
-        gate_open[gate[k][i]] = 1'b1;
+        gate_now[gate[k][i]] = new();
       end
       if (kind[k] == KIND_LISTENER) stage_recovery(k);
       if (kind[k] == KIND_TALKER) begin
@@ -474,7 +508,8 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   function void commit_time(longint commit_ns);
     foreach (gate_latched[i]) begin
       int g = gate_latched[i];
-      gate_due[g] = boundary(g, commit_ns + longint'(TB_CFG.config_change_lead_ns));
+      gate_due[g]    = boundary(g, commit_ns + longint'(TB_CFG.config_change_lead_ns));
+      gate_change[g] = gate_due[g];
     end
     gate_latched.delete();
   endfunction
@@ -487,6 +522,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       if (!gate_pending[g] || !gate_due.exists(g)) continue;
       due = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
       if (due > gate_due[g]) gate_due[g] = due;
+      gate_change[g] = -1;
     end
   endfunction
 
@@ -505,6 +541,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_pending[g] = 1'b1;
       gate_from[g]    = env.cycle;
       gate_late[g]    = 1'b0;
+      gate_change[g]  = NEVER;
       gate_latched.push_back(g);
     end
     open       = 1'b1;
@@ -540,8 +577,12 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
                          ));
       end
       if (status[0]) continue;
-      gate_open[g]    = gate_next[g];
-      gate_pending[g] = 1'b0;
+      if (!gate_now.exists(g)) gate_now[g] = new();
+      gate_prev[g]       = gate_now[g];
+      gate_prev_loose[g] = gate_change[g] < 0;
+      gate_prev_until[g] = gate_change[g] < 0 ? gate_due[g] : gate_change[g];
+      gate_now[g]        = gate_next[g];
+      gate_pending[g]    = 1'b0;
       if (trace) $display("TRACE cycle %0d stream gate %0d no longer pending", env.cycle, g);
     end
   endtask
@@ -666,13 +707,64 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     return map;
   endfunction
 
-  // drop reasons a stream gate may give a frame ending at a cycle
-  function void gate_results(int g, longint cycle, ref sdr_drop_e results[$]);
-    bit states[$];
-    states.push_back(gate_open.exists(g) ? gate_open[g] : 1'b1);
-    if (gate_pending.exists(g) && gate_pending[g] && cycle >= gate_from[g]) begin
-      states.push_back(gate_next[g]);
+  // States of an old list at t, which may be stretched when it ends at a
+  // change time within its extension of a boundary. Which of the two a
+  // boundary near the commit gives is free, so both are taken.
+  function void old_states(sdr_tb_reconf_gate list, longint stop_ns, longint t, ref bit states[$]);
+    bit       is_open;
+    bit       has_ipv;
+    bit [2:0] value;
+    longint   boundary_time;
+    list.state(t, is_open, has_ipv, value);
+    states.push_back(is_open);
+    if (!list.enable || list.entry_ns.size() == 0 || stop_ns == NEVER || list.ext_ns == 0) return;
+    boundary_time = list.boundary_before(stop_ns);
+    if (stop_ns == boundary_time || stop_ns - boundary_time >= list.ext_ns || t < boundary_time)
+      return;
+    list.state(boundary_time - 1, is_open, has_ipv, value);
+    states.push_back(is_open);
+  endfunction
+
+  function void new_state(sdr_tb_reconf_gate list, longint t, ref bit states[$]);
+    bit       is_open;
+    bit       has_ipv;
+    bit [2:0] value;
+    list.state(t, is_open, has_ipv, value);
+    states.push_back(is_open);
+  endfunction
+
+  // states gate g may show at schedule time t for a frame ending at a cycle
+  function void gate_states(int g, longint t, longint cycle, ref bit states[$]);
+    sdr_tb_reconf_gate now = gate_now.exists(g) ? gate_now[g] : null;
+    if (now == null) begin
+      now          = new();
+      gate_now[g] = now;
     end
+    if (gate_prev.exists(g) && t < gate_prev_until[g]) begin
+      old_states(gate_prev[g], gate_prev_until[g], t, states);
+      if (!gate_prev_loose[g]) return;
+    end
+    if (!gate_pending.exists(g) || !gate_pending[g] || cycle < gate_from[g]) begin
+      new_state(now, t, states);
+    end else if (gate_change[g] < 0) begin
+      old_states(now, gate_due.exists(g) ? gate_due[g] : NEVER, t, states);
+      new_state(gate_next[g], t, states);
+    end else if (t >= gate_change[g]) begin
+      new_state(gate_next[g], t, states);
+    end else begin
+      old_states(now, gate_change[g], t, states);
+    end
+  endfunction
+
+  // drop reasons a stream gate may give a frame ending at a cycle, at both
+  // ends of the schedule time the frame may have been stamped with
+  function void gate_results(int g, longint cycle, ref sdr_drop_e results[$]);
+    bit     states[$];
+    longint early;
+    longint late;
+    env.sb.clock.bounds(cycle, early, late);
+    gate_states(g, early - TOLERANCE_NS, cycle, states);
+    gate_states(g, late + TOLERANCE_NS, cycle, states);
     foreach (states[i]) results.push_back(states[i] ? SDR_DROP_NONE : SDR_DROP_GATE_CLOSED);
     foreach (realign_from[i]) begin
       if (cycle >= realign_from[i] && (realign_to[i] < 0 || cycle <= realign_to[i])) begin

@@ -321,9 +321,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   // Random entries close any classes for at most a fifth of the cycle, some
   // with set-and-hold, and the list ends with every gate open and the hold
   // released for the longest frame and more, so every queue drains. The hold
-  // advance covers T(124), as 8.5 asks, and the release advance is no larger,
-  // so hold and release never swap. The base lies in the past, on the
-  // reference time of the commit or ahead of it.
+  // advance covers T(124), as 8.5 asks. Only the last entry releases, with no
+  // advance, because a preempted frame resumes at the release whatever its
+  // class gate then shows. The base lies in the past, on the reference time
+  // of the commit or ahead of it.
   function sdr_tb_gate_list port_list(int port, longint now_ns);
     sdr_tb_gate_list list = new();
     longint          scale = byte_ps(port) / 800;
@@ -332,13 +333,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     int              entries = $urandom_range(3, 1);
     bit              hold = $urandom_range(1, 0);
     list.enable = 1'b1;
-    if (hold) begin
-      list.hold_advance    = frame_ns(port, 124) + longint'($urandom_range(1_500, 0));
-      list.release_advance = longint'($urandom_range(int'(list.hold_advance), 0));
-    end
+    if (hold) list.hold_advance = frame_ns(port, 124) + longint'($urandom_range(1_500, 0));
     for (int i = 0; i < entries; i++) begin
       longint interval = longint'($urandom_range(600, 100)) * scale;
-      int     op = hold ? $urandom_range(sdr_tb_gate_list::OP_RELEASE, sdr_tb_gate_list::OP_SET) :
+      int     op = hold ? $urandom_range(sdr_tb_gate_list::OP_HOLD, sdr_tb_gate_list::OP_SET) :
           sdr_tb_gate_list::OP_SET;
       list.add(8'($urandom), interval, op);
       closed += interval;
@@ -481,6 +479,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     streams.plan(used);
     streams.trace = trace;
     streams.fixed_gates = $test$plusargs("fixed_stream_gates");
+    streams.fixed_states = $test$plusargs("single_state_gates");
     env.sb.hook = streams;
     for (int p = 0; p < TB_NMAC; p++) begin
       env.tx[p].pmac              = 1'b1;
