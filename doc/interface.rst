@@ -731,8 +731,11 @@ Every stream gate record is marked stale, and the gate walker realigns all
 change time as the first boundary at or after the schedule time after the step
 plus CONFIG_LEAD. A takeover is never undone by a step. When a backward step
 puts the schedule time more than one cycle before the base time of the port's
-oper list, its gates stay closed until one cycle before that base time. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
-realignment runs.
+oper list, its gates stay closed until one cycle before that base time. The
+list then runs from entry 0 at that time, and its hold and release events keep
+their advances, so a set-and-hold entry 0 raises hold_req_o its hold advance
+before the gates open. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high
+while realignment runs.
 
 8.9 Preemptable class map
 -------------------------
