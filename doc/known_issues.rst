@@ -20,16 +20,16 @@ table says.
    * - Test (build, seed)
      - Failure and state
    * - reconfig (backbone, 1)
-     - The random-commit test rewrites stream gate lists under traffic with
-       time steps while changes are pending. Two faults it found are fixed
-       (a commit restarted the change of banks latched by an earlier commit,
-       and a step let the walker cut a record at the old change time, which
-       lost the takeover). The run now stops on the assertion
-       a_record_order of the stream gate walker (record edges out of
-       order), not traced.
+     - Stream gates leave PENDING late, as in the zone build below (9
+       errors in 51 commits, for example gate 131 still PENDING at
+       5,000,082,243 ns with its change due by 5,000,062,296 ns). The port
+       gate checks pass (836 frames), and no frame of the 1,208 checked is
+       lost, duplicated or mixed between two sets.
    * - reconfig_streams (backbone, 1)
-     - Stream gate 128 still reads PENDING after its change time plus the
-       refill, as in the zone build below.
+     - Stops on the assertion a_record_order of the stream gate walker
+       (record edges out of order) at cycle 53,500, about 3,000 cycles
+       after a step of +29,594 ns with stream gate changes pending and late.
+       Not traced in the walker.
    * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
      - Stream gates leave PENDING 3 to 13 us after their change time, not
        within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
@@ -39,15 +39,25 @@ table says.
        change time when the time is stepped while they are pending. A
        likely cause, not checked, is the walker visiting a gate only one
        time in four while it realigns all 256 gates.
-   * - make reconfig (zone 1, backbone 2, 1,000 commits)
-     - The assertion a_record_order of the stream gate walker fires after
-       about 211 commits (zone) and at about cycle 91,000 (backbone). With
-       stream gate rewrites turned off, backbone seed 1 ran all 1,001
-       commits: 18,512 stream frames checked with no mixed or duplicate
-       copy, but 272 close overruns, 266 early first beats and 1,696
-       time-to-close errors against the port gate model, not traced (the
-       model does not apply the rule of 8.8 for a backward step before the
-       base).
+   * - make reconfig (backbone, 1, 1,000 commits)
+     - The assertion a_record_order of the stream gate walker fires at
+       cycle 151,000 (about commit 80), after a step of -41,892 ns with a
+       stream gate change pending.
+   * - reconfig with +fixed_stream_gates (backbone, seeds 1 and 2, 1,000
+       commits)
+     - The earlier close overruns, early first beats and time-to-close
+       errors came from the reference model: it stretched an old cycle
+       that began before the change time was known, kept a change pending
+       that took over inside the landing window of a step, judged frames
+       started before a step against the retimed list, and never read back
+       the change time a step recomputes. Those are fixed. Three faults of
+       sdr_gcl remain. A commit done while a port realigns after a step
+       leaves its change stuck, with every gate closed and PENDING high,
+       until the next step (6 to 49 errors a run). A change time that
+       stretches the old cycle over a set-and-hold entry lets a preemptable
+       frame dispatch under the set-and-hold fit and run 264 ns past the
+       change time. After a backward step to before the base minus a
+       cycle, the set-and-hold entry 0 raises no hold.
    * - gate_step (both, 1)
      - All gate checks pass. After a step that borrows a second (-300,531 ns
        at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
@@ -226,11 +236,19 @@ The items below are specified or required but not complete.
        spaced 300 cycles apart, so no test lets copies of one number arrive
        on two ports in the same few cycles.
    * - Random commits under full traffic
-     - Every kind of configuration is committed. Meters are always open,
-       all red or wide enough for any port, stream gate lists hold one
-       state over a cycle, port gate entries close at most four classes
-       and use no hold, and recovery remaps and match recovery are not
-       changed while frames are in flight.
+     - Every kind of configuration is committed. Stream gate lists hold
+       several states per cycle, and port gate entries close any class and
+       use set-and-hold. Three limits are kept. Meters are open, all red or
+       wide enough for any port, because a frame within 16 ns of a meter
+       edge may take either colour and so branches the bucket state of
+       every later frame, which the model does not follow. Recovery remaps
+       and match recovery are not changed while frames are in flight,
+       because the model gives each frame one recovery result in its own
+       order. Only the last port gate entry releases the hold, with no
+       release advance, because a preempted frame resumes at the release
+       whatever its class gate shows, so an earlier release overruns a
+       close by the configuration and not by the core. Random stream gate
+       entries carry no IPV.
    * - Invariants as concurrent assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. The exactly-once rule and "no sequence
