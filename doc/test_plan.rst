@@ -182,8 +182,14 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        oversubscribed (1 GbE ports into an uplink and back, the CPU port,
        multicast, express and preemptable), no drop
    * - reconfig
-     - random commits under traffic with a servo stepping and steering the
-       time base; no loss, duplicate, corruption or reorder
+     - random commits of every kind of configuration under full traffic
+       (port gate lists with set-and-hold entries and bases in the past, on
+       the commit and ahead, stream gate lists, meters, identification
+       entries, FRER maps, functions and generators, static FDB entries and
+       class maps) while a servo steps and steers the time base; no loss,
+       duplicate, corruption, reorder or mixed set, gate_o, hold and every
+       dispatch against the port gate model, and CHANGE_TIME after each
+       step
    * - mcast_threshold
      - multicast to express and preemptable ports with the buffer at its
        thresholds
