@@ -12,6 +12,9 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   localparam bit [19:0] REG_TIME_INCR_NS = 20'h0_0054;
   localparam int MAX_PPM = 200;
   localparam longint MAX_STEP_NS = 50_000;
+  // step landing, port realignment and the change time computed after it
+  localparam longint STEP_CHANGE_CYCLES = 64 + 1_024 + 140;
+  localparam longint STEP_LAND_CYCLES = 64 + 8;
 
   sdr_tb_stream_servo                       servo;
   sdr_tb_reconf_streams                     streams;
@@ -30,9 +33,18 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   int                                       port_gate_writes;
   int                                       past_bases;
   int                                       future_bases;
+  int                                       hold_lists;
   int                                       near_bases;
   bit                                       port_gates;
   bit                                       trace;
+
+  // A step and a commit never overlap between the request and the change
+  // time the model computes, because the model cannot tell which of the two
+  // landed first.
+  bit                                       commit_busy;
+  bit                                       step_busy;
+  longint                                   step_issue;
+  longint                                   committed_cycle  [  TB_NMAC];
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -109,17 +121,35 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     longint        issue;
     bit     [31:0] status;
     int            waited;
+    while (commit_busy) env.wait_cycles(8);
+    step_busy = 1'b1;
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_NS, 32'(amount_ns % 1_000_000_000));
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_LO, seconds[31:0]);
     env.write_reg(sdr_tb_stream_servo::REG_ADJ_SEC_HI, 32'(seconds[47:32]));
-    issue = env.cycle;
+    issue      = env.cycle;
+    step_issue = issue;
     streams.step_written(issue);
     env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
     if (trace) $display("TRACE cycle %0d time step of %0d ns written", env.cycle, amount_ns);
     servo.clock.step(env.cycle, amount_ns);
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
+    fork
+      begin
+        env.wait_cycles(int'(STEP_LAND_CYCLES));
+        step_busy = 1'b0;
+      end
+    join_none
+    if (trace) begin
+      for (int p = 0; p < TB_NMAC; p++) begin
+        if (!env.gm.pending[p]) continue;
+        $display("TRACE cycle %0d port %0d change moved to %0d ns (or %0d ns)", env.cycle, p,
+                 env.gm.change_time(p), env.gm.alt_change[p]);
+      end
+    end
     env.wait_cycles(int'(streams.STEP_LAND_CYCLES) + 16);
+    if (env.cycle < issue + STEP_CHANGE_CYCLES) env.wait_cycles(int'(issue + STEP_CHANGE_CYCLES - env.cycle));
+    if (port_gates) adopt_changes();
     for (waited = 0; waited < STREAM_REALIGN_LIMIT; waited += 64) begin
       env.read_reg(TB_REG_STATUS, status);
       if (!status[3]) break;
@@ -131,6 +161,25 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     streams.realign_done(env.cycle);
     streams.step_landed(servo.clock.now_ns(env.cycle));
     check_sched("a step");
+  endtask
+
+  // A boundary near the step may or may not be the recomputed change time,
+  // so the one CHANGE_TIME gives is kept.
+  task adopt_changes();
+    for (int p = 0; p < TB_NMAC; p++) begin
+      longint seen;
+      if (!env.gm.pending[p] || env.gm.spans[p].size() < 2 || committed_cycle[p] > step_issue) continue;
+      read_change_time(p, seen);
+      if (trace) $display("TRACE cycle %0d port %0d CHANGE_TIME %0d ns", env.cycle, p, seen);
+      if (seen == env.gm.change_time(p) || env.gm.adopt_change(p, seen)) continue;
+      env.report.error($sformatf(
+                       "port %0d: CHANGE_TIME reads %0d ns after a step, the model gives %0d or %0d ns",
+                       p,
+                       seen,
+                       env.gm.change_time(p),
+                       env.gm.alt_change[p]
+                       ));
+    end
   endtask
 
   // the schedule time read back against the gate model and the servo clock
@@ -269,23 +318,32 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   // Port gate lists
   // ===========================================================================
 
-  // Random entries close some classes for at most a fifth of the cycle, and
-  // the list ends with every gate open for the longest frame and more, so
-  // every queue drains. The base lies in the past, on the reference time of
-  // the commit or ahead of it.
+  // Random entries close any classes for at most a fifth of the cycle, some
+  // with set-and-hold, and the list ends with every gate open and the hold
+  // released for the longest frame and more, so every queue drains. The hold
+  // advance covers T(124), as 8.5 asks. Only the last entry releases, with no
+  // advance, because a preempted frame resumes at the release whatever its
+  // class gate then shows. The base lies in the past, on the reference time
+  // of the commit or ahead of it.
   function sdr_tb_gate_list port_list(int port, longint now_ns);
     sdr_tb_gate_list list = new();
     longint          scale = byte_ps(port) / 800;
     longint          open_ns = guard_ns(port) * 4;
     longint          closed = 0;
-    int              entries = $urandom_range(2, 1);
+    int              entries = $urandom_range(3, 1);
+    bit              hold = $urandom_range(1, 0);
     list.enable = 1'b1;
+    if (hold) list.hold_advance = frame_ns(port, 124) + longint'($urandom_range(1_500, 0));
     for (int i = 0; i < entries; i++) begin
       longint interval = longint'($urandom_range(600, 100)) * scale;
-      list.add(8'($urandom) | 8'h0F, interval);
+      int     op = hold ? $urandom_range(sdr_tb_gate_list::OP_HOLD, sdr_tb_gate_list::OP_SET) :
+          sdr_tb_gate_list::OP_SET;
+      list.add(8'($urandom), interval, op);
       closed += interval;
     end
-    list.add(8'hFF, open_ns + closed * 4);
+    list.add(8'hFF, open_ns + closed * 4,
+             hold ? sdr_tb_gate_list::OP_RELEASE : sdr_tb_gate_list::OP_SET);
+    if (hold) hold_lists++;
     list.cycle_time = closed * 5 + open_ns;
     list.cycle_ext  = longint'($urandom_range(3, 0)) * list.cycle_time / 4;
     case ($urandom_range(
@@ -309,11 +367,23 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     return list;
   endfunction
 
+  function void trace_list(int port, sdr_tb_gate_list list);
+    string entries = "";
+    foreach (list.gates[i]) begin
+      entries = {entries, $sformatf(" %02h/%0d/%0d", list.gates[i], list.interval[i], list.op[i])};
+    end
+    $display("TRACE cycle %0d port %0d bank: %s, hold %0d ns, release %0d ns, entries%s",
+             env.cycle, port, list.describe(), list.hold_advance, list.release_advance, entries);
+  endfunction
+
   task stage_port_gates();
     for (int p = 0; p < TB_NMAC; p++) begin
+      sdr_tb_gate_list list;
       if (env.gm.pending[p] || $urandom_range(3, 0) != 0) continue;
-      write_bank(p, port_list(p, now_sched()));
+      list = port_list(p, now_sched());
+      write_bank(p, list);
       port_gate_writes++;
+      if (trace) trace_list(p, list);
     end
   endtask
 
@@ -323,7 +393,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       bit [31:0] status;
       if (!env.gm.pending[p] || now_sched() < env.gm.change_time(p)) continue;
       env.read_reg(gate_reg(p, GATE_STATUS), status);
-      if (!status[STATUS_PENDING]) env.gm.settle(p, now_sched());
+      if (!status[STATUS_PENDING]) begin
+        env.gm.settle(p, now_sched());
+        if (trace) $display("TRACE cycle %0d port %0d no longer pending", env.cycle, p);
+      end
     end
   endtask
 
@@ -337,6 +410,8 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     bit            latched     [TB_NMAC];
     bit            any = 1'b0;
     longint        commit_time;
+    while (step_busy) env.wait_cycles(8);
+    commit_busy = 1'b1;
     for (int p = 0; p < TB_NMAC; p++) begin
       latched[p] = env.gm.written[p];
       any |= latched[p];
@@ -351,9 +426,18 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.read_reg(REG_COMMIT_TIME_LO, low);
       env.read_reg(REG_COMMIT_TIME_HI, high);
       commit_time = longint'({high, low});
-      for (int p = 0; p < TB_NMAC; p++) if (latched[p]) void'(env.gm.commit_done(p, commit_time));
+      for (int p = 0; p < TB_NMAC; p++) begin
+        if (!latched[p]) continue;
+        void'(env.gm.commit_done(p, commit_time));
+        committed_cycle[p] = env.cycle;
+        if (trace) begin
+          $display("TRACE cycle %0d port %0d change at %0d ns, commit at %0d ns", env.cycle, p,
+                   env.gm.change_time(p), commit_time);
+        end
+      end
       streams.commit_time(commit_time);
     end
+    commit_busy = 1'b0;
     commits++;
   endtask
 
@@ -395,6 +479,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     streams.plan(used);
     streams.trace = trace;
     streams.fixed_gates = $test$plusargs("fixed_stream_gates");
+    streams.fixed_states = $test$plusargs("single_state_gates");
     env.sb.hook = streams;
     for (int p = 0; p < TB_NMAC; p++) begin
       env.tx[p].pmac              = 1'b1;
@@ -434,6 +519,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.report.figure("reconfig_port_gate_past_bases", real'(past_bases));
     env.report.figure("reconfig_port_gate_near_bases", real'(near_bases));
     env.report.figure("reconfig_port_gate_future_bases", real'(future_bases));
+    env.report.figure("reconfig_port_gate_hold_lists", real'(hold_lists));
     env.report.figure("reconfig_listener_numbers", real'(numbers));
     env.report.figure("reconfig_listener_duplicates", real'(duplicates));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
