@@ -160,5 +160,10 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_latent.svh"
   `include "sdr_tb_test_commit_recovery.svh"
   `include "sdr_tb_test_stream_gate_ext.svh"
+  `include "sdr_tb_test_stream_close_copies.svh"
+  `include "sdr_tb_test_stream_held_frame.svh"
+  `include "sdr_tb_test_stream_gate_cancel.svh"
+  `include "sdr_tb_test_preempt_rx_limit.svh"
+  `include "sdr_tb_test_speeds_full.svh"
 
 endpackage

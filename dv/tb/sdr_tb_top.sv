@@ -323,6 +323,31 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_close_copies": begin
+        sdr_tb_test_stream_close_copies t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_held_frame": begin
+        sdr_tb_test_stream_held_frame t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_cancel": begin
+        sdr_tb_test_stream_gate_cancel t;
+        t    = new(env);
+        test = t;
+      end
+      "preempt_rx_limit": begin
+        sdr_tb_test_preempt_rx_limit t;
+        t    = new(env);
+        test = t;
+      end
+      "speeds_full": begin
+        sdr_tb_test_speeds_full t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
