@@ -238,6 +238,90 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - sched pre_close, gcl realign
      - the express guard for a preemptable close, and realignment of
        256-entry lists after a step
+   * - stream_close_copies
+     - copies of one number on two ports whose last beats are 0 to 5
+       cycles apart, under vector recovery on one and on two handles and
+       under match recovery, across the 16-bit wrap, with exactly one copy
+       leaving where the model passes one; then numbers just behind the
+       wrap on a history of 4 and the reset timeout met 8 us before and
+       6 us after it
+   * - stream_held_frame
+     - preemptable frames held by express frames of the same port across
+       two or three stream gate intervals, judged and given their IPV at
+       the last beat
+   * - stream_gate_cancel, stream_gate_past_base
+     - a stream gate change cancelled 4 us before its change time (SLVERR
+       on the latched bank, no takeover, no GATE_CHANGE), a cancel with
+       nothing pending and one after a takeover, and bases placed on the
+       commit time with the change time checked against COMMIT_TIME
+   * - preempt_rx_limit
+     - a preemptable frame received in pieces between express frames and
+       dropped at INGRESS_LIMIT, and one refused at a class limit filled by
+       the express frames received between its pieces
+   * - reset_commit_access
+     - each reset alone at half load while a full staged commit holds the
+       pipeline, a read in the first cycle after the core domain leaves
+       reset (SLVERR) and in the first cycle with READY (version 0, commit
+       aborted), and the first access after a host reset (host registers
+       at reset, the commit completed)
+   * - speeds_full
+     - every port at its full rate with no egress oversubscribed, each
+       source sending a fixed rotation of destinations: the 1 GbE ports
+       into an uplink and the uplink over the 1 GbE ports, the CPU port in
+       both directions, multicast, and express and preemptable traffic
+
+2.1 Corner cases of the requirements
+------------------------------------
+
+Each corner case that the requirements name is covered by the top-level
+tests listed below, in both builds. Unit tests that reach the same case are
+given in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Corner case
+     - Top-level tests
+     - Unit tests
+   * - A base time in the past whose boundary coincides with the commit
+     - gate_past_base (port gates, a boundary on the commit and on the
+       reference time), stream_gate_past_base (stream gates, the change
+       time against COMMIT_TIME)
+     - gcl change, gcl cc_random
+   * - The time base stepped backward while a list runs
+     - gate_step (port gates, -300 us and -1 s, and back to before the
+       base), stream_gate_step (stream gates, -300 us and -10 s)
+     - gcl step, gcl realign, psfp all, psfp realign
+   * - Sequence wrap at 16 bits inside the history window, and the
+       recovery reset timeout
+     - stream_recovery (random losses, reorders and duplicates across the
+       wrap, the timeout and the scan), stream_close_copies (close copies
+       across the wrap, numbers just behind it, the timeout just before
+       and after it)
+     - frer wrap, frer timeout, frer scan
+   * - A frame preempted repeatedly, then dropped at a buffer threshold
+     - preempt_threshold (preempted on transmit, its copy refused at a
+       class limit), preempt_rx_limit (received in pieces, then dropped
+       at INGRESS_LIMIT or refused at a class limit)
+     - buf thresholds
+   * - Multicast to express and preemptable ports with the buffer at its
+       threshold
+     - mcast_threshold (port and class limits at stopped members, with
+       preemption active on every other port), limits (broadcast at a
+       pool limit of 0)
+     - buf mcast_burst, buf thresholds
+   * - Each reset alone in mid-traffic with a commit in flight, and an
+       access in the first cycle after each reset ends
+     - reset_commit_access (both at once), commit_reset (each reset
+       alone during a commit under light traffic), reset_fence and
+       reset_cut (an access in the first cycle after each reset),
+       reset_core and reset_host
+     - regs host_reset, regs core_reset, regs host_commit
+   * - Line rate across speeds, 64 to 1,522-byte frames
+     - throughput (ports of one speed), speeds (uplink fan-out at 70%),
+       speeds_full (every port at full rate)
+     - buf mcast_burst, sched rate
 
 3 Cases without a test yet
 ==========================
@@ -250,14 +334,10 @@ The cases below have no directed test yet.
 
    * - Unit
      - Case
-   * - sdr_psfp
-     - A preemptable frame held by its sender across several stream gate
-       intervals is judged at its last-beat time, at the top level.
-   * - sdr_psfp
-     - The cancel of a stream gate change at the top level.
-   * - All
-     - Copies of one sequence number arriving on two ports within a few
-       cycles of each other.
+   * - sdr_buf
+     - Multicast to express and preemptable ports with the pool at
+       POOL_LIMIT. Only a pool limit of 0 with broadcast frames is run
+       (limits).
 
 4 Cover points
 ==============

@@ -2,8 +2,10 @@
 // sdr_tb_test_speeds_full.svh : every port at full rate across speeds
 // =============================================================================
 
-// Each source sends one rotation of destinations, so every egress gets its
-// exact share of frames and no egress is loaded past its line rate.
+// Each source sends one rotation of destinations, and every frame of one
+// turn of the rotation has the same length. Each egress then gets exactly
+// its share of the wire time of every source, so no egress is loaded past
+// its line rate, also over short spans of mixed lengths.
 class sdr_tb_test_speeds_full extends sdr_tb_test_speeds;
 
   function new(sdr_tb_env env);
@@ -61,6 +63,92 @@ class sdr_tb_test_speeds_full extends sdr_tb_test_speeds;
     add_unicast(2, 0, 50);
   endfunction
 
+  // One phase of SPAN_NS at the loads of the flows, with one flow a source.
+  // Lengths are drawn once a turn of the rotation.
+  task full_phase(string name, int low, int high, bit mixed_sides, bit unicast = 1'b1);
+    longint rx_end;
+    longint drain;
+    longint bound;
+    longint offered;
+    longint carried;
+    longint slowest_ps = 800;
+
+    foreach (flows[i]) begin
+      longint at = env.now_ps;
+      int     src = flows[i].src;
+      int     length = 0;
+      int     turn = 0;
+      while (at < env.now_ps + SPAN_NS * 1000) begin
+        int          pcp = $urandom_range(7, 0);
+        sdr_tb_frame frame;
+        if (turn == 0) length = pick_length(low, high);
+        frame =
+            env.make(src, flows[i].dest[turn], length, pcp, 1'b1, 12'd1, mixed_sides && pcp < 4);
+        frame.ready_ps = at;
+        at += longint'(length + SDR_WIRE_OVERHEAD) * byte_ps(src) * 100 / flows[i].load;
+        turn = (turn + 1) % flows[i].dest.size();
+        env.send(frame);
+      end
+      foreach (flows[i].dest[k]) begin
+        for (int p = 0; p < TB_NPORTS; p++) begin
+          if (env.station[p] == flows[i].dest[k] && byte_ps(p) > slowest_ps)
+            slowest_ps = byte_ps(p);
+        end
+        if (flows[i].dest[k][40] && TB_NMAC > 4) slowest_ps = 8000;
+      end
+    end
+
+    // rates in the steady part of the phase
+    env.wait_cycles(int'(WARM_NS * 1000 / TB_PERIOD_PS));
+    offered = 0;
+    carried = 0;
+    for (int p = 0; p < TB_NPORTS; p++) begin
+      offered -= env.sb.rx_wire[p];
+      carried -= env.sb.tx_wire[p];
+    end
+    env.wait_cycles(int'((SPAN_NS - WARM_NS) * 1000 / TB_PERIOD_PS));
+    for (int p = 0; p < TB_NPORTS; p++) begin
+      offered += env.sb.rx_wire[p];
+      carried += env.sb.tx_wire[p];
+    end
+    env.report.figure({"speeds_offered_gbps_", name},
+                      real'(offered) * 8.0 / real'(SPAN_NS - WARM_NS));
+    env.report.figure({"speeds_carried_gbps_", name},
+                      real'(carried) * 8.0 / real'(SPAN_NS - WARM_NS));
+    if (unicast && carried * 100 < offered * 95) begin
+      env.report.error(
+          $sformatf(
+          "%s: %0d bytes carried against %0d offered in the window", name, carried, offered));
+    end
+
+    while (1) begin
+      bit idle = 1'b1;
+      for (int p = 0; p < TB_NPORTS; p++) idle &= env.rx[p].idle();
+      if (idle) break;
+      env.wait_cycles(10);
+    end
+    rx_end = env.cycle;
+    env.wait_drain();
+    drain = env.sb.last_tx_cycle - rx_end;
+    env.report.figure({"speeds_drain_cycles_", name}, real'(drain));
+
+    // a switch that keeps up ends a few longest frames after the last arrival
+    bound = longint'(DRAIN_FRAMES) * longint'(high + SDR_WIRE_OVERHEAD) * slowest_ps /
+        TB_PERIOD_PS + 300;
+    for (int p = 0; p < TB_NPORTS; p++) begin
+      int overruns = env.rx[p].overruns - held[p];
+      held[p] = env.rx[p].overruns;
+      if (overruns != 0)
+        env.report.error($sformatf("%s: port %0d held receive beats %0d times", name, p, overruns));
+    end
+    if (drain > bound) begin
+      env.report.error(
+          $sformatf(
+          "%s: last copy left %0d cycles after the last arrival (bound %0d)", name, drain, bound));
+    end
+    flows.delete();
+  endtask
+
   virtual task body();
     bit [SDR_MAX_PORTS-1:0] low_mask;
     bit [SDR_MAX_PORTS-1:0] high_mask;
@@ -81,14 +169,14 @@ class sdr_tb_test_speeds_full extends sdr_tb_test_speeds;
 
     if (TB_NMAC > 4) zone_full();
     else backbone_full();
-    run_phase("full_mixed", 60, 1518, 1'b0);
+    full_phase("full_mixed", 60, 1518, 1'b0);
     if (TB_NMAC > 4) zone_full();
     else backbone_full();
-    run_phase("full_minimum", 60, 60, 1'b0);
+    full_phase("full_minimum", 60, 60, 1'b0);
 
     if (TB_NMAC > 4) zone_full_multicast();
     else backbone_full_multicast();
-    run_phase("full_multicast", 60, 1518, 1'b0, 1'b0);
+    full_phase("full_multicast", 60, 1518, 1'b0, 1'b0);
 
     for (int p = 0; p < TB_NMAC; p++) begin
       env.set_preempt_map(p, 8'h0F);
@@ -99,7 +187,7 @@ class sdr_tb_test_speeds_full extends sdr_tb_test_speeds;
     for (int p = 0; p < TB_NPORTS; p++) env.tx[p].check_underrun = 1'b0;
     if (TB_NMAC > 4) zone_full();
     else backbone_full();
-    run_phase("full_express_preemptable", 60, 1518, 1'b1);
+    full_phase("full_express_preemptable", 60, 1518, 1'b1);
   endtask
 
 endclass

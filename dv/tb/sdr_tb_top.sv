@@ -348,6 +348,16 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_gate_past_base": begin
+        sdr_tb_test_stream_gate_past_base t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_commit_access": begin
+        sdr_tb_test_reset_commit_access t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
