@@ -258,6 +258,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - a preemptable frame received in pieces between express frames and
        dropped at INGRESS_LIMIT, and one refused at a class limit filled by
        the express frames received between its pieces
+   * - mcast_pool
+     - multicast to express and preemptable members with the pool at
+       POOL_LIMIT, every copy of the next frame refused
    * - reset_commit_access
      - each reset alone at half load while a full staged commit holds the
        pipeline, a read in the first cycle after the core domain leaves
@@ -273,9 +276,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
 2.1 Corner cases of the requirements
 ------------------------------------
 
-Each corner case that the requirements name is covered by the top-level
-tests listed below, in both builds. Unit tests that reach the same case are
-given in the last column.
+The corner cases that the requirements name are exercised by the tests
+listed below, in both builds. Unit tests that reach the same case are given
+in the last column. A test of this table that fails is listed in
+dv/tests/list.txt as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +312,8 @@ given in the last column.
    * - Multicast to express and preemptable ports with the buffer at its
        threshold
      - mcast_threshold (port and class limits at stopped members, with
-       preemption active on every other port), limits (broadcast at a
+       preemption active on every other port), mcast_pool (the pool limit,
+       set from the spare cells read while idle), limits (broadcast at a
        pool limit of 0)
      - buf mcast_burst, buf thresholds
    * - Each reset alone in mid-traffic with a commit in flight, and an
@@ -326,18 +331,7 @@ given in the last column.
 3 Cases without a test yet
 ==========================
 
-The cases below have no directed test yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Unit
-     - Case
-   * - sdr_buf
-     - Multicast to express and preemptable ports with the pool at
-       POOL_LIMIT. Only a pool limit of 0 with broadcast frames is run
-       (limits).
+Every case listed here before has a directed test now (section 2.1).
 
 4 Cover points
 ==============

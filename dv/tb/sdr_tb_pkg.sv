@@ -167,5 +167,6 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_speeds_full.svh"
   `include "sdr_tb_test_stream_gate_past_base.svh"
   `include "sdr_tb_test_reset_commit_access.svh"
+  `include "sdr_tb_test_mcast_pool.svh"
 
 endpackage

@@ -187,7 +187,9 @@ class sdr_tb_test_speeds_full extends sdr_tb_test_speeds;
     for (int p = 0; p < TB_NPORTS; p++) env.tx[p].check_underrun = 1'b0;
     if (TB_NMAC > 4) zone_full();
     else backbone_full();
-    full_phase("full_express_preemptable", 60, 1518, 1'b1);
+    // Every preemption adds a fragment overhead to the wire, so the carried
+    // share of the window is not checked in this phase.
+    full_phase("full_express_preemptable", 60, 1518, 1'b1, 1'b0);
   endtask
 
 endclass

@@ -358,6 +358,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "mcast_pool": begin
+        sdr_tb_test_mcast_pool t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
