@@ -179,8 +179,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        random sequences with duplicates across paths
    * - speeds
      - ports of different speeds loaded at once with no egress
-       oversubscribed (1 GbE ports into an uplink and back, the CPU port,
-       multicast, express and preemptable), no drop
+       oversubscribed, no drop: in the zone build the 1 GbE ports at full
+       rate into uplink 8, uplink 8 fanned out over them at 70% (60% with
+       preemption), uplink 9 and the CPU port at full rate to each other,
+       and multicast from the uplinks at 9% and 90%; in the backbone build
+       ports 0 to 2 at 60% into port 3 and the CPU port, which fan out over
+       them at full rate, and multicast at 30%
    * - reconfig
      - random commits under traffic with a servo stepping and steering the
        time base; no loss, duplicate, corruption or reorder
