@@ -177,8 +177,9 @@ class sdr_tb_test_sched extends sdr_tb_test;
   // ===========================================================================
 
   task time_step(longint amount_ns);
-    longint    seconds = amount_ns / 64'd1_000_000_000;
-    longint    nanos = amount_ns % 64'd1_000_000_000;
+    // signed operands only, so a backward step splits into negative parts
+    longint    seconds = amount_ns / longint'(1_000_000_000);
+    longint    nanos = amount_ns % longint'(1_000_000_000);
     longint    issue;
     longint    sched_prior;
     longint    seen;
