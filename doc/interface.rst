@@ -612,6 +612,10 @@ grow during the T(L_e) that follows a dispatch, because the charge already
 contains the growth over the frame. A shaped class therefore never sends more
 than IDLE_SLOPE plus one frame over any window.
 
+The credit is held in microbits (10^-6 bit) and saturates at -2^41 and
+2^41 - 1 microbits, about 2.2 Mbit either way. A charge that would carry it
+past a limit leaves it at that limit.
+
 8.4 Gate lists
 --------------
 
@@ -731,8 +735,11 @@ Every stream gate record is marked stale, and the gate walker realigns all
 change time as the first boundary at or after the schedule time after the step
 plus CONFIG_LEAD. A takeover is never undone by a step. When a backward step
 puts the schedule time more than one cycle before the base time of the port's
-oper list, its gates stay closed until one cycle before that base time. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high while
-realignment runs.
+oper list, its gates stay closed until one cycle before that base time. The
+list then runs from entry 0 at that time, and its hold and release events keep
+their advances, so a set-and-hold entry 0 raises hold_req_o its hold advance
+before the gates open. STATUS.PORT_REALIGN and STATUS.STREAM_REALIGN are high
+while realignment runs.
 
 8.9 Preemptable class map
 -------------------------

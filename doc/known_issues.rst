@@ -20,16 +20,16 @@ table says.
    * - Test (build, seed)
      - Failure and state
    * - reconfig (backbone, 1)
-     - The random-commit test rewrites stream gate lists under traffic with
-       time steps while changes are pending. Two faults it found are fixed
-       (a commit restarted the change of banks latched by an earlier commit,
-       and a step let the walker cut a record at the old change time, which
-       lost the takeover). The run now stops on the assertion
-       a_record_order of the stream gate walker (record edges out of
-       order), not traced.
+     - Stream gates leave PENDING late, as in the zone build below (9
+       errors in 51 commits, for example gate 131 still PENDING at
+       5,000,082,243 ns with its change due by 5,000,062,296 ns). The port
+       gate checks pass (836 frames), and no frame of the 1,208 checked is
+       lost, duplicated or mixed between two sets.
    * - reconfig_streams (backbone, 1)
-     - Stream gate 128 still reads PENDING after its change time plus the
-       refill, as in the zone build below.
+     - Stops on the assertion a_record_order of the stream gate walker
+       (record edges out of order) at cycle 53,500, about 3,000 cycles
+       after a step of +29,594 ns with stream gate changes pending and late.
+       Not traced in the walker.
    * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
      - Stream gates leave PENDING 3 to 13 us after their change time, not
        within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
@@ -39,15 +39,25 @@ table says.
        change time when the time is stepped while they are pending. A
        likely cause, not checked, is the walker visiting a gate only one
        time in four while it realigns all 256 gates.
-   * - make reconfig (zone 1, backbone 2, 1,000 commits)
-     - The assertion a_record_order of the stream gate walker fires after
-       about 211 commits (zone) and at about cycle 91,000 (backbone). With
-       stream gate rewrites turned off, backbone seed 1 ran all 1,001
-       commits: 18,512 stream frames checked with no mixed or duplicate
-       copy, but 272 close overruns, 266 early first beats and 1,696
-       time-to-close errors against the port gate model, not traced (the
-       model does not apply the rule of 8.8 for a backward step before the
-       base).
+   * - make reconfig (backbone, 1, 1,000 commits)
+     - The assertion a_record_order of the stream gate walker fires at
+       cycle 151,000 (about commit 80), after a step of -41,892 ns with a
+       stream gate change pending.
+   * - reconfig with +fixed_stream_gates (backbone, seeds 1 and 2, 1,000
+       commits)
+     - The earlier close overruns, early first beats and time-to-close
+       errors came from the reference model: it stretched an old cycle
+       that began before the change time was known, kept a change pending
+       that took over inside the landing window of a step, judged frames
+       started before a step against the retimed list, and never read back
+       the change time a step recomputes. Those are fixed. Three faults of
+       sdr_gcl remain. A commit done while a port realigns after a step
+       leaves its change stuck, with every gate closed and PENDING high,
+       until the next step (6 to 49 errors a run). A change time that
+       stretches the old cycle over a set-and-hold entry lets a preemptable
+       frame dispatch under the set-and-hold fit and run 264 ns past the
+       change time. After a backward step to before the base minus a
+       cycle, the set-and-hold entry 0 raises no hold.
    * - gate_step (both, 1)
      - All gate checks pass. After a step that borrows a second (-300,531 ns
        at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
@@ -55,14 +65,6 @@ table says.
        reads right. sdr_time run alone with the same two steps gives the
        right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
        path or in the testbench. Not traced further.
-   * - reset_core (backbone, 3)
-     - Frame 218 (port 2 to a station on port 3) leaves port 1 after the
-       core reset, so the switch flooded it while the model expected its
-       learned port. The failure first appears with the six-cycle sdr_frer
-       pipeline (found by building the merges before and after it), which
-       does not touch the destination of a frame without a stream. A
-       timing edge of the reference model around the core reset is
-       suspected and not traced.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
        port 8). The backbone build passes.
@@ -109,15 +111,14 @@ architecture. Each names the make target that measured it.
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
        sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
-       (about 38,500 per MAC port, half of it the shapers with a multiplier
-       per class) and sdr_ingress (178,559) are the largest.
+       (about 30,600 per MAC port, 11,703 of it the shapers) and
+       sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
      - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized), sdr_ingress (-332 ps before its last
-       timing fix, not synthesized) and sdr_sched (-256 ps per port, the
-       idle slope input through the growth multiplier). The complete zone
-       build has not been timed: a run of an earlier tree was still in
-       technology mapping after two hours.
+       which was not synthesized) and sdr_ingress (-332 ps before its last
+       timing fix, not synthesized). The complete zone build has not been
+       timed: a run of an earlier tree was still in technology mapping
+       after two hours.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -176,11 +177,11 @@ unit.
      - oper bank register to the hold borrow register, fixed afterwards
        and not synthesized again
    * - sdr_sched_port
-     - 38,524
+     - 30,600
      - 0
-     - -256
-     - port_cfg_i (idle slope, under the unit run's input delay) through
-       the 24 x 8 growth multiply to the shaper increment
+     - 275.4
+     - elapsed_ns_i to the hold count of a shaper (met), with the shapers
+       at 11,703 cells and the express guard at 4,095
    * - sdr_egress
      - 172,955
      - 0
@@ -226,30 +227,49 @@ The items below are specified or required but not complete.
        spaced 300 cycles apart, so no test lets copies of one number arrive
        on two ports in the same few cycles.
    * - Random commits under full traffic
-     - Every kind of configuration is committed. Meters are always open,
-       all red or wide enough for any port, stream gate lists hold one
-       state over a cycle, port gate entries close at most four classes
-       and use no hold, and recovery remaps and match recovery are not
-       changed while frames are in flight.
-   * - Invariants as concurrent assertions
+     - Every kind of configuration is committed. Stream gate lists hold
+       several states per cycle, and port gate entries close any class and
+       use set-and-hold. Three limits are kept. Meters are open, all red or
+       wide enough for any port, because a frame within 16 ns of a meter
+       edge may take either colour and so branches the bucket state of
+       every later frame, which the model does not follow. Recovery remaps
+       and match recovery are not changed while frames are in flight,
+       because the model gives each frame one recovery result in its own
+       order. Only the last port gate entry releases the hold, with no
+       release advance, because a preempted frame resumes at the release
+       whatever its class gate shows, so an earlier release overruns a
+       close by the configuration and not by the core. Random stream gate
+       entries carry no IPV.
+   * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. The exactly-once rule and "no sequence
-       number passes recovery twice" are checked by the scoreboard and the
-       sdr_frer unit testbench, not by RTL assertions.
+       number passes recovery twice" are RTL assertions in sdr_buf and
+       sdr_frer (test plan, section 5) besides the scoreboard checks, but
+       neither is proved. Their per-frame and per-function parts compare
+       the units with models kept in simulation only. A copy that never
+       leaves its queue is not an assertion failure, and only the drain
+       check at the end of a test finds it. The drop events of ingress,
+       the stream filters and the join are not tied to their drops by
+       assertions in those units.
    * - Mutant M30
      - Not run. It turns a range guard on the source port number of
        sdr_fdb (port below 11) into port at most 11. No build produces port
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32, M39 and M40
+   * - Mutants M32 and M39
      - Not run: no test catches them and no equivalence proof was made. M32
-       (a walker flag of sdr_gcl reset to 1) is equivalent in context,
-       because every path from reset to its only reader passes a restart
-       that clears it. M39 (a hold event of sdr_gcl known one cycle early)
-       survives every gcl unit test and the top-level gate tests. M40 (the
-       credit clip of a shaper above about 2^32 units) delays a dispatch by
-       less than one byte time and needs a unit check of the credit value.
+       (a read-ahead flag of the sdr_gcl walker set at a restart) is
+       equivalent, because a restart always enters the read state, which
+       clears the flag before the only state that reads it. M39 (the first
+       stage of sdr_gcl_due set whenever no event loads) changes only the
+       pace check of the hold walker, whose input never loads. That check
+       is then known one cycle sooner with the same value, as its registers
+       already hold the waiting event, so the walker takes an event a cycle
+       sooner but never more than 8,192 ns ahead of it, and every hold still
+       fires in its own cycle. Outputs can differ only in the end of a
+       realignment, which 8.8 leaves free within 1,024 cycles, or where the
+       unchanged engine would land a hold late.
 
 4 Weaknesses
 ============
@@ -267,14 +287,24 @@ or by reasoning. None of them fails a test today.
      - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
-       about 14 cycles then (not simulated). sdr_gcl_port.sv is about 1,250
-       lines, over the 600-line guide.
+       about 14 cycles then (not simulated). When a change time becomes
+       known, the hold walker starts again at the entry in force and passes
+       each entry up to the largest advance ahead in about ten cycles, so
+       with short entries and a large advance a hold or release can land
+       late for a few microseconds after the commit (found by reasoning,
+       not simulated).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. Shaper growth is applied two cycles late, so about one cycle of
-       growth is lost per dispatch. With two long preemptable frames in
-       flight the express guard can hold an express frame past the
-       minimum fragment plus 16 cycles.
+       6. With two long preemptable frames in flight the express guard can
+       hold an express frame past the minimum fragment plus 16 cycles. A
+       shaped class can see its credit turn non-negative up to about 12
+       cycles late, because one multiplier per port folds the growth of
+       the eight classes in turn. Growth stays blocked until a charge lands
+       (about 15 cycles after the dispatch), so with a time increment above
+       about 4 ns a 60-byte frame at 10 GbE can end before its charge and
+       the growth in between is lost. The transmission time unit scales ps
+       to ns by 1049 / 2^20, so T(L_e) can come out up to 0.04 % plus 1 ns
+       long, which lowers the fit limit by as much.
    * - sdr_psfp
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a

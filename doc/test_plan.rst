@@ -56,7 +56,8 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - cpu
      - CPU port metadata in both directions
    * - reset_core
-     - core reset alone in mid-traffic, first access after it
+     - core reset alone in mid-traffic, first access after it, then
+       traffic resumed one port at a time with the cut frames first
    * - reset_host
      - host reset alone in mid-traffic, first access after it
    * - commit_reset
@@ -105,6 +106,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - back-to-back minimum frames keep every wire busy
    * - sched txl_change
      - a lowered TX_LATENCY applies on an idle port
+   * - sched cbs, cbs_sparse
+     - shaped rates against the idle slope with a gate that opens and
+       closes, and every settled credit against the model, with queues
+       kept full or running empty between frames
+   * - sched cbs_limit
+     - a charge beyond the credit range saturates the credit
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
@@ -182,11 +189,21 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        random sequences with duplicates across paths
    * - speeds
      - ports of different speeds loaded at once with no egress
-       oversubscribed (1 GbE ports into an uplink and back, the CPU port,
-       multicast, express and preemptable), no drop
+       oversubscribed, no drop: in the zone build the 1 GbE ports at full
+       rate into uplink 8, uplink 8 fanned out over them at 70% (60% with
+       preemption), uplink 9 and the CPU port at full rate to each other,
+       and multicast from the uplinks at 9% and 90%; in the backbone build
+       ports 0 to 2 at 60% into port 3 and the CPU port, which fan out over
+       them at full rate, and multicast at 30%
    * - reconfig
-     - random commits under traffic with a servo stepping and steering the
-       time base; no loss, duplicate, corruption or reorder
+     - random commits of every kind of configuration under full traffic
+       (port gate lists with set-and-hold entries and bases in the past, on
+       the commit and ahead, stream gate lists, meters, identification
+       entries, FRER maps, functions and generators, static FDB entries and
+       class maps) while a servo steps and steers the time base; no loss,
+       duplicate, corruption, reorder or mixed set, gate_o, hold and every
+       dispatch against the port gate model, and CHANGE_TIME after each
+       step
    * - mcast_threshold
      - multicast to express and preemptable ports with the buffer at its
        thresholds
@@ -241,26 +258,100 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - sched pre_close, gcl realign
      - the express guard for a preemptable close, and realignment of
        256-entry lists after a step
+   * - stream_close_copies
+     - copies of one number on two ports whose last beats are 0 to 5
+       cycles apart, under vector recovery on one and on two handles and
+       under match recovery, across the 16-bit wrap, with exactly one copy
+       leaving where the model passes one; then numbers just behind the
+       wrap on a history of 4 and the reset timeout met 8 us before and
+       6 us after it
+   * - stream_held_frame
+     - preemptable frames held by express frames of the same port across
+       two or three stream gate intervals, judged and given their IPV at
+       the last beat
+   * - stream_gate_cancel, stream_gate_past_base
+     - a stream gate change cancelled 4 us before its change time (SLVERR
+       on the latched bank, no takeover, no GATE_CHANGE), a cancel with
+       nothing pending and one after a takeover, and bases placed on the
+       commit time with the change time checked against COMMIT_TIME
+   * - preempt_rx_limit
+     - a preemptable frame received in pieces between express frames and
+       dropped at INGRESS_LIMIT, and one refused at a class limit filled by
+       the express frames received between its pieces
+   * - mcast_pool
+     - multicast to express and preemptable members with the pool at
+       POOL_LIMIT, every copy of the next frame refused
+   * - reset_commit_access
+     - each reset alone at half load while a full staged commit holds the
+       pipeline, a read in the first cycle after the core domain leaves
+       reset (SLVERR) and in the first cycle with READY (version 0, commit
+       aborted), and the first access after a host reset (host registers
+       at reset, the commit completed)
+   * - speeds_full
+     - every port at its full rate with no egress oversubscribed, each
+       source sending a fixed rotation of destinations: the 1 GbE ports
+       into an uplink and the uplink over the 1 GbE ports, the CPU port in
+       both directions, multicast, and express and preemptable traffic
+
+2.1 Corner cases of the requirements
+------------------------------------
+
+The corner cases that the requirements name are exercised by the tests
+listed below, in both builds. Unit tests that reach the same case are given
+in the last column. A test of this table that fails is listed in
+dv/tests/list.txt as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Corner case
+     - Top-level tests
+     - Unit tests
+   * - A base time in the past whose boundary coincides with the commit
+     - gate_past_base (port gates, a boundary on the commit and on the
+       reference time), stream_gate_past_base (stream gates, the change
+       time against COMMIT_TIME)
+     - gcl change, gcl cc_random
+   * - The time base stepped backward while a list runs
+     - gate_step (port gates, -300 us and -1 s, and back to before the
+       base), stream_gate_step (stream gates, -300 us and -10 s)
+     - gcl step, gcl realign, psfp all, psfp realign
+   * - Sequence wrap at 16 bits inside the history window, and the
+       recovery reset timeout
+     - stream_recovery (random losses, reorders and duplicates across the
+       wrap, the timeout and the scan), stream_close_copies (close copies
+       across the wrap, numbers just behind it, the timeout just before
+       and after it)
+     - frer wrap, frer timeout, frer scan
+   * - A frame preempted repeatedly, then dropped at a buffer threshold
+     - preempt_threshold (preempted on transmit, its copy refused at a
+       class limit), preempt_rx_limit (received in pieces, then dropped
+       at INGRESS_LIMIT or refused at a class limit)
+     - buf thresholds
+   * - Multicast to express and preemptable ports with the buffer at its
+       threshold
+     - mcast_threshold (port and class limits at stopped members, with
+       preemption active on every other port), mcast_pool (the pool limit,
+       set from the spare cells read while idle), limits (broadcast at a
+       pool limit of 0)
+     - buf mcast_burst, buf thresholds
+   * - Each reset alone in mid-traffic with a commit in flight, and an
+       access in the first cycle after each reset ends
+     - reset_commit_access (both at once), commit_reset (each reset
+       alone during a commit under light traffic), reset_fence and
+       reset_cut (an access in the first cycle after each reset),
+       reset_core and reset_host
+     - regs host_reset, regs core_reset, regs host_commit
+   * - Line rate across speeds, 64 to 1,522-byte frames
+     - throughput (ports of one speed), speeds (uplink fan-out at 70%),
+       speeds_full (every port at full rate)
+     - buf mcast_burst, sched rate
 
 3 Cases without a test yet
 ==========================
 
-The cases below have no directed test yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Unit
-     - Case
-   * - sdr_psfp
-     - A preemptable frame held by its sender across several stream gate
-       intervals is judged at its last-beat time, at the top level.
-   * - sdr_psfp
-     - The cancel of a stream gate change at the top level.
-   * - All
-     - Copies of one sequence number arriving on two ports within a few
-       cycles of each other.
+Every case listed here before has a directed test now (section 2.1).
 
 4 Cover points
 ==============
@@ -365,6 +456,71 @@ The same properties run in simulation as the concurrent assertions below.
    * - dv/buf cell ownership model
      - a cell handed out is not held; this is a testbench check, not an
        assertion in the unit
+
+The other two invariants of the requirements have no proof. They are
+checked by the assertions below in every simulation, at the top level and
+in the unit testbenches, as well as by the scoreboard. The rows marked
+(model) are immediate assertions in a clocked block that compare the unit
+with a model kept in simulation only (associative arrays and queues under
+``ifndef SYNTHESIS``), because no flop of the design holds the fact they
+check. The others are concurrent assertions on the unit's own state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Part of the invariant it checks
+   * - sdr_buf_adm a_vd_dest
+     - a verdict that is not dropped names at least one port of the build
+   * - sdr_buf_adm a_split_disjoint, a_split_union, a_split_subset,
+       a_decided_once, a_walk_bound
+     - the admitted and the refused ports of a frame are disjoint and make
+       up its destination set, and every frame is queued or released
+       exactly once
+   * - sdr_buf_adm a_refuse_counted, a_count_refused
+     - each refused copy raises exactly one drop event, at its port, and
+       no other event is raised
+   * - sdr_buf_queue a_enq_queue, a_enq_all
+     - a frame enters the queue of each admitted port exactly once
+   * - sdr_buf_queue a_deq_order, a_order_depth, a_entry_free,
+       a_entry_read_once (model)
+     - every queue gives its frames back in the order they entered, each
+       queue entry is taken while free and read once
+   * - sdr_buf_qm a_frame_new, a_start_once, a_start_multi, a_done_once,
+       a_release_complete, a_release_chain, a_release_once,
+       a_release_uncopied (model)
+     - each admitted copy is read and finished exactly once, and its frame
+       is released once, after the last copy, with its own chain
+   * - sdr_buf_ref a_init_once, a_done_counted, a_count_read,
+       a_release_at_zero (model)
+     - a reference count never goes below zero, the count read or bypassed
+       is the one left by the events before it, and cells are freed only at
+       zero
+   * - sdr_frer a_discard_counted, a_discard_marked
+     - each frame discarded by recovery carries its drop flag and raises
+       exactly one drop event
+   * - sdr_frer_lane a_vector_behind, a_vector_ahead, a_vector_window,
+       a_match_differs, a_take_any, a_inactive_kept
+     - vector recovery passes a number only with its history bit clear and
+       then sets it, match recovery passes only a number other than the
+       last, and a take-any frame starts the history afresh
+   * - sdr_frer_state a_take_allowed, a_timeout_due, a_started,
+       a_match_new, a_vector_new, a_state_kept (model)
+     - per function, no number passes twice between two take-any starts
+       within the history, take-any follows only a reset, a commit that
+       found the function unmapped or a timeout, and the state written back
+       holds every number the model holds
+   * - sdr_frer_scan a_expire_due
+     - the background scan resets a function only after RESET_TIMEOUT, by
+       an independent 64-bit compare
+
+The models were tried against faults applied to copies of the units. Vector
+recovery that ignored its history bit was caught by a_vector_behind (frer
+vector, random), recovery state not forwarded between back-to-back frames
+by a_take_allowed (frer back_to_back, same_function, random), and a
+reference count without its write bypass by a_count_read (buf mcast_burst,
+random).
 
 The mode sequencer (sdr_table_mode) has no proof. Its commit ends only when
 its environment clears pipe_busy_i and raises commit_end_i, so a bound on it

@@ -24,6 +24,8 @@ rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
 rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gphase.sv
+rtl/sdr_psfp_gflags.sv
+rtl/sdr_psfp_grefill.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
@@ -66,6 +68,11 @@ rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
 rtl/sdr_gcl_seek.sv
+rtl/sdr_gcl_list.sv
+rtl/sdr_gcl_host.sv
+rtl/sdr_gcl_change.sv
+rtl/sdr_gcl_gate.sv
+rtl/sdr_gcl_hold.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv
 rtl/sdr_switch.sv
