@@ -183,10 +183,10 @@ unit.
      - elapsed_ns_i to the hold count of a shaper (met), with the shapers
        at 11,703 cells and the express guard at 4,095
    * - sdr_egress
-     - 172,955
-     - 0
-     - 587.3
-     - now_i to the timestamp register (earlier tree)
+     - 93,330
+     - 1
+     - 441.6
+     - rd_i (edit decode) to the beat slots of a 10 GbE context
    * - sdr_regs
      - 105,516
      - 9
