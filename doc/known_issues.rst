@@ -64,8 +64,12 @@ table says.
        timing edge of the reference model around the core reset is
        suspected and not traced.
    * - gate_dense_list (zone, 1)
-     - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
-       port 8). The backbone build passes.
+     - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
+       dropped at ingress as NO_CELL, which the model does not expect. The
+       CPU context needs a cell while the allocator offers none
+       (free_valid_i low) although 5,478 cells are in the free list. The
+       queue of port 8 drains, and the gate engine and scheduler play no
+       part. The backbone build passes.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
