@@ -112,12 +112,12 @@ architecture. Each names the make target that measured it.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
+       sdr_gcl (about 44,000 cells per engine, ten engines), sdr_sched
        (about 38,500 per MAC port, half of it the shapers with a multiplier
        per class) and sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized), sdr_ingress (-332 ps before its last
+     - Missed in sdr_gcl (-194 ps per engine, from sched_i to gate_o
+       only), sdr_ingress (-332 ps before its last
        timing fix, not synthesized) and sdr_sched (-256 ps per port, the
        idle slope input through the growth multiplier). The complete zone
        build has not been timed: a run of an earlier tree was still in
@@ -174,11 +174,13 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 42,829
+     - 44,216
      - 4
-     - -601
-     - oper bank register to the hold borrow register, fixed afterwards
-       and not synthesized again
+     - -194.0
+     - sched_i through the event compare and the gate state to gate_o, an
+       input-to-output path under the unit run's input and output delays
+       (in a build it runs from sdr_time to a register of sdr_sched or to
+       hold_req_o). Every path that ends at a register meets the clock.
    * - sdr_sched_port
      - 38,524
      - 0
