@@ -27,6 +27,9 @@ module sdr_gcl_gate
     input  logic                             cancel_i,
     input  logic                             realign_i,
     input  logic                             realign_start_i,
+    // walkers restarted after a step, at the start of the cycle in force
+    input  logic                             realign_walk_i,
+    input  gcl_pos_t                         realign_pos_i,
     // gate state, the entry in force and the takeover event
     output logic       [SDR_NUM_CLASSES-1:0] open_o,
     output logic       [SDR_NUM_CLASSES-1:0] gates_o,
@@ -57,6 +60,9 @@ module sdr_gcl_gate
   logic [NCLS-1:0] gates_prev_q;
   gcl_pos_t current_q;
   logic [SDR_TIME_W-1:0] current_at_q;
+  logic [1:0] rebase_q;
+  logic [31:0] rebase_low_q;
+  logic rebase_carry_q;
 
   // ===========================================================================
   // Event slots
@@ -234,6 +240,7 @@ module sdr_gcl_gate
       gates_prev_q <= '1;
       current_q <= '0;
       current_at_q <= '0;
+      rebase_q <= '0;
     end else begin
       gates_prev_q <= gates_q;
 
@@ -266,6 +273,27 @@ module sdr_gcl_gate
         slot_valid_q <= '0;
         gates_q <= oper_enable_i ? '0 : oper_gates_i;
       end
+
+      // The entry in force moves to the place the walkers restart from, so
+      // that a truncation before the first event after a step resumes there
+      // and not at the entry in force before the step. Its start time
+      // follows two cycles later, long before the close search reads it.
+      rebase_q <= {rebase_q[0], realign_walk_i && !realign_start_i};
+      if (realign_walk_i && !realign_start_i) begin
+        current_q <= realign_pos_i;
+      end
+      if (rebase_q[1]) begin
+        current_at_q <= {
+          current_q.start[63:32] + 32'(current_q.off[GCL_OFF_W-1:32]) + 32'(rebase_carry_q),
+          rebase_low_q
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rebase_q[0]) begin
+      {rebase_carry_q, rebase_low_q} <= {1'b0, current_q.start[31:0]} + {1'b0, current_q.off[31:0]};
     end
   end
 

@@ -151,6 +151,7 @@ module sdr_gcl_port
   // ===========================================================================
 
   logic realign_walk;
+  gcl_pos_t realign_pos;
   logic realign_ready;
   logic [SDR_TIME_W-1:0] cycle_start;
 
@@ -271,6 +272,8 @@ module sdr_gcl_port
       .cancel_i       (cancel && !change_refill),
       .realign_i      (realign_q),
       .realign_start_i(realign_start),
+      .realign_walk_i (realign_walk),
+      .realign_pos_i  (realign_pos),
       .open_o         (open),
       .gates_o        (gates),
       .opened_o       (opened),
@@ -334,7 +337,6 @@ module sdr_gcl_port
   logic realign_walking_q;
   logic boot_q;
   logic [SDR_TIME_W-1:0] realign_start_q;
-  gcl_pos_t realign_pos;
 
   sdr_gcl_seek u_seek (
       .clk          (clk),

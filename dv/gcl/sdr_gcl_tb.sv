@@ -509,6 +509,7 @@ module sdr_gcl_tb;
       "dense": test_dense();
       "realign": test_realign();
       "step_commit": test_step_commit();
+      "step_base": test_step_base();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

@@ -572,3 +572,74 @@ task automatic test_step_commit();
     wait_refill(port);
   end
 endtask
+
+// ============================================================================
+// Backward step to more than one cycle before the base
+// ============================================================================
+
+task automatic test_step_base();
+  gcl_list list;
+  longint unsigned start, rise_at, fall_at, open_at;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 2;
+  list.interval[0] = 594;
+  list.entry_gates[0] = 8'hEA;
+  list.entry_op[0] = 2'd1;
+  list.interval[1] = 15324;
+  list.entry_gates[1] = 8'hFF;
+  list.entry_op[1] = 2'd2;
+  list.finish();
+  list.cycle = 15918;
+  list.ext = 3979;
+  list.hold_adv = 703;
+  list.release_adv = 0;
+
+  for (int round = 0; round < 6; round++) begin
+    list.base = now.sched + 20_000;
+    write_list(0, list);
+    commit_now(1, 2);
+    while (now.sched < list.base + 2500 + 1000 * (round % 3)) @(negedge clk);
+
+    // from round 3 a further change is pending across the step, and its
+    // change time, recomputed after the step, lies beyond the checks below
+    if (round >= 3) begin
+      gcl_list second;
+      second = random_list(4, 9000, 1'b0);
+      second.base = now.sched - 64'd1_000_000_000;
+      write_list(0, second);
+      commit_now(1, 2);
+      repeat (100 * round) @(negedge clk);
+    end
+
+    // the gates stay closed until one cycle before the base, where entry 0
+    // holds and entry 1 releases
+    @(negedge clk);
+    step_ns = -longint'(22_899);
+    step_req = 1'b1;
+    @(negedge clk);
+    start = list.base - list.cycle;
+    rise_at = 0;
+    fall_at = 0;
+    open_at = 0;
+    while (now.sched < start + 2000) begin
+      @(negedge clk);
+      if (!stat.realign) begin
+        if (now.sched < start && gate[0].open !== 8'h00)
+          fail($sformatf("gates %02h before the cycle ahead of the base", gate[0].open));
+        if (open_at == 0 && gate[0].open == 8'hEA) open_at = now.sched;
+        if (rise_at == 0 && gate[0].hold) rise_at = now.sched;
+        if (rise_at != 0 && fall_at == 0 && !gate[0].hold) fall_at = now.sched;
+      end
+    end
+    $display("FIGURE gcl step_base round %0d: gates at +%0d, hold at +%0d, release at +%0d", round,
+             open_at - start, rise_at - (start - 703), fall_at - (start + 594));
+    if (open_at < start || open_at > start + 2) fail("entry 0 not on time after the step");
+    if (rise_at < start - 703 || rise_at > start - 703 + 2) fail("hold not on time after the step");
+    if (fall_at < start + 594 || fall_at > start + 594 + 2)
+      fail("release not on time after the step");
+    run_us(40);
+    wait_refill(0);
+  end
+endtask
