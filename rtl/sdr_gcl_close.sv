@@ -410,7 +410,7 @@ module sdr_gcl_close
     end else begin
       rr_q <= rr_q + 1'b1;
       ttc_q[cls_b_q] <= capped ? cap_b_q : own_b_q;
-      hold_close_q[cls_b_q] <= hold_b_q && !capped;
+      hold_close_q[cls_b_q] <= hold_b_q && !cap_b_valid_q;
       for (int c = 0; c < NCLS; c++) begin
         if (opened_i[c] || reset_all_i || overflow || rebase) begin
           settle_q[c] <= ($clog2(SETTLE + 1))'(SETTLE);
@@ -425,6 +425,10 @@ module sdr_gcl_close
   // Outputs
   // ===========================================================================
 
+  // No close counts as a set-and-hold close while a change is under way,
+  // because the extension can stretch the old cycle over that entry, and
+  // the hold walker then never raises the hold.
+  //
   // A class that opens, or a reset of the search, may lower a bound, so
   // values still in the pipeline at that time are dropped for SETTLE cycles.
   for (genvar c = 0; c < NCLS; c++) begin : g_out
@@ -432,7 +436,7 @@ module sdr_gcl_close
     assign live = gates_i[c] && !opened_i[c] && (settle_q[c] == '0);
     assign ttc_o[c] = !(gates_i[c] && !opened_i[c]) ? '0 : track_q[c] ? cover_ttc :
         (settle_q[c] == '0) ? ttc_q[c] : '0;
-    assign hold_close_o[c] = live && hold_close_q[c];
+    assign hold_close_o[c] = live && hold_close_q[c] && !cap_valid_i;
   end
 
   // ===========================================================================
