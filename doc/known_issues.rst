@@ -285,7 +285,9 @@ or by reasoning. None of them fails a test today.
        each entry up to the largest advance ahead in about ten cycles, so
        with short entries and a large advance a hold or release can land
        late for a few microseconds after the commit (found by reasoning,
-       not simulated).
+       not simulated). From commit done until the takeover no close counts
+       as a set-and-hold close, so preemptable frames near such a close
+       must fit whole for that time.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. Shaper growth is applied two cycles late, so about one cycle of
