@@ -66,8 +66,12 @@ table says.
        right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
        path or in the testbench. Not traced further.
    * - gate_dense_list (zone, 1)
-     - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
-       port 8). The backbone build passes.
+     - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
+       dropped at ingress as NO_CELL, which the model does not expect. The
+       CPU context needs a cell while the allocator offers none
+       (free_valid_i low) although 5,478 cells are in the free list. The
+       queue of port 8 drains, and the gate engine and scheduler play no
+       part. The backbone build passes.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
@@ -110,15 +114,14 @@ architecture. Each names the make target that measured it.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
+       sdr_gcl (about 44,000 cells per engine, ten engines), sdr_sched
        (about 30,600 per MAC port, 11,703 of it the shapers) and
        sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized) and sdr_ingress (-332 ps before its last
-       timing fix, not synthesized). The complete zone build has not been
-       timed: a run of an earlier tree was still in technology mapping
-       after two hours.
+     - Missed in sdr_gcl (-194 ps per engine, from sched_i to gate_o
+       only) and sdr_ingress (-332 ps before its last timing fix, not
+       synthesized). The complete zone build has not been timed: a run of
+       an earlier tree was still in technology mapping after two hours.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -171,11 +174,13 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 42,829
+     - 44,216
      - 4
-     - -601
-     - oper bank register to the hold borrow register, fixed afterwards
-       and not synthesized again
+     - -194.0
+     - sched_i through the event compare and the gate state to gate_o, an
+       input-to-output path under the unit run's input and output delays
+       (in a build it runs from sdr_time to a register of sdr_sched or to
+       hold_req_o). Every path that ends at a register meets the clock.
    * - sdr_sched_port
      - 30,600
      - 0
@@ -292,7 +297,9 @@ or by reasoning. None of them fails a test today.
        each entry up to the largest advance ahead in about ten cycles, so
        with short entries and a large advance a hold or release can land
        late for a few microseconds after the commit (found by reasoning,
-       not simulated).
+       not simulated). From commit done until the takeover no close counts
+       as a set-and-hold close, so preemptable frames near such a close
+       must fit whole for that time.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. With two long preemptable frames in flight the express guard can
