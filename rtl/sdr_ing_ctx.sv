@@ -75,7 +75,10 @@ module sdr_ing_ctx
   localparam int unsigned NS_PER_SEC = 1_000_000_000;
 
   localparam int unsigned FIFO_BEATS = SLOW ? CFG.rx_fifo_beats_1g : CFG.rx_fifo_beats;
-  localparam int unsigned WR_QUEUE = SLOW ? 1 : 2;
+  // beats of 256 bits packed ahead of the write merge, and frames held
+  localparam int unsigned BANKS = SLOW ? 1 : 2;
+  localparam int unsigned SLOTS = SLOW ? 1 : 2;
+  localparam bit IS_CPU = (PORT == SDR_PORT_W'(CFG.cpu_port));
 
   // a frame of at least 60 bytes has at least this many beats
   localparam int unsigned STAMP_BEATS = (SDR_MIN_FRAME + SDR_MAC_KEEP_W - 1) / SDR_MAC_KEEP_W;
@@ -108,6 +111,12 @@ module sdr_ing_ctx
     logic [SDR_COOKIE_W-1:0] cookie;
   } meta_t;
 
+  // count event of an ended frame, bytes only when it passed
+  typedef struct packed {
+    sdr_drop_e drop;
+    logic [SDR_LEN_W-1:0] bytes;
+  } evt_t;
+
   // cell chain and length of an ended frame
   typedef struct packed {
     logic [SDR_CELL_W-1:0]  head;
@@ -115,6 +124,23 @@ module sdr_ing_ctx
     logic [SDR_NCELL_W-1:0] ncells;
     logic [SDR_LEN_W-1:0]   len;
   } chain_t;
+
+  // fields of one frame, each written once while it is received
+  typedef struct packed {
+    logic [SDR_MAC_W-1:0]   da;
+    logic [SDR_MAC_W-1:0]   sa;
+    logic                   vlan_tagged;
+    logic [SDR_VID_W-1:0]   vid;
+    logic [SDR_PCP_W-1:0]   pcp;
+    logic                   rtag;
+    logic [SDR_SEQ_W-1:0]   seq;
+    logic [SDR_ETYPE_W-1:0] etype;
+    logic                   ptp;
+    logic [SDR_TS_W-1:0]    rx_ts;
+    stamp_t                 stamp;
+    chain_t                 chain;
+    sdr_drop_e              reason;
+  } frame_t;
 
   typedef enum logic {
     ST_HUNT,
@@ -195,18 +221,29 @@ module sdr_ing_ctx
   );
 
   // ===========================================================================
-  // Per-frame stamps and CPU metadata
+  // First-beat time and CPU metadata
   // ===========================================================================
 
-  // The first-beat time and metadata are kept in one register. A later first
-  // beat can overwrite it before this frame's first beat leaves the FIFO only
-  // when the frame is shorter than the FIFO, which makes it a runt.
+  // The first beat reaches this interface RX latency after it crossed the
+  // wire, so the latency is subtracted as the beat arrives, and the borrow
+  // from the seconds is taken when the frame starts. A later first beat can
+  // overwrite these registers before this frame's first beat leaves the FIFO
+  // only when the frame is shorter than the FIFO, which makes it a runt.
   logic [SDR_TS_W-1:0] first_ts_q;
+  logic first_borrow_q;
+  logic [SDR_NS_W:0] first_diff;
+  logic [SDR_TS_W-1:0] first_ts;
+  // only the CPU context keeps its metadata past the first beat
+  /* verilator lint_off UNUSEDSIGNAL */
   meta_t meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign first_diff = (SDR_NS_W + 1)'(now_i.ns) - (SDR_NS_W + 1)'(rx_latency_ns_i);
 
   always_ff @(posedge clk) begin
     if (in_take && in_sof_i) begin
-      first_ts_q <= {now_i.sec[1:0], now_i.ns};
+      first_ts_q <= {now_i.sec[1:0], first_diff[SDR_NS_W-1:0]};
+      first_borrow_q <= first_diff[SDR_NS_W];
       meta_q <= '{
           directed: in_directed_i,
           dst_mask: in_dst_mask_i,
@@ -217,15 +254,9 @@ module sdr_ing_ctx
     end
   end
 
-  // One last-beat stamp is enough, because two stamped beats are a minimum
-  // frame apart and the beat FIFO is shorter than that.
-  stamp_t last_stamp;
-
-  always_ff @(posedge clk) begin
-    if (in_take && in_stamp) begin
-      last_stamp <= '{sched: now_i.sched, mono: now_i.mono};
-    end
-  end
+  assign first_ts = first_borrow_q ? {
+    first_ts_q[SDR_NS_W+:2] - 2'd1, first_ts_q[SDR_NS_W-1:0] + SDR_NS_W'(NS_PER_SEC)
+  } : first_ts_q;
 
   // ===========================================================================
   // Frame tracking and packing decisions
@@ -240,8 +271,8 @@ module sdr_ing_ctx
   logic [SDR_NCELL_W-1:0] ncells_q;
   logic spare_valid_q;
   logic [SDR_CELL_W-1:0] spare_q;
-  logic [WORDS-2:0][SDR_MAC_DATA_W-1:0] acc_q;
-  logic end_valid_q;
+  logic slot_wait;
+  logic end_load;
 
   logic start;
   logic cont;
@@ -264,7 +295,7 @@ module sdr_ing_ctx
   logic need_link;
   logic word_full;
   logic ends;
-  logic wq_ready;
+  logic bank_busy;
   logic lq_ready;
   logic stall;
   logic cell_wait;
@@ -305,8 +336,8 @@ module sdr_ing_ctx
   assign ends = (take && beat.last) || cut || (junk && beat.last);
 
   // stalls that do not depend on the cell decision
-  assign stall = (write_en && word_full && !wq_ready) || (need_link && !lq_ready) ||
-      (ends && end_valid_q) || (need_cell && room_wait_i) || (SLOW && start && end_valid_q);
+  assign stall = (write_en && bank_busy) || (need_link && !lq_ready) ||
+      (need_cell && room_wait_i) || ((start || (junk && beat.last)) && slot_wait);
 
   // A missing spare while the pool still offers cells is a wait for the take
   // arbiter, not a drop.
@@ -315,7 +346,7 @@ module sdr_ing_ctx
   assign open = go && need_cell && room_i && spare_valid_q;
   assign nocell_now = need_cell && !(room_i && spare_valid_q);
   assign head_pop = go && !cut;
-  assign wr_push = go && write_en && !nocell_now && word_full;
+  assign end_load = go && ends;
   assign link_push = open && need_link;
 
   assign cell_now = open ? spare_q : cur_q;
@@ -387,9 +418,6 @@ module sdr_ing_ctx
         head_q <= spare_q;
       end
     end
-    if (go && write_en && !nocell_now && (word[1:0] != 2'd3)) begin
-      acc_q[word[1:0]] <= beat.data;
-    end
   end
 
   // ===========================================================================
@@ -417,47 +445,76 @@ module sdr_ing_ctx
   assign open_o = open;
 
   // ===========================================================================
-  // Write and link queues
+  // Write banks and link queue
   // ===========================================================================
 
-  sdr_wr_beat_t wr_in;
-  sdr_link_t link_in;
+  // Words are packed in place into a bank, which is offered to the write
+  // merge once it holds a whole beat. A 10 GbE context fills one bank while
+  // the other waits for the merge.
+  logic [BANKS-1:0][WORDS-1:0][SDR_MAC_DATA_W-1:0] bank_q;
+  logic [BANKS-1:0][SDR_BUF_ADDR_W-1:0] bank_addr_q;
+  logic [BANKS-1:0][WORDS-1:1] bank_keep_q;
+  logic [BANKS-1:0] bank_full_q;
+  logic bank_fill_q;
+  logic bank_drain_q;
+  logic bank_store;
+  logic bank_taken;
 
-  always_comb begin
-    wr_in.addr = {cell_now, word[2]};
-    for (int i = 0; i < WORDS; i++) begin
-      if (i == 32'(word[1:0])) begin
-        wr_in.data[i*SDR_MAC_DATA_W+:SDR_MAC_DATA_W] = beat.data;
-      end else if (i < 32'(word[1:0])) begin
-        wr_in.data[i*SDR_MAC_DATA_W+:SDR_MAC_DATA_W] = acc_q[i];
-      end else begin
-        wr_in.data[i*SDR_MAC_DATA_W+:SDR_MAC_DATA_W] = '0;
+  assign bank_busy  = bank_full_q[bank_fill_q];
+  assign bank_store = go && write_en && !nocell_now;
+  assign wr_push    = bank_store && word_full;
+  assign bank_taken = wr_valid_o && wr_ready_i;
+
+  always_ff @(posedge clk) begin
+    if (bank_store) begin
+      bank_q[bank_fill_q][word[1:0]] <= beat.data;
+    end
+    if (wr_push) begin
+      bank_addr_q[bank_fill_q] <= {cell_now, word[2]};
+      for (int i = 1; i < WORDS; i++) begin
+        bank_keep_q[bank_fill_q][i] <= (i <= 32'(word[1:0]));
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_full_q  <= '0;
+      bank_fill_q  <= 1'b0;
+      bank_drain_q <= 1'b0;
+    end else begin
+      if (wr_push) begin
+        bank_full_q[bank_fill_q] <= 1'b1;
+        bank_fill_q <= (BANKS > 1) ? !bank_fill_q : 1'b0;
+      end
+      if (bank_taken) begin
+        bank_full_q[bank_drain_q] <= 1'b0;
+        bank_drain_q <= (BANKS > 1) ? !bank_drain_q : 1'b0;
+      end
+    end
+  end
+
+  // words past the last one of a frame are written as zero
+  always_comb begin
+    wr_o.addr = bank_addr_q[bank_drain_q];
+    wr_o.data[SDR_MAC_DATA_W-1:0] = bank_q[bank_drain_q][0];
+    for (int i = 1; i < WORDS; i++) begin
+      wr_o.data[i*SDR_MAC_DATA_W+:SDR_MAC_DATA_W] =
+          bank_keep_q[bank_drain_q][i] ? bank_q[bank_drain_q][i] : '0;
+    end
+  end
+
+  assign wr_valid_o = bank_full_q[bank_drain_q];
+
+  sdr_link_t link_in;
+
   assign link_in.cell_id = cur_q;
   assign link_in.next = spare_q;
 
-  sdr_fifo #(
-      .T    (sdr_wr_beat_t),
-      .DEPTH(WR_QUEUE)
-  ) u_wr_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_push),
-      .in_ready_o (wq_ready),
-      .in_data_i  (wr_in),
-      .out_valid_o(wr_valid_o),
-      .out_ready_i(wr_ready_i),
-      .out_data_o (wr_o),
-      .count_o    ()
-  );
-
+  // a frame opens a cell at most every eight beats, so one link slot is enough
   sdr_fifo #(
       .T    (sdr_link_t),
-      .DEPTH(2)
+      .DEPTH(1)
   ) u_link_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -491,20 +548,71 @@ module sdr_ing_ctx
   end
 
   // ===========================================================================
+  // Frame slots
+  // ===========================================================================
+
+  // Every frame takes a slot when it starts and keeps its fields there, each
+  // written once, until its descriptor or release has left. A 10 GbE context
+  // has two slots, so it receives a frame while the one before waits for the
+  // descriptor arbiter. A 1 GbE frame outlasts a full arbiter round, so there
+  // the next frame waits for the one slot, which the gap and the beat FIFO
+  // cover at line rate.
+  frame_t [SLOTS-1:0] slots;
+  logic [SLOTS-1:0] busy_q;
+  logic [SLOTS-1:0] ended_q;
+  logic [SLOTS-1:0][OUT_W-1:0] wr_wait_q;
+  logic [SLOTS-1:0][OUT_W-1:0] link_wait_q;
+  logic fill_q;
+  logic drain_q;
+  logic retire;
+
+  assign slot_wait = busy_q[fill_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q      <= '0;
+      ended_q     <= '0;
+      wr_wait_q   <= '0;
+      link_wait_q <= '0;
+      fill_q      <= 1'b0;
+      drain_q     <= 1'b0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (wr_done_i && (wr_wait_q[i] != '0)) begin
+          wr_wait_q[i] <= wr_wait_q[i] - OUT_W'(1);
+        end
+        if (link_done_i && (link_wait_q[i] != '0)) begin
+          link_wait_q[i] <= link_wait_q[i] - OUT_W'(1);
+        end
+      end
+
+      if (go && start) begin
+        busy_q[fill_q] <= 1'b1;
+      end
+
+      // a frame waits for the writes and links still queued when it ends
+      if (end_load) begin
+        busy_q[fill_q]      <= 1'b1;
+        ended_q[fill_q]     <= 1'b1;
+        wr_wait_q[fill_q]   <= wr_out_d;
+        link_wait_q[fill_q] <= link_out_d;
+        fill_q              <= (SLOTS > 1) ? !fill_q : 1'b0;
+      end
+
+      if (retire) begin
+        busy_q[drain_q]  <= 1'b0;
+        ended_q[drain_q] <= 1'b0;
+        drain_q          <= (SLOTS > 1) ? !drain_q : 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Parser
   // ===========================================================================
 
-  logic [SDR_MAC_W-1:0] da_q;
-  logic [SDR_MAC_W-1:0] sa_q;
   logic [15:0] type12_q;
   logic [SDR_PCP_W+SDR_VID_W-1:0] tci_q;
-  logic vlan_tagged_q;
-  logic [SDR_VID_W-1:0] vid_q;
-  logic [SDR_PCP_W-1:0] pcp_q;
-  logic rtag_q;
-  logic [SDR_SEQ_W-1:0] seq_q;
-  logic [SDR_ETYPE_W-1:0] etype_q;
-  logic ptp_q;
 
   logic [7:0][7:0] bytes;
   logic ctag;
@@ -529,84 +637,18 @@ module sdr_ing_ctx
   end
 
   always_ff @(posedge clk) begin
-    if (go && take) begin
-      if (word == WORD_W'(0)) begin
-        da_q <= {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4], bytes[5]};
-        sa_q[47:32] <= {bytes[6], bytes[7]};
-      end
-      if (word == WORD_W'(1)) begin
-        sa_q[31:0] <= {bytes[0], bytes[1], bytes[2], bytes[3]};
-        type12_q <= {bytes[4], bytes[5]};
-        tci_q <= {bytes[6][7:5], bytes[6][3:0], bytes[7]};
-      end
-      if (word == WORD_W'(2)) begin
-        vlan_tagged_q <= ctag;
-        vid_q <= ctag ? tci_q[SDR_VID_W-1:0] : pvid_i;
-        pcp_q <= ctag ? tci_q[SDR_VID_W+:SDR_PCP_W] : def_pcp_i;
-        rtag_q <= rtag;
-        seq_q <= rtag ? seq : '0;
-        etype_q <= etype;
-        ptp_q <= (etype == SDR_ETYPE_PTP);
-      end
+    if (go && take && (word == WORD_W'(1))) begin
+      type12_q <= {bytes[4], bytes[5]};
+      tci_q <= {bytes[6][7:5], bytes[6][3:0], bytes[7]};
     end
   end
 
   // ===========================================================================
-  // Timestamp and CPU metadata
+  // Frame fields
   // ===========================================================================
 
-  // The first beat reaches this interface RX latency after it crossed the
-  // wire, so the latency is subtracted. The subtract and the borrow from the
-  // seconds take one cycle each, and frames that reach a descriptor have at
-  // least eight beats, so the result is ready.
-  logic [SDR_NS_W:0] ts_sum_q;
-  logic [1:0] ts_sec_q;
-  logic [SDR_TS_W-1:0] rx_ts_q;
-  logic [SDR_NS_W-1:0] ts_wrapped;
-  logic directed_q;
-  logic [SDR_MAX_PORTS-1:0] dst_mask_q;
-  logic [SDR_CLASS_W-1:0] cls_q;
-  logic ts_req_q;
-  logic [SDR_COOKIE_W-1:0] cookie_q;
-
-  assign ts_wrapped = ts_sum_q[SDR_NS_W-1:0] + SDR_NS_W'(NS_PER_SEC);
-
-  always_ff @(posedge clk) begin
-    if (go && start) begin
-      ts_sum_q <= (SDR_NS_W + 1)'(first_ts_q[SDR_NS_W-1:0]) - (SDR_NS_W + 1)'(rx_latency_ns_i);
-      ts_sec_q <= first_ts_q[SDR_NS_W+:2];
-      directed_q <= meta_q.directed;
-      dst_mask_q <= meta_q.dst_mask;
-      cls_q <= meta_q.cls;
-      ts_req_q <= meta_q.ts_req;
-      cookie_q <= meta_q.cookie;
-    end
-    if (ts_sum_q[SDR_NS_W]) begin
-      rx_ts_q <= {ts_sec_q - 2'd1, ts_wrapped};
-    end else begin
-      rx_ts_q <= {ts_sec_q, ts_sum_q[SDR_NS_W-1:0]};
-    end
-  end
-
-  // ===========================================================================
-  // Frame end register
-  // ===========================================================================
-
-  sdr_desc_t frame_desc;
-  sdr_desc_t end_view;
-  sdr_drop_e end_reason_q;
-  logic [OUT_W-1:0] wr_wait_q;
-  logic [OUT_W-1:0] link_wait_q;
   chain_t end_chain;
   sdr_drop_e end_reason;
-  logic end_load;
-  logic end_good;
-  logic end_ready;
-  logic waits_done;
-  logic eq_ready;
-  logic retire;
-
-  assign end_load = go && ends;
 
   always_comb begin
     if (cut || junk) begin
@@ -622,30 +664,6 @@ module sdr_ing_ctx
     end else begin
       end_reason = SDR_DROP_NONE;
     end
-  end
-
-  // the fields held in the parser, time and stamp registers
-  always_comb begin
-    frame_desc = '0;
-    frame_desc.src_port = PORT;
-    frame_desc.src_pre = PREEMPTABLE;
-    frame_desc.da = da_q;
-    frame_desc.sa = sa_q;
-    frame_desc.vlan_tagged = vlan_tagged_q;
-    frame_desc.vid = vid_q;
-    frame_desc.pcp = pcp_q;
-    frame_desc.rtag = rtag_q;
-    frame_desc.rtag_seq = seq_q;
-    frame_desc.etype = etype_q;
-    frame_desc.ptp = ptp_q;
-    frame_desc.cpu_directed = directed_q;
-    frame_desc.cpu_mask = dst_mask_q;
-    frame_desc.cpu_class = cls_q;
-    frame_desc.ts_req = ts_req_q;
-    frame_desc.cookie = cookie_q;
-    frame_desc.rx_ts = rx_ts_q;
-    frame_desc.rx_sched = last_stamp.sched;
-    frame_desc.rx_mono = last_stamp.mono;
   end
 
   always_comb begin
@@ -665,68 +683,68 @@ module sdr_ing_ctx
   assign end_o = end_load;
   assign end_cells_o = end_chain.ncells;
 
-  always_ff @(posedge clk) begin
-    if (end_load) begin
-      end_reason_q <= end_reason;
-    end
-  end
+  // A stamped last beat belongs to the frame open in the fill slot, because
+  // that frame's first beat has left the beat FIFO. After a core reset a
+  // discarded run of beats can carry a stamp too, and it must not reach a
+  // slot that waits to leave.
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    frame_t frame_q;
+    logic   fill;
 
-  // A 1 GbE context keeps only the cell chain and length of an ended frame.
-  // Its next frame waits to start until the end register is free, so the
-  // parser, time and stamp registers still hold the rest. At 1 Gb/s the gap
-  // and the beat FIFO in front of the next frame cover that wait.
-  if (SLOW) begin : g_end_chain
-    chain_t end_chain_q;
+    assign fill = (fill_q == 1'(i));
 
     always_ff @(posedge clk) begin
-      if (end_load) begin
-        end_chain_q <= end_chain;
+      if (fill && in_take && in_stamp && !ended_q[i]) begin
+        frame_q.stamp <= '{sched: now_i.sched, mono: now_i.mono};
+      end
+
+      if (fill && go && start) begin
+        frame_q.rx_ts <= first_ts;
+      end
+
+      if (fill && go && take) begin
+        if (word == WORD_W'(0)) begin
+          frame_q.da <= {bytes[0], bytes[1], bytes[2], bytes[3], bytes[4], bytes[5]};
+          frame_q.sa[47:32] <= {bytes[6], bytes[7]};
+        end
+        if (word == WORD_W'(1)) begin
+          frame_q.sa[31:0] <= {bytes[0], bytes[1], bytes[2], bytes[3]};
+        end
+        if (word == WORD_W'(2)) begin
+          frame_q.vlan_tagged <= ctag;
+          frame_q.vid <= ctag ? tci_q[SDR_VID_W-1:0] : pvid_i;
+          frame_q.pcp <= ctag ? tci_q[SDR_VID_W+:SDR_PCP_W] : def_pcp_i;
+          frame_q.rtag <= rtag;
+          frame_q.seq <= rtag ? seq : '0;
+          frame_q.etype <= etype;
+          frame_q.ptp <= (etype == SDR_ETYPE_PTP);
+        end
+      end
+
+      if (fill && end_load) begin
+        frame_q.chain  <= end_chain;
+        frame_q.reason <= end_reason;
       end
     end
 
-    always_comb begin
-      end_view = frame_desc;
-      end_view.head = end_chain_q.head;
-      end_view.tail = end_chain_q.tail;
-      end_view.ncells = end_chain_q.ncells;
-      end_view.len = end_chain_q.len;
-    end
-  end else begin : g_end_whole
-    sdr_desc_t end_desc_q;
-
-    always_ff @(posedge clk) begin
-      if (end_load) begin
-        end_desc_q        <= frame_desc;
-        end_desc_q.head   <= end_chain.head;
-        end_desc_q.tail   <= end_chain.tail;
-        end_desc_q.ncells <= end_chain.ncells;
-        end_desc_q.len    <= end_chain.len;
-      end
-    end
-
-    assign end_view = end_desc_q;
+    assign slots[i] = frame_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid_q <= 1'b0;
-      wr_wait_q   <= '0;
-      link_wait_q <= '0;
-    end else if (end_load) begin
-      end_valid_q <= 1'b1;
-      wr_wait_q   <= wr_out_d;
-      link_wait_q <= link_out_d;
-    end else begin
-      if (retire) begin
-        end_valid_q <= 1'b0;
-      end
-      if (wr_done_i && (wr_wait_q != '0)) begin
-        wr_wait_q <= wr_wait_q - OUT_W'(1);
-      end
-      if (link_done_i && (link_wait_q != '0)) begin
-        link_wait_q <= link_wait_q - OUT_W'(1);
+  // CPU metadata, kept only where the port carries it
+  meta_t done_meta;
+
+  if (IS_CPU) begin : g_meta
+    meta_t [SLOTS-1:0] slot_meta_q;
+
+    always_ff @(posedge clk) begin
+      if (go && start) begin
+        slot_meta_q[fill_q] <= meta_q;
       end
     end
+
+    assign done_meta = slot_meta_q[drain_q];
+  end else begin : g_no_meta
+    assign done_meta = '0;
   end
 
   // ===========================================================================
@@ -735,71 +753,75 @@ module sdr_ing_ctx
 
   // The frame leaves only after its last write and link were taken, so its
   // cells are complete before anyone reads or frees them.
-  assign end_good   = (end_reason_q == SDR_DROP_NONE);
-  assign waits_done = (wr_wait_q == '0) && (link_wait_q == '0);
-  assign end_ready  = end_valid_q && waits_done && eq_ready;
+  frame_t done;
+  logic   done_good;
+  logic   done_ready;
+  logic   eq_ready;
+  logic   desc_push;
+  logic   quiet_drop;
+  evt_t   evt_in;
+  evt_t   evt_out;
 
-  logic desc_push;
-  logic quiet_drop;
-  sdr_cnt_evt_t evt_in;
-
-  assign rel_valid_o = end_ready && !end_good && (end_view.ncells != '0);
-  assign quiet_drop = end_ready && !end_good && (end_view.ncells == '0);
-  assign retire = desc_push || (rel_valid_o && rel_ready_i) || quiet_drop;
-
-  assign rel_o.head = end_view.head;
-  assign rel_o.tail = end_view.tail;
-  assign rel_o.ncells = end_view.ncells;
+  assign done = slots[drain_q];
+  assign done_good = (done.reason == SDR_DROP_NONE);
+  assign done_ready = ended_q[drain_q] && (wr_wait_q[drain_q] == '0) &&
+      (link_wait_q[drain_q] == '0) && eq_ready;
 
   always_comb begin
-    evt_in = '0;
-    evt_in.valid = 1'b1;
-    evt_in.port = PORT;
-    if (end_good) begin
-      evt_in.kind  = SDR_EVT_RX;
-      evt_in.drop  = SDR_DROP_NONE;
-      evt_in.bytes = end_view.len;
-    end else begin
-      evt_in.kind = SDR_EVT_DROP;
-      evt_in.drop = end_reason_q;
-    end
+    desc_o = '0;
+    desc_o.src_port = PORT;
+    desc_o.src_pre = PREEMPTABLE;
+    desc_o.head = done.chain.head;
+    desc_o.tail = done.chain.tail;
+    desc_o.ncells = done.chain.ncells;
+    desc_o.len = done.chain.len;
+    desc_o.da = done.da;
+    desc_o.sa = done.sa;
+    desc_o.vlan_tagged = done.vlan_tagged;
+    desc_o.vid = done.vid;
+    desc_o.pcp = done.pcp;
+    desc_o.rtag = done.rtag;
+    desc_o.rtag_seq = done.seq;
+    desc_o.etype = done.etype;
+    desc_o.ptp = done.ptp;
+    desc_o.cpu_directed = done_meta.directed;
+    desc_o.cpu_mask = done_meta.dst_mask;
+    desc_o.cpu_class = done_meta.cls;
+    desc_o.ts_req = done_meta.ts_req;
+    desc_o.cookie = done_meta.cookie;
+    desc_o.rx_ts = done.rx_ts;
+    desc_o.rx_sched = done.stamp.sched;
+    desc_o.rx_mono = done.stamp.mono;
   end
 
-  // A 10 GbE context keeps one descriptor waiting for the arbiter while the end
-  // register holds the next frame. A 1 GbE frame lasts longer than a full
-  // arbiter round, so there the end register is offered directly.
-  if (SLOW) begin : g_desc_direct
-    assign desc_valid_o = end_ready && end_good;
-    assign desc_o = end_view;
-    assign desc_push = desc_valid_o && desc_ready_i;
-  end else begin : g_desc_slot
-    logic desc_slot_q;
-    sdr_desc_t desc_slot_data_q;
+  assign desc_valid_o = done_ready && done_good;
+  assign desc_push = desc_valid_o && desc_ready_i;
 
-    assign desc_push = end_ready && end_good && !desc_slot_q;
+  assign rel_valid_o = done_ready && !done_good && (done.chain.ncells != '0);
+  assign quiet_drop = done_ready && !done_good && (done.chain.ncells == '0);
+  assign retire = desc_push || (rel_valid_o && rel_ready_i) || quiet_drop;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        desc_slot_q <= 1'b0;
-      end else if (desc_push) begin
-        desc_slot_q <= 1'b1;
-      end else if (desc_ready_i) begin
-        desc_slot_q <= 1'b0;
-      end
-    end
+  assign rel_o.head = done.chain.head;
+  assign rel_o.tail = done.chain.tail;
+  assign rel_o.ncells = done.chain.ncells;
 
-    always_ff @(posedge clk) begin
-      if (desc_push) begin
-        desc_slot_data_q <= end_view;
-      end
-    end
+  always_comb begin
+    evt_in.drop  = done.reason;
+    evt_in.bytes = done_good ? done.chain.len : '0;
+  end
 
-    assign desc_valid_o = desc_slot_q;
-    assign desc_o = desc_slot_data_q;
+  // the port and kind are fixed or follow from the reason
+  always_comb begin
+    evt_o = '0;
+    evt_o.valid = 1'b1;
+    evt_o.port = PORT;
+    evt_o.kind = (evt_out.drop == SDR_DROP_NONE) ? SDR_EVT_RX : SDR_EVT_DROP;
+    evt_o.drop = evt_out.drop;
+    evt_o.bytes = evt_out.bytes;
   end
 
   sdr_fifo #(
-      .T    (sdr_cnt_evt_t),
+      .T    (evt_t),
       .DEPTH(2)
   ) u_evt_queue (
       .clk        (clk),
@@ -810,7 +832,7 @@ module sdr_ing_ctx
       .in_data_i  (evt_in),
       .out_valid_o(evt_valid_o),
       .out_ready_i(evt_ready_i),
-      .out_data_o (evt_o),
+      .out_data_o (evt_out),
       .count_o    ()
   );
 
@@ -839,18 +861,26 @@ module sdr_ing_ctx
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) spare_gnt_i |-> spare_req_o)
   else $error("sdr_ing_ctx: spare granted without request");
-  a_wr_queue_push :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_push |-> wq_ready)
-  else $error("sdr_ing_ctx: write queue overflow");
+  a_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_store |-> !bank_full_q[bank_fill_q])
+  else $error("sdr_ing_ctx: word packed into a bank still waiting for the merge");
   a_link_queue_push :
   assert property (@(posedge clk) disable iff (!rst_n) link_push |-> lq_ready)
   else $error("sdr_ing_ctx: link queue overflow");
   a_evt_queue_push :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> eq_ready)
   else $error("sdr_ing_ctx: event queue overflow");
-  a_end_free :
-  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> !end_valid_q)
-  else $error("sdr_ing_ctx: frame end register overwritten");
+  a_end_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_load |-> !ended_q[fill_q] && (busy_q[fill_q] == (state_q == ST_FRAME)))
+  else $error("sdr_ing_ctx: frame ended into a slot that is not its own");
+  a_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == ST_FRAME) |-> busy_q[fill_q] && !ended_q[fill_q])
+  else $error("sdr_ing_ctx: open frame without an open slot");
+  a_retire_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> ended_q[drain_q])
+  else $error("sdr_ing_ctx: slot released before its frame ended");
   a_wr_out_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(wr_done_i && (wr_out_q == '0) && !wr_push) && (wr_out_q <= OUT_W'(4)))
@@ -865,8 +895,8 @@ module sdr_ing_ctx
   else $error("sdr_ing_ctx: too many cells for one frame");
   a_desc_only_good :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_push |-> (end_view.len >= SDR_LEN_W'(SDR_MIN_FRAME)) &&
-      (end_view.len <= SDR_LEN_W'(SDR_MAX_FRAME)))
+      desc_push |-> (done.chain.len >= SDR_LEN_W'(SDR_MIN_FRAME)) &&
+      (done.chain.len <= SDR_LEN_W'(SDR_MAX_FRAME)))
   else $error("sdr_ing_ctx: descriptor for a frame out of length range");
   // stamped last beats taken and not yet left the beat FIFO
   logic [2:0] stamps_held_q;
@@ -883,11 +913,27 @@ module sdr_ing_ctx
   a_one_stamp :
   assert property (@(posedge clk) disable iff (!rst_n) stamps_held_q <= 3'd1)
   else $error("sdr_ing_ctx: last-beat stamp overwritten before its frame ended");
-  if (SLOW) begin : g_frame_held
-    a_frame_held :
-    assert property (@(posedge clk) disable iff (!rst_n) end_valid_q |-> !(go && start))
-    else $error("sdr_ing_ctx: next frame started while the ended one still needs its fields");
+
+  // slots whose frame has had its last-beat stamp written
+  logic [SLOTS-1:0] stamp_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_seen_q <= '0;
+    end else begin
+      if (in_take && in_stamp && !ended_q[fill_q]) begin
+        stamp_seen_q[fill_q] <= 1'b1;
+      end
+      if (go && start) begin
+        stamp_seen_q[fill_q] <= 1'b0;
+      end
+    end
   end
+
+  a_slot_stamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_load && (end_reason == SDR_DROP_NONE) |-> stamp_seen_q[fill_q])
+  else $error("sdr_ing_ctx: forwarded frame without its own last-beat stamp");
   a_good_stamped :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_load && (end_reason == SDR_DROP_NONE) |-> beat.stamped)
