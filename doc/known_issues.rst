@@ -48,13 +48,6 @@ table says.
        time-to-close errors against the port gate model, not traced (the
        model does not apply the rule of 8.8 for a backward step before the
        base).
-   * - gate_step (both, 1)
-     - All gate checks pass. After a step that borrows a second (-300,531 ns
-       at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
-       1,709,551,614 ns ahead of the model (modulo 4 s), while SCHED_LO
-       reads right. sdr_time run alone with the same two steps gives the
-       right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
-       path or in the testbench. Not traced further.
    * - reset_core (backbone, 3)
      - Frame 218 (port 2 to a station on port 3) leaves port 1 after the
        core reset, so the switch flooded it while the model expected its
