@@ -103,11 +103,15 @@ architecture. Each names the make target that measured it.
      - Missed. The units alone add up to about 1.9 million standard cells.
        sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
        (about 38,500 per MAC port, half of it the shapers with a multiplier
-       per class) and sdr_ingress (178,559) are the largest.
+       per class) and sdr_ingress (166,693) are the largest. In sdr_ingress
+       a 1 GbE receive context takes about 5,000 cells for about 1,000
+       flops and a 10 GbE one about 9,500. Of the unit's 26,533 flops
+       most carry an enable, which maps to an AND2 and an AO21 beside the
+       flop. The descriptor arbiter and the write merge take about 15,000
+       and 13,000.
    * - Clock of 575 MHz
      - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized), sdr_ingress (-332 ps before its last
-       timing fix, not synthesized) and sdr_sched (-256 ps per port, the
+       which was not synthesized) and sdr_sched (-256 ps per port, the
        idle slope input through the growth multiplier). The complete zone
        build has not been timed: a run of an earlier tree was still in
        technology mapping after two hours.
@@ -128,12 +132,11 @@ unit.
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 178,559
+     - 166,693
      - 0
-     - -331.9
-     - max_len_q (fanout of 101) through the express and preemptable cell
-       decisions to the port slack. The two-stage port count that followed
-       was not synthesized.
+     - 54.8
+     - beat FIFO read pointer of a 10 GbE context (port 8) through the
+       frame end to the released-cell count of its port
    * - sdr_fdb
      - 42,157
      - 8
@@ -296,11 +299,14 @@ or by reasoning. None of them fails a test today.
      - A commit applies one staged entry every two cycles, so 64 entries
        hold descriptors for about 136 cycles.
    * - sdr_ingress
-     - A 1 GbE context starts its next frame only when the ended one has
-       left for the descriptor arbiter, which the gap and the beat FIFO
-       cover at line rate but not for frames offered faster. With one cell
-       of INGRESS_LIMIT left, the preemptable context waits a cycle while
-       the express context asks for a cell.
+     - A 1 GbE context has one frame slot, so its next frame starts only
+       when the ended one has left for the descriptor arbiter, which the
+       gap and the beat FIFO cover at line rate but not for frames offered
+       faster. With one cell of INGRESS_LIMIT left, the preemptable context
+       waits a cycle while the express context asks for a cell. Every
+       context keeps its beat FIFO, write bank and frame slots in flops, so
+       the unit stays above its area budget. sdr_ing_ctx.sv holds about 650
+       lines of logic, over the 600-line guide.
    * - sdr_regs
      - The ingress counter lane back-pressure is a ready output of the
        counter bank wired straight to sdr_ingress.
