@@ -58,13 +58,6 @@ table says.
        frame dispatch under the set-and-hold fit and run 264 ns past the
        change time. After a backward step to before the base minus a
        cycle, the set-and-hold entry 0 raises no hold.
-   * - gate_step (both, 1)
-     - All gate checks pass. After a step that borrows a second (-300,531 ns
-       at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
-       1,709,551,614 ns ahead of the model (modulo 4 s), while SCHED_LO
-       reads right. sdr_time run alone with the same two steps gives the
-       right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
-       path or in the testbench. Not traced further.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
        dropped at ingress as NO_CELL, which the model does not expect. The
@@ -116,12 +109,15 @@ architecture. Each names the make target that measured it.
      - Missed. The units alone add up to about 1.9 million standard cells.
        sdr_gcl (about 44,000 cells per engine, ten engines), sdr_sched
        (about 30,600 per MAC port, 11,703 of it the shapers) and
-       sdr_ingress (178,559) are the largest.
+       sdr_ingress (166,693) are the largest. In sdr_ingress a 1 GbE
+       receive context takes about 5,000 cells for about 1,000 flops and a
+       10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
+       enable, which maps to an AND2 and an AO21 beside the flop. The
+       descriptor arbiter and the write merge take about 15,000 and 13,000.
    * - Clock of 575 MHz
      - Missed in sdr_gcl (-194 ps per engine, from sched_i to gate_o
-       only) and sdr_ingress (-332 ps before its last timing fix, not
-       synthesized). The complete zone build has not been timed: a run of
-       an earlier tree was still in technology mapping after two hours.
+       only). The complete zone build has not been timed: a run of an
+       earlier tree was still in technology mapping after two hours.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -139,12 +135,11 @@ unit.
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 178,559
+     - 166,693
      - 0
-     - -331.9
-     - max_len_q (fanout of 101) through the express and preemptable cell
-       decisions to the port slack. The two-stage port count that followed
-       was not synthesized.
+     - 54.8
+     - beat FIFO read pointer of a 10 GbE context (port 8) through the
+       frame end to the released-cell count of its port
    * - sdr_fdb
      - 42,157
      - 8
@@ -340,11 +335,14 @@ or by reasoning. None of them fails a test today.
      - A commit applies one staged entry every two cycles, so 64 entries
        hold descriptors for about 136 cycles.
    * - sdr_ingress
-     - A 1 GbE context starts its next frame only when the ended one has
-       left for the descriptor arbiter, which the gap and the beat FIFO
-       cover at line rate but not for frames offered faster. With one cell
-       of INGRESS_LIMIT left, the preemptable context waits a cycle while
-       the express context asks for a cell.
+     - A 1 GbE context has one frame slot, so its next frame starts only
+       when the ended one has left for the descriptor arbiter, which the
+       gap and the beat FIFO cover at line rate but not for frames offered
+       faster. With one cell of INGRESS_LIMIT left, the preemptable context
+       waits a cycle while the express context asks for a cell. Every
+       context keeps its beat FIFO, write bank and frame slots in flops, so
+       the unit stays above its area budget. sdr_ing_ctx.sv holds about 650
+       lines of logic, over the 600-line guide.
    * - sdr_regs
      - The ingress counter lane back-pressure is a ready output of the
        counter bank wired straight to sdr_ingress.
