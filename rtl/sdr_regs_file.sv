@@ -287,8 +287,34 @@ module sdr_regs_file
   // ===========================================================================
 
   logic is_cpu_port;
+  port_regs_t sel_port;
+  logic [SDR_NUM_CLASSES-1:0] sel_staged;
+  logic [SDR_NUM_CLASSES-1:0] sel_oper;
+  logic [SDR_NUM_CLASSES-1:0][SDR_SLOPE_W-1:0] sel_slope;
+  logic [SDR_NUM_CLASSES-1:0] sel_cbs_en;
 
   assign is_cpu_port = (port == SDR_PORT_W'(CFG.cpu_port));
+
+  // The port is selected once, ahead of the field, because indexing the port
+  // array in every field would build one port multiplexer per field.
+  always_comb begin
+    sel_port   = '0;
+    sel_staged = '0;
+    sel_oper   = '0;
+    sel_slope  = '0;
+    sel_cbs_en = '0;
+    for (int p = 0; p < NPORTS; p++) begin
+      if (port == SDR_PORT_W'(p)) begin
+        sel_port   = port_q[p];
+        sel_staged = map_staged_i[p];
+        sel_oper   = map_oper_i[p];
+      end
+      if (cbs_port == SDR_PORT_W'(p)) begin
+        sel_slope  = idle_slope_q[p];
+        sel_cbs_en = cbs_en_q[p];
+      end
+    end
+  end
 
   always_comb begin
     rdata_o = '0;
@@ -296,25 +322,20 @@ module sdr_regs_file
       unique case (port_reg)
         4'h0: begin
           rdata_o = {
-            14'd0,
-            port_q[port].vlan_strip,
-            port_q[port].learn_en,
-            1'b0,
-            port_q[port].def_pcp,
-            port_q[port].pvid
+            14'd0, sel_port.vlan_strip, sel_port.learn_en, 1'b0, sel_port.def_pcp, sel_port.pvid
           };
         end
-        4'h1: rdata_o = {port_q[port].tx_latency_ns, port_q[port].rx_latency_ns};
-        4'h2: rdata_o = DW'(port_q[port].ingress_limit);
-        4'h3: rdata_o = DW'(port_q[port].egress_limit);
-        4'hC: rdata_o = is_cpu_port ? '0 : DW'(map_staged_i[port]);
-        4'hD: rdata_o = is_cpu_port ? '0 : DW'(map_oper_i[port]);
-        4'hE: rdata_o = DW'(port_q[port].ps_per_byte);
-        default: rdata_o = DW'(port_q[port].class_limit[3'(port_reg-4'h4)]);
+        4'h1: rdata_o = {sel_port.tx_latency_ns, sel_port.rx_latency_ns};
+        4'h2: rdata_o = DW'(sel_port.ingress_limit);
+        4'h3: rdata_o = DW'(sel_port.egress_limit);
+        4'hC: rdata_o = is_cpu_port ? '0 : DW'(sel_staged);
+        4'hD: rdata_o = is_cpu_port ? '0 : DW'(sel_oper);
+        4'hE: rdata_o = DW'(sel_port.ps_per_byte);
+        4'hF: rdata_o = '0;
+        default: rdata_o = DW'(sel_port.class_limit[3'(port_reg-4'h4)]);
       endcase
     end else if (is_cbs) begin
-      rdata_o = addr_i[2] ? DW'(idle_slope_q[cbs_port][cbs_class])
-                          : DW'(cbs_en_q[cbs_port][cbs_class]);
+      rdata_o = addr_i[2] ? DW'(sel_slope[cbs_class]) : DW'(sel_cbs_en[cbs_class]);
     end else if (is_ts) begin
       rdata_o = {23'd0, ts_overflow_i[ts_port], 3'd0, ts_level_i[ts_port]};
     end else if (is_latent) begin
