@@ -674,6 +674,77 @@ module sdr_regs_tb;
     expect_eq("overflow cleared", data, 32'h0000_0010);
   endtask
 
+  // ===========================================================================
+  // Port and shaper registers of every port
+  // ===========================================================================
+
+  // writable fields of the port registers at +0x00 to +0x38
+  function automatic logic [31:0] port_reg_mask(input int offset);
+    unique case (offset)
+      'h00: return 32'h0003_7FFF;
+      'h04: return 32'hFFFF_FFFF;
+      'h38: return 32'h0000_FFFF;
+      'h30: return 32'h0000_00FF;
+      'h34: return 32'h0000_0000;
+      default: return 32'h0000_3FFF;
+    endcase
+  endfunction
+
+  task automatic test_port_regs();
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [31:0] port_model[NPORT][16];
+    logic [31:0] cbs_model[NPORT][8][2];
+    logic [19:0] addr;
+
+    // every register gets its own random value, so that a wrong port or
+    // field select reads back another one
+    for (int p = 0; p < NPORT; p++) begin
+      for (int r = 0; r < 15; r++) begin
+        data = $urandom();
+        addr = 20'h01000 + 20'(p * 64 + r * 4);
+        if (r == 'h34 / 4) begin
+          check_write(addr, data, E_BAD_WRITE);
+          port_model[p][r] = 0;
+        end else begin
+          check_write(addr, data, E_NONE);
+          port_model[p][r] = data & port_reg_mask(r * 4);
+          if (r == 'h30 / 4 && p == CFG.cpu_port) port_model[p][r] = 0;
+        end
+      end
+      for (int c = 0; c < 8; c++) begin
+        data = $urandom();
+        check_write(20'h01800 + 20'(p * 64 + c * 8), data, E_NONE);
+        cbs_model[p][c][0] = data & 32'h1;
+        data = $urandom();
+        check_write(20'h01804 + 20'(p * 64 + c * 8), data, E_NONE);
+        cbs_model[p][c][1] = data & 32'h00FF_FFFF;
+      end
+    end
+
+    // ports read back in a shuffled order
+    for (int k = 0; k < NPORT; k++) begin
+      int p;
+      p = (k * 7 + 3) % NPORT;
+      for (int r = 0; r < 15; r++) begin
+        check_read(20'h01000 + 20'(p * 64 + r * 4), E_NONE, data);
+        expected = port_model[p][r];
+        expect_eq($sformatf("port %0d register 0x%02h", p, r * 4), data, expected);
+      end
+      for (int c = 0; c < 8; c++) begin
+        check_read(20'h01800 + 20'(p * 64 + c * 8), E_NONE, data);
+        expect_eq($sformatf("port %0d CBS_CTRL %0d", p, c), data, cbs_model[p][c][0]);
+        check_read(20'h01804 + 20'(p * 64 + c * 8), E_NONE, data);
+        expect_eq($sformatf("port %0d IDLE_SLOPE %0d", p, c), data, cbs_model[p][c][1]);
+      end
+      expect_eq($sformatf("port %0d pvid", p), rcfg.port[p].pvid, port_model[p][0][11:0]);
+      expect_eq($sformatf("port %0d class limit 7", p), rcfg.port[p].class_limit[7],
+                port_model[p][11][13:0]);
+      expect_eq($sformatf("port %0d idle slope 7", p), rcfg.port[p].idle_slope[7],
+                cbs_model[p][7][1][23:0]);
+    end
+  endtask
+
   task automatic test_misc();
     logic [31:0] data;
 
@@ -878,6 +949,7 @@ module sdr_regs_tb;
       "ureg": test_ureg();
       "ts": test_ts();
       "misc": test_misc();
+      "port_regs": test_port_regs();
       "host_reset": test_host_reset();
       "core_reset": test_core_reset();
       "host_commit": test_host_commit();
