@@ -188,10 +188,11 @@ unit.
      - 587.3
      - now_i to the timestamp register (earlier tree)
    * - sdr_regs
-     - 105,516
+     - 111,604
      - 9
      - 337.7
-     - psfp_stage_ready_i to fdb_stage_valid_o (earlier tree)
+     - psfp_stage_ready_i to fdb_stage_valid_o, run before the read
+       multiplexer of the register file was shared
 
 3 Features and checks not complete
 ==================================
@@ -339,8 +340,20 @@ or by reasoning. None of them fails a test today.
        of INGRESS_LIMIT left, the preemptable context waits a cycle while
        the express context asks for a cell.
    * - sdr_regs
-     - The ingress counter lane back-pressure is a ready output of the
-       counter bank wired straight to sdr_ingress.
+     - The ingress counter lane back-pressure is a ready output of the counter
+       bank wired straight to sdr_ingress. Of the 111,604 cells, the counters
+       take 64,654 and the register file 31,237. The two admission banks (0.59
+       events per cycle each) and the egress bank, which is below 4,096 bits,
+       keep 4,480 counter bits in flops (22,975 cells). The recovery FIFO of
+       64 entries takes 7,927 cells, and the seven banks with their other
+       FIFOs and arbiters 32,081. The register file holds 5,111 flops of
+       runtime configuration, each with its own enable and inverter, and an
+       AND-OR read multiplexer over about 4,800 readable bits. A shadow copy
+       of the writable registers in a 256 x 32 macro would serve host reads
+       without that multiplexer. The egress counters would fit the spare 128
+       bits of the stream filter rows at their rate of 0.13, but the carry and
+       tx_pair unit tests drive egress events faster than a one-port bank
+       takes them. Neither change was made.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
