@@ -27,6 +27,7 @@ rtl/sdr_psfp_gphase.sv
 rtl/sdr_psfp_gflags.sv
 rtl/sdr_psfp_grefill.sv
 rtl/sdr_psfp_gwalk.sv
+rtl/sdr_psfp_ghost.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
 rtl/sdr_frer_lane.sv
