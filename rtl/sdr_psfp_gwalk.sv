@@ -272,19 +272,28 @@ module sdr_psfp_gwalk
   logic [SDR_TIME_W-1:0] ref_q;
   logic [SDR_TIME_W-1:0] ref_base_q;
   logic [1:0] ref_step_q;
+  // the reference of the last step alone, which a change time recomputed
+  // after that step keeps although a later commit moves ref_q
+  logic [SDR_TIME_W-1:0] step_ref_q;
+  logic [1:0] ref_of_step_q;
+  logic [HALF_W-1:0] ref_high;
   logic ref_carry_q;
   logic [HALF_W:0] ref_low;
 
-  assign ref_low = {1'b0, ref_base_q[HALF_W-1:0]} + {1'b0, LEAD_NS};
+  assign ref_low  = {1'b0, ref_base_q[HALF_W-1:0]} + {1'b0, LEAD_NS};
+  assign ref_high = ref_base_q[SDR_TIME_W-1:HALF_W] + HALF_W'(ref_carry_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_q       <= '0;
-      ref_base_q  <= '0;
-      ref_step_q  <= '0;
-      ref_carry_q <= 1'b0;
+      ref_q         <= '0;
+      ref_base_q    <= '0;
+      ref_step_q    <= '0;
+      ref_carry_q   <= 1'b0;
+      step_ref_q    <= '0;
+      ref_of_step_q <= '0;
     end else begin
       ref_step_q <= {ref_step_q[0], commit_i.done || now_i.step};
+      ref_of_step_q <= {ref_of_step_q[0], now_i.step && !commit_i.done};
       if (commit_i.done) begin
         ref_base_q <= commit_i.done_time;
       end else if (now_i.step) begin
@@ -295,7 +304,10 @@ module sdr_psfp_gwalk
         ref_carry_q       <= ref_low[HALF_W];
       end
       if (ref_step_q[1]) begin
-        ref_q[SDR_TIME_W-1:HALF_W] <= ref_base_q[SDR_TIME_W-1:HALF_W] + HALF_W'(ref_carry_q);
+        ref_q[SDR_TIME_W-1:HALF_W] <= ref_high;
+      end
+      if (ref_step_q[1] && ref_of_step_q[1]) begin
+        step_ref_q <= {ref_high, ref_q[HALF_W-1:0]};
       end
     end
   end
@@ -927,7 +939,7 @@ module sdr_psfp_gwalk
     cc_sec   = ap_rdata_i.base_sec;
     cc_ns    = ap_rdata_i.base_ns;
     cc_cycle = ap_rdata_i.cycle;
-    cc_ref   = ref_q;
+    cc_ref   = recalc_q[gate_q] ? step_ref_q : ref_q;
   end
 
   always_comb begin
@@ -1001,7 +1013,8 @@ module sdr_psfp_gwalk
               watch_turn_q <= 1'b0;
               cc_gate_q    <= cc_pick;
               gate_q       <= cc_pick;
-              cc_stepped_q <= 1'b0;
+              // a step in this cycle reaches the reference only later
+              cc_stepped_q <= now_i.step;
               state_q      <= W_CC_PARAM;
             end else if (ph_valid && turn_q == '0) begin
               watch_turn_q <= 1'b0;
