@@ -19,35 +19,28 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (backbone, 1)
-     - The random-commit test rewrites stream gate lists under traffic with
-       time steps while changes are pending. Two faults it found are fixed
-       (a commit restarted the change of banks latched by an earlier commit,
-       and a step let the walker cut a record at the old change time, which
-       lost the takeover). The run now stops on the assertion
-       a_record_order of the stream gate walker (record edges out of
-       order), not traced.
-   * - reconfig_streams (backbone, 1)
-     - Stream gate 128 still reads PENDING after its change time plus the
-       refill, as in the zone build below.
-   * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
-     - Stream gates leave PENDING 3 to 13 us after their change time, not
-       within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
-       5,000,076,970 ns, due by 5,000,073,762 ns). No frame is lost,
-       duplicated or mixed between two sets in these runs. The unit test
-       pending_step shows one of three gates pending 2,094 ns after its
-       change time when the time is stepped while they are pending. A
-       likely cause, not checked, is the walker visiting a gate only one
-       time in four while it realigns all 256 gates.
+   * - reconfig, reconfig_streams (zone 1, backbone 1)
+     - Every failure left is a stream gate that reads PENDING 380 to 2,600
+       cycles after a time step moved the schedule time past its pending
+       change time. Section 8.8 recomputes such a change from the time
+       after the step, and the RTL does so, but the testbench takes the new
+       change time only after the realignment has ended and checks the old
+       one meanwhile. No frame is lost, duplicated or mixed between two
+       sets in these runs.
    * - make reconfig (zone 1, backbone 2, 1,000 commits)
-     - The assertion a_record_order of the stream gate walker fires after
-       about 211 commits (zone) and at about cycle 91,000 (backbone). With
-       stream gate rewrites turned off, backbone seed 1 ran all 1,001
-       commits: 18,512 stream frames checked with no mixed or duplicate
-       copy, but 272 close overruns, 266 early first beats and 1,696
-       time-to-close errors against the port gate model, not traced (the
-       model does not apply the rule of 8.8 for a backward step before the
-       base).
+     - Both runs complete all 1,001 commits with no assertion and no mixed
+       copy, and fail on the PENDING checks after steps above. The backbone
+       run also counts 40 gate change errors, 8 close overruns, 5 early
+       first beats and 115 time-to-close errors against the port gate
+       model, and the zone run 4 gate change errors, not traced (the model
+       does not apply the rule of 8.8 for a backward step before the base).
+   * - psfp pending_commits (unit, 2)
+     - Frame 52 is dropped as METER where the model passes it green. Meter
+       2 (CIR 3,493,561 kbit/s, CBS 8,469 bytes, coupled, drop on yellow)
+       meets it 67 ns after its last update, which came after the frame
+       before it (that frame's time was older than the update), and the
+       model leaves 140 bits in the committed bucket. The tree before the
+       stream gate walker changes fails the same way. Not traced.
    * - gate_step (both, 1)
      - All gate checks pass. After a step that borrows a second (-300,531 ns
        at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
@@ -89,9 +82,9 @@ architecture. Each names the make target that measured it.
      - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration of stream gates under traffic
-     - Stream gates leave PENDING up to 13 us late, and the long run stops
-       on a stream gate assertion (section 1, ``make test`` and
-       ``make reconfig``).
+     - The unit tests pending_commits, pending_step and long_step see
+       PENDING fall 66 to 188 ns after the change time. The random-commit
+       tests still fail on the checks after steps (section 1).
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -280,9 +273,14 @@ or by reasoning. None of them fails a test today.
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
        dropped as GATE_REALIGN). One shared change-time unit serves all
-       stream gates at about 132 cycles each. A host filter read holds the
-       descriptor input for one cycle. sdr_psfp_gwalk.sv, sdr_psfp_meter.sv
-       and sdr_psfp_gate.sv are longer than the 600-line guide.
+       stream gates at about 132 cycles each. Takeovers and admin refills
+       run one gate at a time, a refill taking about 4 cycles per written
+       entry, so by a count of cycles (not simulated) only about three
+       gates with 64-entry lists, or some 20 with short lists, that change
+       at the same time all leave PENDING within the 1,024 cycles of 8.7.
+       A host filter read holds the descriptor input for one cycle.
+       sdr_psfp_gwalk.sv (1,431 lines), sdr_psfp_meter.sv (839) and
+       sdr_psfp.sv (684) are longer than the 600-line guide.
    * - sdr_frer
      - The recovery state is kept twice (two mirror banks). A map write
        costs up to 10 commit cycles. The scan pauses while more than eight
