@@ -436,7 +436,8 @@ last beat) is metered as follows:
 A red frame sets the all-red state when MARK_RED_EN is set, and in that state
 every frame is red. Red frames and dropped yellow frames are dropped as
 METER. A meter that becomes valid starts with both buckets full and last set
-to the monotonic time of the commit.
+to the monotonic time at which the commit applies its write in the stream
+filter unit, which lies between the commit request and commit done.
 
 6.5 FRER
 --------
