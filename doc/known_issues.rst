@@ -36,11 +36,13 @@ table says.
        does not apply the rule of 8.8 for a backward step before the base).
    * - psfp pending_commits (unit, 2)
      - Frame 52 is dropped as METER where the model passes it green. Meter
-       2 (CIR 3,493,561 kbit/s, CBS 8,469 bytes, coupled, drop on yellow)
-       meets it 67 ns after its last update, which came after the frame
-       before it (that frame's time was older than the update), and the
-       model leaves 140 bits in the committed bucket. The tree before the
-       stream gate walker changes fails the same way. Not traced.
+       2 was made valid by a commit of 24 writes, and its last update time
+       is the time at which the write was applied (section 6.4), 50 ns
+       after the time the model takes when the commit token is sent. The
+       model therefore credits 50 ns more of CIR (174,678,050 units) when
+       the first frame newer than that time arrives, and frame 52 falls
+       inside that margin. The model needs the time range of the write,
+       which it does not keep yet.
    * - gate_step (both, 1)
      - All gate checks pass. After a step that borrows a second (-300,531 ns
        at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
