@@ -78,27 +78,52 @@ module sdr_psfp_gflags
   // Lowest gate wanting a change time or a realignment
   // ===========================================================================
 
+  // Gates with a change pending are realigned first, so a change time that
+  // a step brought near is not passed while the gate still waits.
   logic [GATES-1:0] cc_want;
+  logic [GATES-1:0] realign_want;
+  logic [GATES-1:0] realign_first;
+  logic first_any;
+  logic [GATE_W-1:0] first_pick;
+  logic rest_any;
+  logic [GATE_W-1:0] rest_pick;
 
   assign cc_want = change_i | recalc_q;
 
   always_comb begin
-    cc_any_o = 1'b0;
-    cc_pick_o = '0;
-    realign_any_o = 1'b0;
-    realign_pick_o = '0;
+    for (int g = 0; g < GATES; g++) begin
+      realign_want[g] = stale_i[g] && !(phase_busy_i && phase_gate_i == GATE_W'(g)) &&
+          !(walk_busy_i && walk_gate_i == GATE_W'(g));
+    end
+  end
+
+  assign realign_first = realign_want & (tc_valid_q | recalc_q | change_i);
+
+  always_comb begin
+    cc_any_o   = 1'b0;
+    cc_pick_o  = '0;
+    first_any  = 1'b0;
+    first_pick = '0;
+    rest_any   = 1'b0;
+    rest_pick  = '0;
     for (int g = GATES - 1; g >= 0; g--) begin
       if (cc_want[g]) begin
         cc_any_o  = 1'b1;
         cc_pick_o = GATE_W'(g);
       end
-      if (stale_i[g] && !(phase_busy_i && phase_gate_i == GATE_W'(g)) &&
-          !(walk_busy_i && walk_gate_i == GATE_W'(g))) begin
-        realign_any_o  = 1'b1;
-        realign_pick_o = GATE_W'(g);
+      if (realign_first[g]) begin
+        first_any  = 1'b1;
+        first_pick = GATE_W'(g);
+      end
+      if (realign_want[g]) begin
+        rest_any  = 1'b1;
+        rest_pick = GATE_W'(g);
       end
     end
   end
+
+  assign realign_any_o  = rest_any;
+  assign realign_pick_o = first_any ? first_pick : rest_pick;
 
   // ===========================================================================
   // Gates near their takeover, in turn
