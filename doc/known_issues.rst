@@ -32,8 +32,10 @@ table says.
        copy, and fail on the PENDING checks after steps above. The backbone
        run also counts 40 gate change errors, 8 close overruns, 5 early
        first beats and 115 time-to-close errors against the port gate
-       model, and the zone run 4 gate change errors, not traced (the model
+       model, and the zone run 1 gate change error, not traced (the model
        does not apply the rule of 8.8 for a backward step before the base).
+       The last change, which realigns gates with a pending change first,
+       was run in the psfp unit tests only.
    * - psfp pending_commits (unit, 2)
      - Frame 52 is dropped as METER where the model passes it green. Meter
        2 was made valid by a commit of 24 writes, and its last update time
