@@ -150,11 +150,10 @@ unit.
      - 589.1
      - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 185,065
+     - 193,990
      - 35
-     - 112.6
-     - meter commit index to the staging FIFO write pointer (before the
-       shared mode sequencer)
+     - 86.8
+     - meter commit index to the staging FIFO write pointer
    * - sdr_frer
      - 138,204
      - 7
