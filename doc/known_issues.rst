@@ -19,45 +19,32 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (backbone, 1)
-     - Stream gates leave PENDING late, as in the zone build below (9
-       errors in 51 commits, for example gate 131 still PENDING at
-       5,000,082,243 ns with its change due by 5,000,062,296 ns). The port
-       gate checks pass (836 frames), and no frame of the 1,208 checked is
-       lost, duplicated or mixed between two sets.
-   * - reconfig_streams (backbone, 1)
-     - Stops on the assertion a_record_order of the stream gate walker
-       (record edges out of order) at cycle 53,500, about 3,000 cycles
-       after a step of +29,594 ns with stream gate changes pending and late.
-       Not traced in the walker.
-   * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
-     - Stream gates leave PENDING 3 to 13 us after their change time, not
-       within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
-       5,000,076,970 ns, due by 5,000,073,762 ns). No frame is lost,
-       duplicated or mixed between two sets in these runs. The unit test
-       pending_step shows one of three gates pending 2,094 ns after its
-       change time when the time is stepped while they are pending. A
-       likely cause, not checked, is the walker visiting a gate only one
-       time in four while it realigns all 256 gates.
-   * - make reconfig (backbone, 1, 1,000 commits)
-     - The assertion a_record_order of the stream gate walker fires at
-       cycle 151,000 (about commit 80), after a step of -41,892 ns with a
-       stream gate change pending.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 1 and 2, 1,000
-       commits)
-     - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model: it stretched an old cycle
-       that began before the change time was known, kept a change pending
-       that took over inside the landing window of a step, judged frames
-       started before a step against the retimed list, and never read back
-       the change time a step recomputes. Those are fixed. Three faults of
-       sdr_gcl remain. A commit done while a port realigns after a step
-       leaves its change stuck, with every gate closed and PENDING high,
-       until the next step (6 to 49 errors a run). A change time that
-       stretches the old cycle over a set-and-hold entry lets a preemptable
-       frame dispatch under the set-and-hold fit and run 264 ns past the
-       change time. After a backward step to before the base minus a
-       cycle, the set-and-hold entry 0 raises no hold.
+   * - reconfig, reconfig_streams (zone 1, backbone 1)
+     - Every failure left is a stream gate that reads PENDING 380 to 2,600
+       cycles after a time step moved the schedule time past its pending
+       change time. Section 8.8 recomputes such a change from the time
+       after the step, and the RTL does so, but the testbench takes the new
+       change time only after the realignment has ended and checks the old
+       one meanwhile. No frame is lost, duplicated or mixed between two
+       sets in these runs.
+   * - make reconfig (zone 1, backbone 2, 1,000 commits)
+     - Both runs complete all 1,001 commits with no assertion and no mixed
+       copy, and fail on the PENDING checks after steps above. The backbone
+       run also counts 40 gate change errors, 8 close overruns, 5 early
+       first beats and 115 time-to-close errors against the port gate
+       model, and the zone run 1 gate change error, not traced (the model
+       does not apply the rule of 8.8 for a backward step before the base).
+       The last change, which realigns gates with a pending change first,
+       was run in the psfp unit tests only.
+   * - psfp pending_commits (unit, 2)
+     - Frame 52 is dropped as METER where the model passes it green. Meter
+       2 was made valid by a commit of 24 writes, and its last update time
+       is the time at which the write was applied (section 6.4), 50 ns
+       after the time the model takes when the commit token is sent. The
+       model therefore credits 50 ns more of CIR (174,678,050 units) when
+       the first frame newer than that time arrives, and frame 52 falls
+       inside that margin. The model needs the time range of the write,
+       which it does not keep yet.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
        dropped at ingress as NO_CELL, which the model does not expect. The
@@ -88,9 +75,9 @@ architecture. Each names the make target that measured it.
      - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration of stream gates under traffic
-     - Stream gates leave PENDING up to 13 us late, and the long run stops
-       on a stream gate assertion (section 1, ``make test`` and
-       ``make reconfig``).
+     - The unit tests pending_commits, pending_step and long_step see
+       PENDING fall 66 to 188 ns after the change time. The random-commit
+       tests still fail on the checks after steps (section 1).
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -152,11 +139,10 @@ unit.
      - 589.1
      - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 185,065
+     - 193,990
      - 35
-     - 112.6
-     - meter commit index to the staging FIFO write pointer (before the
-       shared mode sequencer)
+     - 86.8
+     - meter commit index to the staging FIFO write pointer
    * - sdr_frer
      - 138,204
      - 7
@@ -313,9 +299,14 @@ or by reasoning. None of them fails a test today.
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
        dropped as GATE_REALIGN). One shared change-time unit serves all
-       stream gates at about 132 cycles each. A host filter read holds the
-       descriptor input for one cycle. sdr_psfp_gwalk.sv, sdr_psfp_meter.sv
-       and sdr_psfp_gate.sv are longer than the 600-line guide.
+       stream gates at about 132 cycles each. Takeovers and admin refills
+       run one gate at a time, a refill taking about 4 cycles per written
+       entry, so by a count of cycles (not simulated) only about three
+       gates with 64-entry lists, or some 20 with short lists, that change
+       at the same time all leave PENDING within the 1,024 cycles of 8.7.
+       A host filter read holds the descriptor input for one cycle.
+       sdr_psfp_gwalk.sv (1,431 lines), sdr_psfp_meter.sv (839) and
+       sdr_psfp.sv (684) are longer than the 600-line guide.
    * - sdr_frer
      - The recovery state is kept twice (two mirror banks). A map write
        costs up to 10 commit cycles. The scan pauses while more than eight
