@@ -41,6 +41,7 @@ module sdr_ing_ctx
     input  logic                              spare_gnt_i,
     input  logic         [    SDR_CELL_W-1:0] free_cell_i,
     input  logic                              free_valid_i,
+    input  logic                              pool_free_i,
     input  logic                              room_i,
     // the port's last cell may go to the other context, so wait a cycle
     input  logic                              room_wait_i,
@@ -339,9 +340,9 @@ module sdr_ing_ctx
   assign stall = (write_en && bank_busy) || (need_link && !lq_ready) ||
       (need_cell && room_wait_i) || ((start || (junk && beat.last)) && slot_wait);
 
-  // A missing spare while the pool still offers cells is a wait for the take
-  // arbiter, not a drop.
-  assign cell_wait = need_cell && room_i && !spare_valid_q && free_valid_i;
+  // A missing spare while the pool still holds cells is a wait, not a drop.
+  // The cache can run dry for a few cycles while the free list refills it.
+  assign cell_wait = need_cell && room_i && !spare_valid_q && (free_valid_i || pool_free_i);
   assign go = head_valid && !stall && !cell_wait;
   assign open = go && need_cell && room_i && spare_valid_q;
   assign nocell_now = need_cell && !(room_i && spare_valid_q);

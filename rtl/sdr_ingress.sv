@@ -31,6 +31,7 @@ module sdr_ingress
     // allocation cache
     input  logic                          free_valid_i,
     input  logic         [SDR_CELL_W-1:0] free_cell_i,
+    input  logic                          pool_free_i,
     output logic                          free_take_o,
     // buffer writes, links and releases
     output logic                          wr_valid_o,
@@ -204,6 +205,7 @@ module sdr_ingress
         .spare_gnt_i    (spare_gnt[c]),
         .free_cell_i    (free_cell_i),
         .free_valid_i   (free_valid_i),
+        .pool_free_i    (pool_free_i),
         .room_i         (room[c]),
         .room_wait_i    (room_wait[c]),
         .need_cell_o    (need_cell[c]),

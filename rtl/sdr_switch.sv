@@ -192,6 +192,9 @@ module sdr_switch
   logic [NCTX-1:0] tx_done;
   sdr_gate_t [NMAC-1:0] gate;
   logic [SDR_CELL_CNT_W-1:0] free_cells;
+  logic pool_free;
+
+  assign pool_free = (free_cells != '0);
 
   assign init_done = fdb_init_done && sid_init_done && psfp_init_done && frer_init_done &&
       buf_init_done && regs_init_done;
@@ -218,6 +221,7 @@ module sdr_switch
       .cpu_rx_tready_o(cpu_rx_tready_o),
       .free_valid_i   (free_valid),
       .free_cell_i    (free_cell),
+      .pool_free_i    (pool_free),
       .free_take_o    (free_take),
       .wr_valid_o     (wr_valid),
       .wr_ready_i     (wr_ready),
