@@ -532,6 +532,12 @@ class sdr_tb_gate_model;
         skipped++;
         continue;
       end
+      // The rest of a frame stopped by hold goes out at the release, and no
+      // rule of 8.5 bounds it against a close that follows the release.
+      if (i > 0 && hold_at(port, longint'(starts[i] / TB_MONO_PS) - 8)) begin
+        skipped++;
+        continue;
+      end
       fragments_checked++;
       from = longint'($floor(start_ns)) + 1;
       if (i == 0 && !gates_at(port, from)[cls] && gates_at(port, from + 4)[cls]) from += 4;
