@@ -153,23 +153,42 @@ entry (hold_close) fits when T(min(L_e, 124)) fits, and is taken as T(124)
 until its own time is known. A check that cannot finish in time counts as a
 miss, so a fit is never granted on a stale time to close or a stale head.
 
-Each class with a shaper keeps its credit in units of 1,024 microbits with a
-10-bit fraction, so IDLE_SLOPE (kbit/s) times elapsed ns adds exactly. The
-dispatch charge IDLE_SLOPE x T(L_e) - 8 x (L_e + 24) bits is formed over four
-registered stages (two 12 x 19-bit partial products), and the credit is held
-from the dispatch until T(L_e) has passed, because the charge already contains
-the growth over the frame. A class is eligible only with no charge pending and
-a credit that is not negative. hold_req_o is gate_i.hold itself, with no
+Each class with a shaper keeps its credit in microbits, so IDLE_SLOPE
+(kbit/s) times elapsed ns adds exactly. Growth is counted per class in ns in
+the cycle it happens and folded into the credit by one multiplier per port,
+which serves pending charges first, then classes whose growth changed kind,
+then every class in turn. Growth with a frame waiting and growth without one
+(which stops at zero) are kept as separate segments, at most two per class,
+so the folds apply them in order. The dispatch charge IDLE_SLOPE x T(L_e) -
+8 x (L_e + 24) bits is formed over five registered stages (two 12 x 19-bit
+partial products), and the credit is held from the dispatch until T(L_e) has
+passed, because the charge already contains the growth over the frame. A
+class is eligible only with no charge pending and a folded credit that is not
+negative, which may see a credit turn non-negative up to about 12 cycles late
+but never loses growth. hold_req_o is gate_i.hold itself, with no
 flop between, so the pin changes in the cycle of the gate engine's event.
 
-The egress context edits tags, unpacks to 64 bits and presents beats to the
-MAC. The beat FIFO holds only data and the first and last flags. The edit
-actions, lengths, cookie, timestamp request and (on the CPU context) the CPU
-metadata are kept once per frame in a two-entry side FIFO, because a frame of
-at least 60 bytes takes two of the four beats. Words are unpacked from the
-tag editor window straight into the output register, and a beat leaves the
-FIFO with its last word. A preempted frame keeps its FIFO and read position
-and continues when tready returns.
+One tag editor serves every egress context, because at most one beat is read
+per cycle. It patches the first beat of each frame in place: DA, SA and a kept
+VLAN tag move by the frame's net shift, and a pushed or rewritten R-TAG is
+written next to them, so every later byte keeps its read position. A context
+stores the beats unchanged, one 256-bit slot per credit, and unpacks 64-bit
+words from the frame's shift onwards. Each word joins the word read in its
+cycle with the top six bytes of the word before. The shift, the edited length,
+the cookie, the timestamp request, the address bytes that a push moves ahead of
+the first slot and (on the CPU context) the CPU metadata are kept once per
+frame in a side FIFO of half the slot count, because a frame of at least 60
+bytes takes two beats. A slot is returned as a credit when its last word
+needed has been read. A preempted frame keeps its slots and read position and
+continues when tready returns.
+
+The preemptable contexts of the 1 GbE ports keep their slots in one shared
+one-port RAM (one fakeram7_256x256 macro in the zone build), because each of
+them sends a word only every 37 cycles at line rate and has no latency bound.
+A beat from the buffer is written at once, and in the other cycles one word is
+read for one of these contexts, round-robin, when its output register is
+empty. Their peak rate is one word in three cycles, and one word per cycle is
+shared between all of them.
 
 4 Unit boundaries
 =================

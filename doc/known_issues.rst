@@ -65,14 +65,6 @@ table says.
        reads right. sdr_time run alone with the same two steps gives the
        right PTP time (1 s + 999,700,520 ns), so the fault is in the stamp
        path or in the testbench. Not traced further.
-   * - reset_core (backbone, 3)
-     - Frame 218 (port 2 to a station on port 3) leaves port 1 after the
-       core reset, so the switch flooded it while the model expected its
-       learned port. The failure first appears with the six-cycle sdr_frer
-       pipeline (found by building the merges before and after it), which
-       does not touch the destination of a frame without a stream. A
-       timing edge of the reference model around the core reset is
-       suspected and not traced.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 never leaves port 8 (port 10 to
        port 8). The backbone build passes.
@@ -119,15 +111,14 @@ architecture. Each names the make target that measured it.
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
        sdr_gcl (about 43,000 cells per engine, ten engines), sdr_sched
-       (about 38,500 per MAC port, half of it the shapers with a multiplier
-       per class) and sdr_ingress (178,559) are the largest.
+       (about 30,600 per MAC port, 11,703 of it the shapers) and
+       sdr_ingress (178,559) are the largest.
    * - Clock of 575 MHz
      - Missed in sdr_gcl (-601 ps per engine before the last timing fix,
-       which was not synthesized), sdr_ingress (-332 ps before its last
-       timing fix, not synthesized) and sdr_sched (-256 ps per port, the
-       idle slope input through the growth multiplier). The complete zone
-       build has not been timed: a run of an earlier tree was still in
-       technology mapping after two hours.
+       which was not synthesized) and sdr_ingress (-332 ps before its last
+       timing fix, not synthesized). The complete zone build has not been
+       timed: a run of an earlier tree was still in technology mapping
+       after two hours.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -186,11 +177,11 @@ unit.
      - oper bank register to the hold borrow register, fixed afterwards
        and not synthesized again
    * - sdr_sched_port
-     - 38,524
+     - 30,600
      - 0
-     - -256
-     - port_cfg_i (idle slope, under the unit run's input delay) through
-       the 24 x 8 growth multiply to the shaper increment
+     - 275.4
+     - elapsed_ns_i to the hold count of a shaper (met), with the shapers
+       at 11,703 cells and the express guard at 4,095
    * - sdr_egress
      - 172,955
      - 0
@@ -249,25 +240,36 @@ The items below are specified or required but not complete.
        whatever its class gate shows, so an earlier release overruns a
        close by the configuration and not by the core. Random stream gate
        entries carry no IPV.
-   * - Invariants as concurrent assertions
+   * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. The exactly-once rule and "no sequence
-       number passes recovery twice" are checked by the scoreboard and the
-       sdr_frer unit testbench, not by RTL assertions.
+       number passes recovery twice" are RTL assertions in sdr_buf and
+       sdr_frer (test plan, section 5) besides the scoreboard checks, but
+       neither is proved. Their per-frame and per-function parts compare
+       the units with models kept in simulation only. A copy that never
+       leaves its queue is not an assertion failure, and only the drain
+       check at the end of a test finds it. The drop events of ingress,
+       the stream filters and the join are not tied to their drops by
+       assertions in those units.
    * - Mutant M30
      - Not run. It turns a range guard on the source port number of
        sdr_fdb (port below 11) into port at most 11. No build produces port
        11, so no test can catch it, and it is equivalent only in context,
        which an equivalence check of the module alone cannot show. The two
        waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32, M39 and M40
+   * - Mutants M32 and M39
      - Not run: no test catches them and no equivalence proof was made. M32
-       (a walker flag of sdr_gcl reset to 1) is equivalent in context,
-       because every path from reset to its only reader passes a restart
-       that clears it. M39 (a hold event of sdr_gcl known one cycle early)
-       survives every gcl unit test and the top-level gate tests. M40 (the
-       credit clip of a shaper above about 2^32 units) delays a dispatch by
-       less than one byte time and needs a unit check of the credit value.
+       (a read-ahead flag of the sdr_gcl walker set at a restart) is
+       equivalent, because a restart always enters the read state, which
+       clears the flag before the only state that reads it. M39 (the first
+       stage of sdr_gcl_due set whenever no event loads) changes only the
+       pace check of the hold walker, whose input never loads. That check
+       is then known one cycle sooner with the same value, as its registers
+       already hold the waiting event, so the walker takes an event a cycle
+       sooner but never more than 8,192 ns ahead of it, and every hold still
+       fires in its own cycle. Outputs can differ only in the end of a
+       realignment, which 8.8 leaves free within 1,024 cycles, or where the
+       unchanged engine would land a hold late.
 
 4 Weaknesses
 ============
@@ -285,14 +287,24 @@ or by reasoning. None of them fails a test today.
      - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
-       about 14 cycles then (not simulated). sdr_gcl_port.sv is about 1,250
-       lines, over the 600-line guide.
+       about 14 cycles then (not simulated). When a change time becomes
+       known, the hold walker starts again at the entry in force and passes
+       each entry up to the largest advance ahead in about ten cycles, so
+       with short entries and a large advance a hold or release can land
+       late for a few microseconds after the commit (found by reasoning,
+       not simulated).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. Shaper growth is applied two cycles late, so about one cycle of
-       growth is lost per dispatch. With two long preemptable frames in
-       flight the express guard can hold an express frame past the
-       minimum fragment plus 16 cycles.
+       6. With two long preemptable frames in flight the express guard can
+       hold an express frame past the minimum fragment plus 16 cycles. A
+       shaped class can see its credit turn non-negative up to about 12
+       cycles late, because one multiplier per port folds the growth of
+       the eight classes in turn. Growth stays blocked until a charge lands
+       (about 15 cycles after the dispatch), so with a time increment above
+       about 4 ns a 60-byte frame at 10 GbE can end before its charge and
+       the growth in between is lost. The transmission time unit scales ps
+       to ns by 1049 / 2^20, so T(L_e) can come out up to 0.04 % plus 1 ns
+       long, which lowers the fit limit by as much.
    * - sdr_psfp
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a

@@ -24,6 +24,8 @@ rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_meter.sv
 rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gphase.sv
+rtl/sdr_psfp_gflags.sv
+rtl/sdr_psfp_grefill.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_gate.sv
 rtl/sdr_psfp.sv
@@ -49,6 +51,9 @@ rtl/sdr_sched_guard.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
+rtl/sdr_egress_pkg.sv
+rtl/sdr_egress_edit.sv
+rtl/sdr_egress_bank.sv
 rtl/sdr_egress_ctx.sv
 rtl/sdr_egress.sv
 rtl/sdr_time.sv
@@ -63,6 +68,11 @@ rtl/sdr_gcl_due.sv
 rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
 rtl/sdr_gcl_seek.sv
+rtl/sdr_gcl_list.sv
+rtl/sdr_gcl_host.sv
+rtl/sdr_gcl_change.sv
+rtl/sdr_gcl_gate.sv
+rtl/sdr_gcl_hold.sv
 rtl/sdr_gcl_port.sv
 rtl/sdr_gcl.sv
 rtl/sdr_switch.sv
