@@ -28,6 +28,7 @@ class sdr_tb_report;
 
   // stop at once with a failed verdict
   function void fail(string reason);
+    if (!closed && errors >= shown) $display("ERROR cycle %0d: %s", cycle, reason);
     error(reason);
     close();
   endfunction
