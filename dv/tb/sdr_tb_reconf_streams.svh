@@ -587,9 +587,12 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     end
   endtask
 
+  // A pending change moves with the step, so until it takes over either
+  // list may meet a frame.
   function void step_written(longint write_cycle);
     realign_from.push_back(write_cycle - GATE_AGE_CYCLES);
     realign_to.push_back(-1);
+    foreach (gate_pending[g]) if (gate_pending[g] && gate_change.exists(g)) gate_change[g] = -1;
   endfunction
 
   function void realign_done(longint cycle);
