@@ -19,45 +19,53 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (backbone, 1)
-     - Stream gates leave PENDING late, as in the zone build below (9
+   * - reconfig, reconfig_streams (backbone, 1)
+     - Stream gates leave PENDING late, as in the unit test below (9 and 8
        errors in 51 commits, for example gate 131 still PENDING at
-       5,000,082,243 ns with its change due by 5,000,062,296 ns). The port
-       gate checks pass (836 frames), and no frame of the 1,208 checked is
-       lost, duplicated or mixed between two sets.
-   * - reconfig_streams (backbone, 1)
-     - Stops on the assertion a_record_order of the stream gate walker
-       (record edges out of order) at cycle 53,500, about 3,000 cycles
-       after a step of +29,594 ns with stream gate changes pending and late.
-       Not traced in the walker.
-   * - reconfig, reconfig_streams (zone, 1), psfp pending_step (unit, 1)
+       5,000,082,234 ns with its change due by 5,000,062,296 ns). The port
+       gate checks pass, and no frame of the 1,181 and 1,091 checked is
+       lost, duplicated or mixed between two sets. The zone build passes
+       both.
+   * - psfp pending_step (unit, 1)
      - Stream gates leave PENDING 3 to 13 us after their change time, not
        within the 1,024 cycles of 8.7 (gate 128 reads PENDING at
-       5,000,076,970 ns, due by 5,000,073,762 ns). No frame is lost,
-       duplicated or mixed between two sets in these runs. The unit test
+       5,000,076,970 ns, due by 5,000,073,762 ns). The unit test
        pending_step shows one of three gates pending 2,094 ns after its
        change time when the time is stepped while they are pending. A
        likely cause, not checked, is the walker visiting a gate only one
        time in four while it realigns all 256 gates.
    * - make reconfig (backbone, 1, 1,000 commits)
-     - The assertion a_record_order of the stream gate walker fires at
-       cycle 151,000 (about commit 80), after a step of -41,892 ns with a
-       stream gate change pending.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 1 and 2, 1,000
+     - The assertion a_takeover_pending of sdr_psfp_gate (takeover of a
+       bank that is not pending) fires at cycle 634,300, after 47
+       late-PENDING errors. Before the last merge of the stream gate fixes
+       the run stopped on a_record_order at cycle 151,000.
+   * - make reconfig (zone, 1, 1,000 commits)
+     - All 1,001 commits run and every port gate check passes (7,890
+       frames, no gate change, overrun, early beat or time-to-close error),
+       and no copy is mixed between two sets (16,033 frames). The listener
+       streams, which reach recovery on two paths, release 597 of 1,724
+       numbers twice, and stream gates leave PENDING late. The backbone
+       build releases no duplicate. Not traced yet.
+   * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close
        errors came from the reference model: it stretched an old cycle
        that began before the change time was known, kept a change pending
        that took over inside the landing window of a step, judged frames
        started before a step against the retimed list, and never read back
-       the change time a step recomputes. Those are fixed. Three faults of
-       sdr_gcl remain. A commit done while a port realigns after a step
-       leaves its change stuck, with every gate closed and PENDING high,
-       until the next step (6 to 49 errors a run). A change time that
-       stretches the old cycle over a set-and-hold entry lets a preemptable
-       frame dispatch under the set-and-hold fit and run 264 ns past the
-       change time. After a backward step to before the base minus a
-       cycle, the set-and-hold entry 0 raises no hold.
+       the change time a step recomputes. Those are fixed, and sdr_gcl
+       fixed the change left stuck by a commit during a realignment. After
+       the last merge, seed 1 runs all 1,001 commits with no overrun, early
+       first beat or time-to-close error in 13,268 frames, but 7 hold
+       errors and one gate change error remain. The hold errors come from a
+       fault still open: after a backward step to before the base minus a
+       cycle, set-and-hold entries raise no hold, in the first cycle and
+       in later ones. The gate change error (port 2 reads ff at
+       5,002,389,776 ns, the list gives 6c) is not traced. Before the
+       merge, a change time that stretched the old cycle over a
+       set-and-hold entry let a preemptable frame dispatch under the
+       set-and-hold fit and run 264 ns past the change time, which was not
+       run again.
    * - gate_step (both, 1)
      - All gate checks pass. After a step that borrows a second (-300,531 ns
        at 2 s + 131,886 ns), every ingress timestamp reaching the CPU is
