@@ -44,8 +44,12 @@ table says.
        frames, no gate change, overrun, early beat or time-to-close error),
        and no copy is mixed between two sets (16,033 frames). The listener
        streams, which reach recovery on two paths, release 597 of 1,724
-       numbers twice, and stream gates leave PENDING late. The backbone
-       build releases no duplicate. Not traced yet.
+       numbers twice, and stream gates leave PENDING late. A 200-commit run
+       shows the same: listener stream 5 releases numbers 43 onwards twice
+       (70 of 352 numbers). The reference model passes the same copies, so
+       no frame-level check fails, and the cause may lie in the stimulus
+       as well as in sdr_frer. The backbone build releases no duplicate.
+       Not traced further.
    * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close
