@@ -308,6 +308,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       endcase
       if ($urandom_range(3, 0) == 0) index = sdr_tb_stream_host::CAM_BASE + $urandom_range(31, 0);
       else index = sdr_tb_stream_host::set_index(mac, 12'd1, source, $urandom_range(3, 0));
+
+      // the entries of the reconfigured streams are rewritten only by their own writes
+      foreach (streams.sid_index[k]) if (streams.sid_index[k] == index) index = -1;
+      if (index < 0) continue;
       sdr_tb_stream_host::sid_stage(env, index, $urandom_range(3, 0) != 0, mac, 12'd1, source,
                                     $urandom_range(sdr_tb_reconf_streams::HANDLE_BASE - 1, 0));
       sid_writes++;
