@@ -40,16 +40,16 @@ table says.
        late-PENDING errors. Before the last merge of the stream gate fixes
        the run stopped on a_record_order at cycle 151,000.
    * - make reconfig (zone, 1, 1,000 commits)
-     - All 1,001 commits run and every port gate check passes (7,890
-       frames, no gate change, overrun, early beat or time-to-close error),
-       and no copy is mixed between two sets (16,033 frames). The listener
-       streams, which reach recovery on two paths, release 597 of 1,724
-       numbers twice, and stream gates leave PENDING late. A 200-commit run
-       shows the same: listener stream 5 releases numbers 43 onwards twice
-       (70 of 352 numbers). The reference model passes the same copies, so
-       no frame-level check fails, and the cause may lie in the stimulus
-       as well as in sdr_frer. The backbone build releases no duplicate.
-       Not traced further.
+     - All 1,001 commits ran with every port gate check passing (7,890
+       frames) and no copy mixed between two sets (16,033 frames), but
+       stream gates leave PENDING late. That run also released 597 listener
+       numbers twice, which was traced to the stimulus: a random
+       identification write replaced the entry of a listener stream, so its
+       copies bypassed recovery. The writes now keep off those entries, and
+       a 200-commit run afterwards releases no number twice (352 numbers),
+       with 10 late-PENDING errors and one gate change error not traced
+       (port 9 reads c8 at 5,000,534,339 ns, the list gives ff). The
+       1,000-commit run was not repeated after that change.
    * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close

@@ -92,7 +92,7 @@ entries, stream filters, meters, stream gate lists, FRER maps, generators,
 recovery functions and port gate lists. The backbone build fails on stream
 gates that stay pending past their change time. The 1,000-commit runs of
 `make reconfig` fail in both builds, on a stream gate assertion (backbone)
-and on numbers released twice by recovery (zone). The known issues give the
+and on stream gates left pending (zone). The known issues give the
 details. The express wait and the gate figures of the zone build miss in the
 tests listed there.
 
