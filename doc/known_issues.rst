@@ -45,6 +45,26 @@ table says.
        the first frame newer than that time arrives, and frame 52 falls
        inside that margin. The model needs the time range of the write,
        which it does not keep yet.
+   * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
+       commits)
+     - The earlier close overruns, early first beats and time-to-close
+       errors came from the reference model: it stretched an old cycle
+       that began before the change time was known, kept a change pending
+       that took over inside the landing window of a step, judged frames
+       started before a step against the retimed list, and never read back
+       the change time a step recomputes. Those are fixed, and sdr_gcl
+       fixed the change left stuck by a commit during a realignment. After
+       the last merge, seed 1 runs all 1,001 commits with no overrun, early
+       first beat or time-to-close error in 13,268 frames, but 7 hold
+       errors and one gate change error remain. The hold errors come from a
+       fault still open: after a backward step to before the base minus a
+       cycle, set-and-hold entries raise no hold, in the first cycle and
+       in later ones. The gate change error (port 2 reads ff at
+       5,002,389,776 ns, the list gives 6c) is not traced. Before the
+       merge, a change time that stretched the old cycle over a
+       set-and-hold entry let a preemptable frame dispatch under the
+       set-and-hold fit and run 264 ns past the change time, which was not
+       run again.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
        dropped at ingress as NO_CELL, which the model does not expect. The
