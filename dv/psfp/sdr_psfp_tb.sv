@@ -129,10 +129,15 @@ module sdr_psfp_tb;
 
   filter_m flt[FILTERS];
   meter_m mtr[METERS];
-  // A meter made valid takes the monotonic time at which the unit applies the
-  // commit, which the ports do not show. Until a frame has updated it, no
-  // later commit rewrites it, so its buckets are full and that time is moot.
+  // A meter made valid takes the monotonic time at which the unit applies its
+  // write, which the ports do not show. The time is taken from the meter's
+  // state write and checked to lie between the token's entry and exit. Until
+  // a frame has updated the meter, no later commit rewrites it.
   bit fresh_unused[METERS];
+  logic [63:0] fresh_mono[METERS];
+  logic [63:0] token_in_mono;
+  logic [63:0] token_out_mono;
+  int unsigned tokens_out = 0;
 
   typedef struct {
     sdr_cdesc_t desc;
@@ -520,6 +525,20 @@ module sdr_psfp_tb;
   // Monitors
   // ===========================================================================
 
+  // commit window and the apply time of every meter made valid
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready && in_desc.desc.token) begin
+      token_in_mono <= now.mono;
+    end
+    if (rst_n && out_valid && out_ready && out_desc.desc.token) begin
+      token_out_mono <= now.mono;
+      tokens_out <= tokens_out + 1;
+    end
+    if (rst_n && u_dut.u_meter.cw_fresh) begin
+      fresh_mono[u_dut.u_meter.cw_index_q] <= now.mono;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       if (expect_q.size() == 0) begin
@@ -738,6 +757,8 @@ module sdr_psfp_tb;
     int unsigned fi[$];
     int unsigned mi[$];
     bit is_meter[$];
+    int unsigned fresh[$];
+    int unsigned tokens_before;
     for (int w = 0; w < writes; w++) begin
       if ($urandom_range(0, 1)) begin
         filter_m nf;
@@ -762,15 +783,33 @@ module sdr_psfp_tb;
       end
     end
     stage_put(1'b1, '0, 0, '0);
+    tokens_before = tokens_out;
     send_token();
     // the model applies the writes in order when the token passes
     mtr_before = mtr;
+    fresh.delete();
     foreach (is_meter[k]) begin
       if (is_meter[k]) begin
-        model_write_meter(mi.pop_front(), m.pop_front(), now.mono);
+        int unsigned idx;
+        idx = mi.pop_front();
+        model_write_meter(idx, m.pop_front(), now.mono);
+        if (fresh_unused[idx]) fresh.push_back(idx);
       end else begin
         model_write_filter(fi.pop_front(), f.pop_front());
       end
+    end
+    if (fresh.size() == 0) return;
+
+    // a fresh meter's last update time is known once the token has left
+    while (tokens_out == tokens_before) @(posedge clk);
+    @(posedge clk);
+    foreach (fresh[k]) begin
+      if (fresh_mono[fresh[k]] < token_in_mono || fresh_mono[fresh[k]] > token_out_mono) begin
+        $error("meter %0d made valid at %0d, outside the commit from %0d to %0d", fresh[k],
+               fresh_mono[fresh[k]], token_in_mono, token_out_mono);
+        errors++;
+      end
+      mtr[fresh[k]].last = fresh_mono[fresh[k]];
     end
   endtask
 
