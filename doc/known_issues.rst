@@ -36,15 +36,6 @@ table says.
        does not apply the rule of 8.8 for a backward step before the base).
        The last change, which realigns gates with a pending change first,
        was run in the psfp unit tests only.
-   * - psfp pending_commits (unit, 2)
-     - Frame 52 is dropped as METER where the model passes it green. Meter
-       2 was made valid by a commit of 24 writes, and its last update time
-       is the time at which the write was applied (section 6.4), 50 ns
-       after the time the model takes when the commit token is sent. The
-       model therefore credits 50 ns more of CIR (174,678,050 units) when
-       the first frame newer than that time arrives, and frame 52 falls
-       inside that margin. The model needs the time range of the write,
-       which it does not keep yet.
    * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close

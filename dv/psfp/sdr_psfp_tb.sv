@@ -802,7 +802,6 @@ module sdr_psfp_tb;
 
     // a fresh meter's last update time is known once the token has left
     while (tokens_out == tokens_before) @(posedge clk);
-    @(posedge clk);
     foreach (fresh[k]) begin
       if (fresh_mono[fresh[k]] < token_in_mono || fresh_mono[fresh[k]] > token_out_mono) begin
         $error("meter %0d made valid at %0d, outside the commit from %0d to %0d", fresh[k],
