@@ -54,6 +54,13 @@ module sdr_psfp_gflags
   logic [GATES-1:0] tc_new_q;
   logic [GATES-1:0] recalc_q;
   logic [GATES-1:0] refill_q;
+  logic [GATES-1:0] recalc_keep;
+
+  // A step can land while the walker takes a bank over, after the visit
+  // passed its stale check. The takeover stands, so it also drops the
+  // recomputation, which would give the gate a second change time and a
+  // second takeover.
+  assign recalc_keep = ~recalc_clr_i & ~cancel_i & ~refill_set_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +71,7 @@ module sdr_psfp_gflags
     end else begin
       tc_valid_q <= (tc_valid_q | tc_valid_set_i) & ~tc_valid_clr_i & ~cancel_i;
       tc_new_q   <= (tc_new_q | tc_new_set_i) & ~tc_new_clr_i & ~cancel_i;
-      recalc_q   <= ((step_i ? tc_valid_q : '0) | recalc_q) & ~recalc_clr_i & ~cancel_i;
+      recalc_q   <= ((step_i ? tc_valid_q : '0) | recalc_q) & recalc_keep;
       refill_q   <= (refill_q | refill_set_i) & ~refill_clr_i;
     end
   end
@@ -188,6 +195,10 @@ module sdr_psfp_gflags
   a_watch_known :
   assert property (@(posedge clk) disable iff (!rst_n) (watch_q & ~tc_valid_q) == '0)
   else $error("sdr_psfp_gflags: gate watched with no change time");
+
+  a_recalc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (recalc_q & ~tc_valid_q) == '0)
+  else $error("sdr_psfp_gflags: change time recomputed for a gate with none");
 
   a_take_watched :
   assert property (@(posedge clk) disable iff (!rst_n) watch_take_i |-> watch_any_q)

@@ -1314,6 +1314,71 @@ module sdr_psfp_tb;
     pending_watch(first_gate);
   endtask
 
+  task automatic write_bank(input int unsigned gate, input logic [63:0] cycle, input bit enable);
+    gentry_m list[$];
+    for (int i = 0; i < 3; i++) begin
+      list.push_back('{open: i[0], ipv_valid: 1'b0, ipv: 0, interval: 32'(cycle / 3)});
+    end
+    model_gate = gate;
+    write_list(list, cycle, 0, 0);
+    ureg_expect(1'b1, gate_reg(gate, 'h00), {30'd0, 1'b1, enable}, SDR_UREG_OK, 1'b0, 1'b0, '0);
+  endtask
+
+  // A step that lands while the walker takes a bank over. The takeover stands,
+  // PENDING clears after the refill, and the gate is not taken over again.
+  task automatic take_step_test();
+    sdr_ureg_rsp_t rsp;
+    int unsigned gate;
+    int unsigned changes;
+    ns_per_cycle = 2;
+    gate = 20;
+    pend_cycle = '{64'd30_000, 64'd30_000, 64'd30_000};
+
+    commit_random(24, 1'b1);
+    wait_idle();
+    for (int f = 0; f < 200; f++) begin
+      send_frame(random_frame(FILTERS));
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+    end
+    wait_idle();
+
+    write_bank(gate, pend_cycle[0], 1'b1);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    for (int c = 0; c < 100; c++) begin
+      repeat (1_000) @(posedge clk);
+      ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
+      if (!rsp.rdata[0]) break;
+    end
+    write_bank(gate, 64'd36_000, 1'b1);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+
+    // step as the walker decides the takeover, once the last decision is gone
+    while (u_dut.u_gate.u_walk.take_q) @(posedge clk);
+    for (int c = 0; !(u_dut.u_gate.u_walk.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
+         c++) begin
+      if (c == 200_000) begin
+        $error("gate %0d: no takeover within %0d cycles of the commit", gate, c);
+        errors++;
+        return;
+      end
+      @(posedge clk);
+    end
+    step_ns  = 64'd40_481;
+    step_req = 1'b1;
+    changes  = 0;
+    for (int c = 0; c < 60_000; c++) begin
+      @(posedge clk);
+      if (u_dut.u_gate.takeover[gate]) changes++;
+    end
+    ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
+    if (rsp.rdata[0] || changes != 1) begin
+      $error("gate %0d: PENDING %0d and %0d takeovers after a step at the takeover", gate,
+             rsp.rdata[0], changes);
+      errors++;
+    end
+    ureg_expect(1'b0, gate_reg(gate, 'h20), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'h0000_0003);
+  endtask
+
   // ===========================================================================
   // Latency and issue rate test
   // ===========================================================================
@@ -1614,6 +1679,7 @@ module sdr_psfp_tb;
       "ext_edge": ext_edge_test();
       "short_pair": short_pair_test();
       "pending_commits": pending_commits_test();
+      "take_step": take_step_test();
       "pending_step": pending_step_test();
       "long_step": long_step_test();
       default: all_test(frames);
