@@ -1349,32 +1349,36 @@ module sdr_psfp_tb;
       ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
       if (!rsp.rdata[0]) break;
     end
-    write_bank(gate, 64'd36_000, 1'b1);
-    commit_gate(now.sched + 64'(ns_per_cycle));
 
-    // step as the walker decides the takeover, once the last decision is gone
-    while (u_dut.u_gate.u_walk.take_q) @(posedge clk);
-    for (int c = 0; !(u_dut.u_gate.u_walk.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
-         c++) begin
-      if (c == 200_000) begin
-        $error("gate %0d: no takeover within %0d cycles of the commit", gate, c);
-        errors++;
-        return;
+    // one round per step delay after the decision, which moves the step across
+    // the takeover write
+    for (int delay = 0; delay < 12; delay++) begin
+      write_bank(gate, (delay % 2 == 0) ? 64'd36_000 : 64'd30_000, 1'b1);
+      commit_gate(now.sched + 64'(ns_per_cycle));
+      while (u_dut.u_gate.u_walk.take_q) @(posedge clk);
+      for (int c = 0; !(u_dut.u_gate.u_walk.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
+           c++) begin
+        if (c == 200_000) begin
+          $error("gate %0d: no takeover within %0d cycles of the commit", gate, c);
+          errors++;
+          return;
+        end
+        @(posedge clk);
       end
-      @(posedge clk);
-    end
-    step_ns  = 64'd40_481;
-    step_req = 1'b1;
-    changes  = 0;
-    for (int c = 0; c < 60_000; c++) begin
-      @(posedge clk);
-      if (u_dut.u_gate.takeover[gate]) changes++;
-    end
-    ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
-    if (rsp.rdata[0] || changes != 1) begin
-      $error("gate %0d: PENDING %0d and %0d takeovers after a step at the takeover", gate,
-             rsp.rdata[0], changes);
-      errors++;
+      repeat (delay) @(posedge clk);
+      step_ns  = 64'd40_481;
+      step_req = 1'b1;
+      changes  = 0;
+      for (int c = 0; c < 60_000; c++) begin
+        @(posedge clk);
+        if (u_dut.u_gate.takeover[gate]) changes++;
+      end
+      ureg_access(1'b0, gate_reg(gate, 'h40), '0, rsp);
+      if (rsp.rdata[0] || changes != 1) begin
+        $error("gate %0d: PENDING %0d and %0d takeovers after a step %0d cycles into the takeover",
+               gate, rsp.rdata[0], changes, delay);
+        errors++;
+      end
     end
     ureg_expect(1'b0, gate_reg(gate, 'h20), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'h0000_0003);
   endtask
