@@ -55,6 +55,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // descriptor age at the gate, and the window in which a step lands
   localparam longint GATE_AGE_CYCLES = 4_096;
   localparam longint STEP_LAND_CYCLES = 64;
+  localparam longint REALIGN_NS = 32_768 * TB_PERIOD_PS / 1_000;
 
   // the admin bank is refilled within 1,024 cycles of the takeover
   localparam longint REFILL_NS = 2_000;
@@ -514,14 +515,17 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     gate_latched.delete();
   endfunction
 
-  // A step recomputes a pending change from the time after it. The later of
-  // the two is kept, so the check never asks for a takeover too early.
+  // A step recomputes a pending change from the time after it, taken at the
+  // latest landing. The walker may reach the gate only at the end of its
+  // realignment, so the change is not late before then.
   function void step_landed(longint now_ns);
     foreach (gate_pending[g]) begin
       longint due;
+      longint realigned;
       if (!gate_pending[g] || !gate_due.exists(g)) continue;
-      due = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
-      if (due > gate_due[g]) gate_due[g] = due;
+      due            = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
+      realigned      = now_ns + REALIGN_NS;
+      gate_due[g]    = due > realigned ? due : realigned;
       gate_change[g] = -1;
     end
   endfunction

@@ -132,6 +132,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
     if (trace) $display("TRACE cycle %0d time step of %0d ns written", env.cycle, amount_ns);
     servo.clock.step(env.cycle, amount_ns);
+    streams.step_landed(servo.clock.now_ns(issue + streams.STEP_LAND_CYCLES));
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
     fork
@@ -159,7 +160,6 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       env.report.error("STATUS.STREAM_REALIGN still set 32,768 cycles after a step");
     end
     streams.realign_done(env.cycle);
-    streams.step_landed(servo.clock.now_ns(env.cycle));
     check_sched("a step");
   endtask
 
