@@ -19,23 +19,17 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig, reconfig_streams (zone 1, backbone 1)
-     - Every failure left is a stream gate that reads PENDING 380 to 2,600
-       cycles after a time step moved the schedule time past its pending
-       change time. Section 8.8 recomputes such a change from the time
-       after the step, and the RTL does so, but the testbench takes the new
-       change time only after the realignment has ended and checks the old
-       one meanwhile. No frame is lost, duplicated or mixed between two
-       sets in these runs.
-   * - make reconfig (zone 1, backbone 2, 1,000 commits)
-     - Both runs complete all 1,001 commits with no assertion and no mixed
-       copy, and fail on the PENDING checks after steps above. The backbone
-       run also counts 40 gate change errors, 8 close overruns, 5 early
-       first beats and 115 time-to-close errors against the port gate
-       model, and the zone run 1 gate change error, not traced (the model
-       does not apply the rule of 8.8 for a backward step before the base).
-       The last change, which realigns gates with a pending change first,
-       was run in the psfp unit tests only.
+   * - make reconfig (zone 1, backbone 1, 1,000 commits)
+     - The zone run completes all 1,001 commits with 15,971 frames checked,
+       no mixed copy and no stream gate left pending, and fails on one gate
+       change error (port 2 shows gate_o 0f at 5,001,836,931 ns where the
+       port gate model gives 25), not traced. The backbone run stops at
+       commit 258 (cycle 457,272) when frame 5,234 leaves port 0 although
+       stream gate 134 is closed at its schedule time under the oper list.
+       The change that gate 134 has pending was latched by a commit 3,070
+       cycles after a time step, during the stream gate realignment. The
+       rest of that run, where a_takeover_pending fired before, was not
+       reached.
    * - psfp pending_commits (unit, 2)
      - Frame 52 is dropped as METER where the model passes it green. Meter
        2 was made valid by a commit of 24 writes, and its last update time
@@ -45,26 +39,17 @@ table says.
        the first frame newer than that time arrives, and frame 52 falls
        inside that margin. The model needs the time range of the write,
        which it does not keep yet.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 1 to 3, 1,000
+   * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model: it stretched an old cycle
-       that began before the change time was known, kept a change pending
-       that took over inside the landing window of a step, judged frames
-       started before a step against the retimed list, and never read back
-       the change time a step recomputes. Those are fixed, and sdr_gcl
-       fixed the change left stuck by a commit during a realignment. After
-       the last merge, seed 1 runs all 1,001 commits with no overrun, early
-       first beat or time-to-close error in 13,268 frames, but 7 hold
-       errors and one gate change error remain. The hold errors come from a
-       fault still open: after a backward step to before the base minus a
-       cycle, set-and-hold entries raise no hold, in the first cycle and
-       in later ones. The gate change error (port 2 reads ff at
-       5,002,389,776 ns, the list gives 6c) is not traced. Before the
-       merge, a change time that stretched the old cycle over a
-       set-and-hold entry let a preemptable frame dispatch under the
-       set-and-hold fit and run 264 ns past the change time, which was not
-       run again.
+       errors came from the reference model and are fixed. Seed 1 now
+       passes all 1,001 commits, with 19,181 frames checked, 12,895 of
+       them against the port gate model, and no hold, gate change, overrun
+       or mixed copy error. The earlier run of seed 1 showed set-and-hold
+       entries raising no hold after a backward step to before the base
+       minus a cycle. Whether this run made such a step was not checked.
+       Seeds 2 and 3 were not run again after the last fixes of the port
+       and stream gate engines.
    * - gate_dense_list (zone, 1)
      - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
        dropped at ingress as NO_CELL, which the model does not expect. The
@@ -96,8 +81,9 @@ architecture. Each names the make target that measured it.
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration of stream gates under traffic
      - The unit tests pending_commits, pending_step and long_step see
-       PENDING fall 66 to 188 ns after the change time. The random-commit
-       tests still fail on the checks after steps (section 1).
+       PENDING fall 66 to 188 ns after the change time. The short
+       random-commit tests pass in both builds, and the 1,000-commit
+       backbone run fails on a stream gate (section 1).
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and

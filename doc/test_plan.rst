@@ -202,8 +202,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        entries, FRER maps, functions and generators, static FDB entries and
        class maps) while a servo steps and steers the time base; no loss,
        duplicate, corruption, reorder or mixed set, gate_o, hold and every
-       dispatch against the port gate model, and CHANGE_TIME after each
-       step
+       dispatch against the port gate model, CHANGE_TIME after each step,
+       and the fall of stream gate PENDING by the change time a step
+       recomputes or the end of the stream gate realignment
    * - mcast_threshold
      - multicast to express and preemptable ports with the buffer at its
        thresholds
