@@ -83,17 +83,16 @@ that measured them.
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
 | Stream gate realignment, 256 gates of 64 entries | 22,599 to 22,992 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
-| Random commits under full traffic, short run | 51 commits, 921 frames, passes | 51 commits, 1,181 frames, fails (stream gates) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
+| Random commits under full traffic, short run | 51 commits, 921 frames, passes | 51 commits, 1,181 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
-recovery functions and port gate lists. The backbone build fails on stream
-gates that stay pending past their change time. The 1,000-commit runs of
-`make reconfig` fail in both builds, on a stream gate assertion (backbone)
-and on stream gates left pending (zone). The known issues give the
-details. The express wait and the gate figures of the zone build miss in the
+recovery functions and port gate lists. The 1,000-commit runs of
+`make reconfig` fail in both builds, on a frame passed by a closed stream
+gate (backbone) and on one port gate change (zone). The known issues give
+the details. The express wait and the gate figures of the zone build miss in the
 tests listed there.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
