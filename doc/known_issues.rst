@@ -22,8 +22,14 @@ table says.
    * - make reconfig (zone 1, backbone 1, 1,000 commits)
      - The zone run completes all 1,001 commits with 15,971 frames checked,
        no mixed copy and no stream gate left pending, and fails on one gate
-       change error (port 2 shows gate_o 0f at 5,001,836,931 ns where the
-       port gate model gives 25), not traced. The backbone run stops at
+       change error. Port 2 shows gate_o 0f at 5,001,836,931 ns where the
+       port gate model gives 25, 1 ns before the boundary of its oper list
+       (entry 2 at 6,930 ns of the 110,122 ns cycle). The model time may
+       be off by that much under a rate adjustment, and this was not
+       traced further. The change latched for port 2 at cycle 450,537 is
+       moved by every later step and had not taken over by cycle
+       1,163,346, because the steps come faster than its 73,222 ns cycle
+       plus CONFIG_LEAD. The backbone run stops at
        commit 258 (cycle 457,272) when frame 5,234 leaves port 0 although
        stream gate 134 is closed at its schedule time under the oper list.
        The change that gate 134 has pending was latched by a commit 3,070
