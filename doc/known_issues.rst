@@ -28,8 +28,8 @@ table says.
        be off by that much under a rate adjustment, and this was not
        traced further. The change latched for port 2 at cycle 450,537 is
        moved by every later step and had not taken over by cycle
-       1,163,346, because the steps come faster than its 73,222 ns cycle
-       plus CONFIG_LEAD. The backbone run stops at
+       1,163,346, because each step came before the change time the
+       previous one had set. The backbone run stops at
        commit 258 (cycle 457,272) when frame 5,234 leaves port 0 although
        stream gate 134 is closed at its schedule time under the oper list.
        The change that gate 134 has pending was latched by a commit 3,070
