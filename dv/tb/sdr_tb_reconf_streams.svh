@@ -134,6 +134,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   sdr_tb_reconf_gate                 gate_next[int];
   sdr_tb_reconf_gate                 gate_prev[int];
   longint                            gate_prev_until[int];
+  longint                            gate_prev_cycle[int];
   bit                                gate_prev_loose[int];
   longint                            gate_change[int];
   bit                                gate_written[int];
@@ -585,6 +586,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_prev[g]       = gate_now[g];
       gate_prev_loose[g] = gate_change[g] < 0;
       gate_prev_until[g] = gate_change[g] < 0 ? gate_due[g] : gate_change[g];
+      gate_prev_cycle[g] = NEVER;
       gate_now[g]        = gate_next[g];
       gate_pending[g]    = 1'b0;
       if (trace) $display("TRACE cycle %0d stream gate %0d no longer pending", env.cycle, g);
@@ -592,11 +594,17 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   endtask
 
   // A pending change moves with the step, so until it takes over either
-  // list may meet a frame.
+  // list may meet a frame. A takeover is never undone by a step, so a
+  // backward step to before it leaves the new list in force.
   function void step_written(longint write_cycle);
     realign_from.push_back(write_cycle - GATE_AGE_CYCLES);
     realign_to.push_back(-1);
     foreach (gate_pending[g]) if (gate_pending[g] && gate_change.exists(g)) gate_change[g] = -1;
+    foreach (gate_prev[g]) begin
+      if (gate_pending.exists(g) && gate_pending[g]) continue;
+      if (gate_prev_cycle[g] > write_cycle + STEP_LAND_CYCLES)
+        gate_prev_cycle[g] = write_cycle + STEP_LAND_CYCLES;
+    end
   endfunction
 
   function void realign_done(longint cycle);
@@ -747,7 +755,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       now          = new();
       gate_now[g] = now;
     end
-    if (gate_prev.exists(g) && t < gate_prev_until[g]) begin
+    if (gate_prev.exists(g) && t < gate_prev_until[g] && cycle <= gate_prev_cycle[g]) begin
       old_states(gate_prev[g], gate_prev_until[g], t, states);
       if (!gate_prev_loose[g]) return;
     end
