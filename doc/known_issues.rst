@@ -35,7 +35,10 @@ table says.
        The change that gate 134 has pending was latched by a commit 3,070
        cycles after a time step, during the stream gate realignment. The
        rest of that run, where a_takeover_pending fired before, was not
-       reached.
+       reached. Backbone seed 2 shows a port 2 gate change error (gate_o
+       cd where the model gives ff at 5,000,394,352 ns) and stops at cycle
+       561,952 when frame 6,469 leaves port 4 outside its destination
+       set, neither traced.
    * - psfp pending_commits (unit, 2)
      - Frame 52 is dropped as METER where the model passes it green. Meter
        2 was made valid by a commit of 24 writes, and its last update time
