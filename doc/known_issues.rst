@@ -19,7 +19,7 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - make reconfig (zone 1, backbone 1, 1,000 commits)
+   * - make reconfig (zone 1, backbone 1 and 2, 1,000 commits)
      - The zone run completes all 1,001 commits with 15,971 frames checked,
        no mixed copy and no stream gate left pending, and fails on one gate
        change error. Port 2 shows gate_o 0f at 5,001,836,931 ns where the
