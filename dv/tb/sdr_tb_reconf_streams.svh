@@ -55,6 +55,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // descriptor age at the gate, and the window in which a step lands
   localparam longint GATE_AGE_CYCLES = 4_096;
   localparam longint STEP_LAND_CYCLES = 64;
+  localparam longint REALIGN_NS = 32_768 * TB_PERIOD_PS / 1_000;
 
   // the admin bank is refilled within 1,024 cycles of the takeover
   localparam longint REFILL_NS = 2_000;
@@ -133,6 +134,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   sdr_tb_reconf_gate                 gate_next[int];
   sdr_tb_reconf_gate                 gate_prev[int];
   longint                            gate_prev_until[int];
+  longint                            gate_prev_cycle[int];
   bit                                gate_prev_loose[int];
   longint                            gate_change[int];
   bit                                gate_written[int];
@@ -514,14 +516,17 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     gate_latched.delete();
   endfunction
 
-  // A step recomputes a pending change from the time after it. The later of
-  // the two is kept, so the check never asks for a takeover too early.
+  // A step recomputes a pending change from the time after it, taken at the
+  // latest landing. The walker may reach the gate only at the end of its
+  // realignment, so the change is not late before then.
   function void step_landed(longint now_ns);
     foreach (gate_pending[g]) begin
       longint due;
+      longint realigned;
       if (!gate_pending[g] || !gate_due.exists(g)) continue;
-      due = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
-      if (due > gate_due[g]) gate_due[g] = due;
+      due            = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
+      realigned      = now_ns + REALIGN_NS;
+      gate_due[g]    = due > realigned ? due : realigned;
       gate_change[g] = -1;
     end
   endfunction
@@ -581,6 +586,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_prev[g]       = gate_now[g];
       gate_prev_loose[g] = gate_change[g] < 0;
       gate_prev_until[g] = gate_change[g] < 0 ? gate_due[g] : gate_change[g];
+      gate_prev_cycle[g] = NEVER;
       gate_now[g]        = gate_next[g];
       gate_pending[g]    = 1'b0;
       if (trace) $display("TRACE cycle %0d stream gate %0d no longer pending", env.cycle, g);
@@ -588,11 +594,17 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   endtask
 
   // A pending change moves with the step, so until it takes over either
-  // list may meet a frame.
+  // list may meet a frame. A takeover is never undone by a step, so a
+  // backward step to before it leaves the new list in force.
   function void step_written(longint write_cycle);
     realign_from.push_back(write_cycle - GATE_AGE_CYCLES);
     realign_to.push_back(-1);
     foreach (gate_pending[g]) if (gate_pending[g] && gate_change.exists(g)) gate_change[g] = -1;
+    foreach (gate_prev[g]) begin
+      if (gate_pending.exists(g) && gate_pending[g]) continue;
+      if (gate_prev_cycle[g] > write_cycle + STEP_LAND_CYCLES)
+        gate_prev_cycle[g] = write_cycle + STEP_LAND_CYCLES;
+    end
   endfunction
 
   function void realign_done(longint cycle);
@@ -743,7 +755,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       now          = new();
       gate_now[g] = now;
     end
-    if (gate_prev.exists(g) && t < gate_prev_until[g]) begin
+    if (gate_prev.exists(g) && t < gate_prev_until[g] && cycle <= gate_prev_cycle[g]) begin
       old_states(gate_prev[g], gate_prev_until[g], t, states);
       if (!gate_prev_loose[g]) return;
     end
