@@ -20,34 +20,19 @@ table says.
    * - Test (build, seed)
      - Failure and state
    * - make reconfig (zone 1, backbone 1 and 2, 1,000 commits)
-     - The zone run completes all 1,001 commits with 15,971 frames checked,
-       no mixed copy and no stream gate left pending, and fails on one gate
-       change error. Port 2 shows gate_o 0f at 5,001,836,931 ns where the
-       port gate model gives 25, 1 ns before the boundary of its oper list
-       (entry 2 at 6,930 ns of the 110,122 ns cycle). The model time may
-       be off by that much under a rate adjustment, and this was not
-       traced further. The change latched for port 2 at cycle 450,537 is
-       moved by every later step and had not taken over by cycle
-       1,163,346, because each step came before the change time the
-       previous one had set. The backbone run stops at
-       commit 258 (cycle 457,272) when frame 5,234 leaves port 0 although
-       stream gate 134 is closed at its schedule time under the oper list.
-       The change that gate 134 has pending was latched by a commit 3,070
-       cycles after a time step, during the stream gate realignment. The
-       rest of that run, where a_takeover_pending fired before, was not
-       reached. Backbone seed 2 shows a port 2 gate change error (gate_o
-       cd where the model gives ff at 5,000,394,352 ns) and stops at cycle
-       561,952 when frame 6,469 leaves port 4 outside its destination
-       set, neither traced.
-   * - psfp pending_commits (unit, 2)
-     - Frame 52 is dropped as METER where the model passes it green. Meter
-       2 was made valid by a commit of 24 writes, and its last update time
-       is the time at which the write was applied (section 6.4), 50 ns
-       after the time the model takes when the commit token is sent. The
-       model therefore credits 50 ns more of CIR (174,678,050 units) when
-       the first frame newer than that time arrives, and frame 52 falls
-       inside that margin. The model needs the time range of the write,
-       which it does not keep yet.
+     - Zone seed 1 runs all 1,001 commits with 15,844 frames checked, no
+       copy mixed between two sets, no number released twice and no port
+       gate error in 7,976 frames, then fails the drain: 113 frames stay
+       queued behind port 8, whose MAC holds a preemptable frame cut at
+       536 bytes with hold_req high to the end. Backbone seed 1 runs all
+       1,001 commits with 20,263 frames checked and no mixed copy, and
+       fails on two gate_o errors of port 0 at cycle 602,159 (ff where the
+       list gives 0a and 39) and one preemptable fragment on port 3 that
+       ends 159 ns past a close (cycle 777,087). Backbone seed 2 stops at
+       cycle 1,232,226 when a 68-byte frame from port 0 leaves port 2,
+       outside its destination set. None of these is traced. The stream
+       gate faults of the earlier runs (a_record_order, a_takeover_pending,
+       a frame passed by a closed stream gate) no longer occur.
    * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
        commits)
      - The earlier close overruns, early first beats and time-to-close
@@ -59,13 +44,14 @@ table says.
        minus a cycle. Whether this run made such a step was not checked.
        Seeds 2 and 3 were not run again after the last fixes of the port
        and stream gate engines.
-   * - gate_dense_list (zone, 1)
-     - One 1,518-byte class 0 frame of 120 from port 10 to port 8 is
-       dropped at ingress as NO_CELL, which the model does not expect. The
-       CPU context needs a cell while the allocator offers none
-       (free_valid_i low) although 5,478 cells are in the free list. The
-       queue of port 8 drains, and the gate engine and scheduler play no
-       part. The backbone build passes.
+   * - gate_change_lead (backbone, 1)
+     - One hold_req_o error on port 1: low at schedule time 282,201 ns
+       where the port gate model expects the hold raised. Every other gate
+       check passes. The failure appears with the reworked receive
+       context, which moves the frames of the test and so its commits by
+       a few cycles, while the port gate engine is the same as in a tree
+       that passes. Whether the model misses an edge case of a commit near
+       a set-and-hold entry or the engine misses a hold was not traced.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
@@ -88,15 +74,14 @@ architecture. Each names the make target that measured it.
    * - Express wait behind a preemptable frame
      - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 45 cycles.
-   * - Reconfiguration of stream gates under traffic
-     - The unit tests pending_commits, pending_step and long_step see
-       PENDING fall 66 to 188 ns after the change time. The short
-       random-commit tests pass in both builds, and the 1,000-commit
-       backbone run fails on a stream gate (section 1).
+   * - Reconfiguration under full traffic, 1,000 commits
+     - Not shown: the 1,000-commit runs of ``make reconfig`` fail in both
+       builds (section 1). The short runs of ``make test`` (51 commits)
+       pass in both builds.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
-       was not measured again. The total is 47 cycles in both builds
+       was not measured again. The total is 46 cycles in both builds
        against 64 (latency, ``make test``).
    * - Register read within 64 cycles
      - List words of sdr_gcl wait for the 512-write clear after a core

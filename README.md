@@ -74,14 +74,15 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | 47 cycles | 47 cycles | at most 64 cycles | `make test` (latency) |
+| Latency, 64-byte express frame, last beat in to first beat out | 46 cycles | 46 cycles | at most 64 cycles | `make test` (latency) |
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
+| Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
 | Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
 | Express wait behind a preemptable frame, worst port | 73 cycles (port 9) | 45 cycles | 55 cycles at 10 GbE | `make test` (gate_express_window) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
-| Stream gate realignment, 256 gates of 64 entries | 22,599 to 22,992 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
+| Stream gate realignment, 256 gates of 64 entries | 22,704 to 22,995 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
 | Random commits under full traffic, short run | 51 commits, 921 frames, passes | 51 commits, 1,181 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
@@ -90,10 +91,10 @@ every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
 recovery functions and port gate lists. The 1,000-commit runs of
-`make reconfig` fail in both builds, on a frame passed by a closed stream
-gate (backbone) and on one port gate change (zone). The known issues give
-the details. The express wait and the gate figures of the zone build miss in the
-tests listed there.
+`make reconfig` complete every commit in both builds with no copy mixed
+between two sets, but fail on port gate and forwarding errors that are not
+traced yet (the known issues give the details). The express wait of the zone
+build misses in the test listed there.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
