@@ -207,12 +207,11 @@ The items below are specified or required but not complete.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
-     - The cancel of a stream gate change is not exercised at the top level.
-       A frame whose meter colour or gate state changes within 16 ns of its
+     - A frame whose meter colour or gate state changes within 16 ns of its
        last beat is allowed either gate state, but only the nominal colour,
-       and the counters take the difference as slack. Numbered frames are
-       spaced 300 cycles apart, so no test lets copies of one number arrive
-       on two ports in the same few cycles.
+       and the counters take the difference as slack. In stream_close_copies
+       either copy of a pair may be the one that passes, and only that
+       exactly one passes is checked.
    * - Random commits under full traffic
      - Every kind of configuration is committed. Stream gate lists hold
        several states per cycle, and port gate entries close any class and
@@ -350,7 +349,27 @@ or by reasoning. None of them fails a test today.
        bits of the stream filter rows at their rate of 0.13, but the carry and
        tx_pair unit tests drive egress events faster than a one-port bank
        takes them. Neither change was made.
+   * - sdr_ingress and the specification
+     - The specification does not say when a frame refused as NO_CELL
+       gives its cells back. The receive context keeps them counted against
+       INGRESS_LIMIT until the frame's last beat, and preempt_rx_limit
+       accepts either outcome for frames that arrive in that window.
+   * - sdr_egress
+     - The eight 1 GbE preemptable contexts share one single-port slot RAM
+       at one word per cycle, each at most one word every three cycles.
+       Under heavy buffer writes and contention a gap of one word time (37
+       cycles) inside a frame is possible in principle and was not seen by
+       the throughput and speeds tests. Frames that remove bytes take one to
+       three cycles longer to their first word on those contexts. The tag
+       editor is combinational and carries no assertions.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
        instead of modelling both orders.
+   * - Tests after a core reset
+     - reset_core and reset_commit_access resume the ports one at a time or
+       withdraw frames not yet started, because learning order between
+       ports that resume together is free and the model cannot predict it.
+       mcast_pool reads the spare cells from FREE_CELLS and checks the pool
+       rule to within two cells. speeds_full checks only loss and the drain
+       bound in its multicast and preemption phases.
