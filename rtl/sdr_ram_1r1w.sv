@@ -1,11 +1,13 @@
 // =============================================================================
-// sdr_ram_1r1w.sv : small one-read one-write RAM in flops
+// sdr_ram_1r1w.sv : small one-read one-write RAM
 // =============================================================================
 
 module sdr_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 32,
+    // map to 64 x 64 register file macros in synthesis
+    parameter  bit          REGFILE = 1'b0,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              we_i,
@@ -16,26 +18,84 @@ module sdr_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // No macro of the PDK has two ports, so this wrapper stays below the size
-  // that the flow maps to a macro.
-  if (WIDTH * DEPTH > 4096) begin : g_too_big
-    $error("sdr_ram_1r1w: over 4,096 bits, use sdr_ram_sp");
+  // ===========================================================================
+  // Macro choice
+  // ===========================================================================
+
+  localparam bit MACROS_ENABLED =
+`ifdef SYNTHESIS
+      1'b1;
+`elsif SDR_RAM_MACROS
+      1'b1;
+`else
+      1'b0;
+`endif
+
+  localparam int unsigned TILE_D = 64;
+  localparam bit USE_MACROS = MACROS_ENABLED && REGFILE;
+
+  // No one-port macro can serve a read and a write in one cycle, so this
+  // wrapper stays in flops or on the two-port register file macros.
+  if (WIDTH * DEPTH > 4096 && !REGFILE) begin : g_too_big
+    $error("sdr_ram_1r1w: over 4,096 bits in flops, use sdr_ram_sp or REGFILE");
+  end
+  if (REGFILE && DEPTH > TILE_D) begin : g_too_deep
+    $error("sdr_ram_1r1w: register file macros hold 64 rows");
   end
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  if (USE_MACROS) begin : g_macro
+    // =========================================================================
+    // Register file macros, one per 64 bits of width
+    // =========================================================================
 
-  // a read of the address written in the same cycle returns the old word
-  always_ff @(posedge clk) begin
-    if (we_i) begin
-      mem[waddr_i] <= wdata_i;
+    localparam int unsigned TILE_W = 64;
+    localparam int unsigned TILE_A = $clog2(TILE_D);
+    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+
+    logic [COLS*TILE_W-1:0] wdata_pad;
+    logic [COLS*TILE_W-1:0] rdata_pad;
+
+    assign wdata_pad = (COLS * TILE_W)'(wdata_i);
+
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk),
+          .ren_in   (re_i),
+          .raddr_in (TILE_A'(raddr_i)),
+          .rdata_out(rdata_pad[c*TILE_W+:TILE_W]),
+          .wclk     (clk),
+          .wen_in   (we_i),
+          .waddr_in (TILE_A'(waddr_i)),
+          .wdata_in (wdata_pad[c*TILE_W+:TILE_W]),
+          .wmask_in ('1)
+      );
     end
-    if (re_i) begin
-      rdata_q <= mem[raddr_i];
+
+    assign rdata_o = WIDTH'(rdata_pad);
+  end else begin : g_flops
+    // =========================================================================
+    // Flop array
+    // =========================================================================
+
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    // a read of the address written in the same cycle returns the old word
+    always_ff @(posedge clk) begin
+      if (we_i) begin
+        mem[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_q <= mem[raddr_i];
+      end
     end
+
+    assign rdata_o = rdata_q;
   end
 
-  assign rdata_o = rdata_q;
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
 
 `ifndef SYNTHESIS
   a_waddr_range :

@@ -40,9 +40,9 @@ module sdr_regs_cnt_bank
   localparam int unsigned AGE_W = $clog2(HOST_WAIT + 1);
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(HOST_WAIT);
 
-  // Banks up to 4,096 bits stay in flops with a read and a write port and
-  // take an event every cycle. Larger banks sit on one-port macros and
-  // alternate read and write cycles.
+  // Banks up to 4,096 bits sit on two-port register file macros (flops in
+  // simulation) and take an event every cycle. Larger banks sit on one-port
+  // macros and alternate read and write cycles.
   localparam bit DUAL = (ROWS * ROW_W <= 4096);
 
   // A macro is 256 rows deep, so a one-port bank asks for at least that many
@@ -299,8 +299,9 @@ module sdr_regs_cnt_bank
     assign write_row = fold(sweep_q ? sweep_row_q : c_row_q);
 
     sdr_ram_1r1w #(
-        .WIDTH(ROW_W),
-        .DEPTH(ROWS)
+        .WIDTH  (ROW_W),
+        .DEPTH  (ROWS),
+        .REGFILE(ROWS <= 64)
     ) u_ram (
         .clk    (clk),
         .we_i   (sweep_q || c_valid_q),

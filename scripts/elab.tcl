@@ -9,7 +9,7 @@ set flist [lindex $argv 1]
 set libs  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # RAM macros as black boxes from the PDK's Liberty views
-foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32} {
+foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64} {
   read_liberty -lib $libs/$macro.lib
 }
 

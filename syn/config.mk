@@ -36,7 +36,8 @@ export ADDER_MAP_FILE     :=
 # RAM macros
 # ============================================================================
 
-MACROS                     = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32
+MACROS                     = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 \
+                             fakeregfile_64x64
 export ADDITIONAL_LEFS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY     = fake.*
