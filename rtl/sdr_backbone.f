@@ -3,6 +3,7 @@ rtl/sdr_gcl_pkg.sv
 rtl/sdr_psfp_gate_pkg.sv
 rtl/sdr_frer_pkg.sv
 rtl/sdr_fifo.sv
+rtl/sdr_fifo_ram.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv

@@ -1,5 +1,6 @@
 rtl/sdr_pkg.sv
 rtl/sdr_fifo.sv
+rtl/sdr_fifo_ram.sv
 rtl/sdr_rr_arb.sv
 rtl/sdr_ram_sp.sv
 rtl/sdr_ram_1r1w.sv

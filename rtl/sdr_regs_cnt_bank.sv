@@ -79,21 +79,40 @@ module sdr_regs_cnt_bank
   logic [NSRC-1:0][FIFO_CNT_W-1:0] fifo_count;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_src
-    sdr_fifo #(
-        .T    (event_t),
-        .DEPTH(FIFO_DEPTH)
-    ) u_fifo (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush_i    (1'b0),
-        .in_valid_i (evt_valid_i[s]),
-        .in_ready_o (fifo_in_ready[s]),
-        .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
-        .out_valid_o(fifo_valid[s]),
-        .out_ready_i(fifo_take[s]),
-        .out_data_o (fifo_head[s]),
-        .count_o    (fifo_count[s])
-    );
+    // deep FIFOs sit on a register file macro
+    if (FIFO_DEPTH > 16) begin : g_ram
+      sdr_fifo_ram #(
+          .T    (event_t),
+          .DEPTH(FIFO_DEPTH)
+      ) u_fifo (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush_i    (1'b0),
+          .in_valid_i (evt_valid_i[s]),
+          .in_ready_o (fifo_in_ready[s]),
+          .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
+          .out_valid_o(fifo_valid[s]),
+          .out_ready_i(fifo_take[s]),
+          .out_data_o (fifo_head[s]),
+          .count_o    (fifo_count[s])
+      );
+    end else begin : g_flops
+      sdr_fifo #(
+          .T    (event_t),
+          .DEPTH(FIFO_DEPTH)
+      ) u_fifo (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush_i    (1'b0),
+          .in_valid_i (evt_valid_i[s]),
+          .in_ready_o (fifo_in_ready[s]),
+          .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
+          .out_valid_o(fifo_valid[s]),
+          .out_ready_i(fifo_take[s]),
+          .out_data_o (fifo_head[s]),
+          .count_o    (fifo_count[s])
+      );
+    end
 
     assign evt_room_o[s] = (32'(fifo_count[s]) + 2 <= FIFO_DEPTH);
   end
