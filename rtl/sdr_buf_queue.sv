@@ -762,4 +762,75 @@ module sdr_buf_queue
   /* verilator lint_on BLKSEQ */
 `endif
 
+  // ===========================================================================
+  // Tracked copy
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a condition, not as a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  // The copy enqueued while none is tracked is followed to its dequeue, as
+  // in the formal proof of this unit.
+  logic trk_valid_q;
+  logic [QIDX_W-1:0] trk_queue_q;
+  logic [DEPTH_W-1:0] trk_ahead_q;
+  logic [SDR_CELL_W-1:0] trk_head_q;
+  logic [QE_W-1:0] trk_entry_q;
+  logic [2:0] trk_wait_q;
+  logic trk_start;
+  logic trk_deq;
+  logic trk_out;
+
+  assign trk_start = e_fire && !trk_valid_q;
+  assign trk_deq = d0_valid_q && trk_valid_q && (d0_queue_q == trk_queue_q);
+  assign trk_out = trk_deq && (trk_ahead_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= 1'b0;
+      trk_wait_q  <= '0;
+    end else begin
+      if (trk_start) begin
+        trk_valid_q <= 1'b1;
+      end else if (trk_out) begin
+        trk_valid_q <= 1'b0;
+      end
+      if (trk_valid_q && (trk_ahead_q == '0) && !hc_valid_q[trk_queue_q]) begin
+        trk_wait_q <= trk_wait_q + 3'd1;
+      end else begin
+        trk_wait_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_start) begin
+      trk_queue_q <= e_queue_q;
+      trk_ahead_q <= depth_q[e_queue_q];
+      trk_head_q  <= e_vd_q.head;
+      trk_entry_q <= ent;
+    end else if (trk_deq) begin
+      trk_ahead_q <= trk_ahead_q - DEPTH_W'(1);
+    end
+  end
+
+  a_trk_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_valid_q |-> trk_ahead_q < depth_q[trk_queue_q])
+  else $error("sdr_buf_queue: tracked copy lost from queue %0d", trk_queue_q);
+  a_trk_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_out |-> (start_in.head == trk_head_q) && (head_entry_q[d0_queue_q] == trk_entry_q))
+  else $error("sdr_buf_queue: queue %0d gave cell %0d for tracked cell %0d", trk_queue_q,
+                start_in.head, trk_head_q);
+  a_trk_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_deq && (trk_ahead_q != '0) |-> start_in.head != trk_head_q)
+  else $error("sdr_buf_queue: tracked cell %0d dequeued early", trk_head_q);
+  a_trk_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_wait_q <= 3'd4)
+  else $error("sdr_buf_queue: queue %0d head record late", trk_queue_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

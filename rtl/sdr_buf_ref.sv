@@ -343,4 +343,61 @@ module sdr_buf_ref
   /* verilator lint_on BLKSEQ */
 `endif
 
+  // ===========================================================================
+  // Tracked frame
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a condition, not as a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  // The frame counted while none is tracked is followed to its release, and
+  // its head is watched for a second release until the next count.
+  logic trk_live_q;
+  logic trk_gone_q;
+  logic [SDR_CELL_W-1:0] trk_head_q;
+  logic [COPY_W-1:0] trk_left_q;
+  logic trk_start;
+  logic trk_done;
+  logic trk_rel;
+
+  assign trk_start = init_valid_i && init_ready_o && !trk_live_q;
+  assign trk_done = done_valid_i && done_ready_o && trk_live_q && (done_i.head == trk_head_q);
+  assign trk_rel = rel_valid_o && rel_ready_i && (rel_o.head == trk_head_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_live_q <= 1'b0;
+      trk_gone_q <= 1'b0;
+    end else if (trk_start) begin
+      trk_live_q <= 1'b1;
+      trk_gone_q <= 1'b0;
+    end else if (trk_rel && trk_live_q) begin
+      trk_live_q <= 1'b0;
+      trk_gone_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_start) begin
+      trk_head_q <= init_head_i;
+      trk_left_q <= init_count_i;
+    end else if (trk_done) begin
+      trk_left_q <= trk_left_q - COPY_W'(1);
+    end
+  end
+
+  a_trk_done_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_done |-> trk_left_q != '0)
+  else $error("sdr_buf_ref: tracked frame %0d finished a copy it does not have", trk_head_q);
+  a_trk_release_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rel && trk_live_q |-> trk_left_q == '0)
+  else $error("sdr_buf_ref: tracked frame %0d released with %0d copies out", trk_head_q,
+                trk_left_q);
+  a_trk_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rel |-> !trk_gone_q)
+  else $error("sdr_buf_ref: tracked frame %0d released twice", trk_head_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
