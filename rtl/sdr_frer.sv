@@ -717,4 +717,18 @@ module sdr_frer
   else $error("sdr_frer: unknown handshake");
 `endif
 
+  // ===========================================================================
+  // Commit atomicity
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a condition, not as a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  // an owner rule that the formal proof of sdr_table_mode assumes
+  a_take_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> mode_run)
+  else $error("sdr_frer: descriptor or token taken outside run");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

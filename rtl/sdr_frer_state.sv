@@ -562,4 +562,60 @@ module sdr_frer_state
   /* verilator lint_on BLKSEQ */
 `endif
 
+  // ===========================================================================
+  // Tracked number
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a condition, not as a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  // The first number that sequence recovery passes while none is tracked is
+  // followed, as in the formal proof of sdr_frer_lane. It is dropped by a
+  // take-any start of its function, by a pass that leaves it behind the
+  // history, by any other pass under match recovery, and by an init or
+  // commit write of its function.
+  logic trk_valid_q;
+  logic [FUNC_W-1:0] trk_func_q;
+  logic [SDR_SEQ_W-1:0] trk_seq_q;
+  logic [SDR_SEQ_W-1:0] trk_lead;
+  logic trk_step;
+  logic trk_pass;
+  logic trk_clear;
+
+  assign trk_step = b_valid_i && b_rcvy_i && !rcvy_cancel && chk_tagged_q && rcvy_result.valid;
+  assign trk_pass = trk_step && rcvy_incr[SDR_RF_PASSED];
+  assign trk_lead = chk_seq_q - trk_seq_q;
+  assign trk_clear = trk_valid_q && (
+      (init_i && (init_index_i == trk_func_q)) || (cm_write_i && (cm_index_i == trk_func_q)) ||
+      (trk_step && (b_rcvy_func_i == trk_func_q) && rcvy_consumed) ||
+      (trk_pass && (b_rcvy_func_i == trk_func_q) && (rcvy_result.match ?
+      (chk_seq_q != trk_seq_q) : ((trk_lead >= SDR_SEQ_W'(rcvy_result.history)) &&
+      !trk_lead[SDR_SEQ_W-1]))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= 1'b0;
+    end else if (trk_clear) begin
+      trk_valid_q <= 1'b0;
+    end else if (trk_pass && !trk_valid_q) begin
+      trk_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_pass && !trk_valid_q) begin
+      trk_func_q <= b_rcvy_func_i;
+      trk_seq_q  <= chk_seq_q;
+    end
+  end
+
+  a_trk_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_valid_q && trk_step && rcvy_pass && !rcvy_consumed && (b_rcvy_func_i == trk_func_q)
+      |-> chk_seq_q != trk_seq_q)
+  else $error("sdr_frer_state: function %0d passed %0d twice within its history", trk_func_q,
+                trk_seq_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

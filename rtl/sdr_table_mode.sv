@@ -135,4 +135,28 @@ module sdr_table_mode #(
   else $error("sdr_table_mode: unknown control input");
 `endif
 
+  // ===========================================================================
+  // Commit sequence
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a condition, not as a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  a_token_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) token_i |-> (mode_q == MODE_RUN))
+  else $error("sdr_table_mode: commit token outside run");
+
+  a_one_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      {!ready_o, run_o, drain_o, commit_o}
+  ))
+  else $error("sdr_table_mode: modes overlap");
+
+  a_run_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mode_q == MODE_RUN) && $past(mode_q == MODE_COMMIT) |-> $past(commit_end_i))
+  else $error("sdr_table_mode: run entered before the commit ended");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
