@@ -150,6 +150,11 @@ module sdr_ing_arb
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (req_ready_o & ~req_valid_i) == '0)
   else $error("sdr_ing_arb: context popped without a descriptor");
+  // assumed by the formal proof of mutant M30 in sdr_fdb
+  a_src_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid_o |-> desc_o.token || (32'(desc_o.src_port) < CFG.num_ports))
+  else $error("sdr_ing_arb: descriptor from port %0d outside the build", desc_o.src_port);
 `endif
 
 endmodule
