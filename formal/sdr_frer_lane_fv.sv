@@ -7,7 +7,9 @@ module sdr_frer_lane_fv
   import sdr_frer_pkg::*;
 #(
     parameter int unsigned HISTORY = 4,
-    parameter bit MATCH = 1'b0
+    parameter bit MATCH = 1'b0,
+    // RESET_TIMEOUT in us, 0 for none
+    parameter int unsigned TIMEOUT_US = 0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -16,6 +18,7 @@ module sdr_frer_lane_fv
     input logic [ SDR_SEQ_W-1:0] seq,
     input logic                  take_flag,
     input logic                  merged,
+    input logic [SDR_TIME_W-1:0] mono,
     input logic [SDR_SEQ_W-1:0]  tracked
 );
 
@@ -29,6 +32,7 @@ module sdr_frer_lane_fv
   logic [SDR_SEQ_W-1:0] recov_seq_q;
   logic take_any_q;
   logic [FRER_HIST_MAX-1:0] seen_q;
+  logic [SDR_TIME_W-1:0] last_pass_q;
   frer_func_t word;
   frer_func_t state;
   frer_func_t result;
@@ -43,6 +47,8 @@ module sdr_frer_lane_fv
     state.match         = MATCH;
     state.history       = FRER_HIST_W'(HISTORY);
     state.paths         = FRER_PATHS_W'(2);
+    state.reset_timeout = FRER_TIMEOUT_W'(TIMEOUT_US);
+    state.last_pass     = last_pass_q;
     state.recov_seq     = recov_seq_q;
     state.take_any      = take_any_q;
     state.seen          = seen_q;
@@ -51,6 +57,7 @@ module sdr_frer_lane_fv
       word.recov_seq = result.recov_seq;
       word.take_any  = result.take_any;
       word.seen      = result.seen;
+      word.last_pass = result.last_pass;
     end
   end
 
@@ -59,10 +66,12 @@ module sdr_frer_lane_fv
       recov_seq_q <= '0;
       take_any_q  <= 1'b1;
       seen_q      <= '1;
+      last_pass_q <= '0;
     end else if (done) begin
       recov_seq_q <= result.recov_seq;
       take_any_q  <= result.take_any;
       seen_q      <= result.seen;
+      last_pass_q <= result.last_pass;
     end
   end
 
@@ -74,7 +83,7 @@ module sdr_frer_lane_fv
       .word_i     (word),
       .tagged_i   (has_tag),
       .seq_i      (seq),
-      .mono_i     ('0),
+      .mono_i     (mono),
       .take_flag_i(take_flag),
       .merged_i   (merged),
       .done_o     (done),
@@ -96,6 +105,7 @@ module sdr_frer_lane_fv
   logic [2:0] has_tag_q;
   logic [2:0] take_q;
   logic [2:0][SDR_SEQ_W-1:0] seq_q;
+  logic [2:0][SDR_TIME_W-1:0] mono_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,6 +119,7 @@ module sdr_frer_lane_fv
     has_tag_q <= {has_tag_q[1:0], has_tag};
     take_q   <= {take_q[1:0], take_flag || word.take_any};
     seq_q    <= {seq_q[1:0], seq};
+    mono_q   <= {mono_q[1:0], mono};
   end
 
   // ===========================================================================
@@ -117,12 +128,21 @@ module sdr_frer_lane_fv
 
   logic started_q;
   logic [SDR_SEQ_W-1:0] tracked_q;
+  logic [SDR_TIME_W-1:0] mono_last_q;
 
   initial started_q = 1'b0;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
     tracked_q <= tracked;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mono_last_q <= '0;
+    end else if (start) begin
+      mono_last_q <= mono;
+    end
   end
 
   always_comb begin
@@ -132,8 +152,9 @@ module sdr_frer_lane_fv
       assume (tracked == tracked_q);
     end
     // one operation of the function at a time, as the pipeline spaces them
+    // and with a monotonic time that never moves back
     if (started_q && rst_n && start) begin
-      assume (busy_q[1:0] == '0);
+      assume ((busy_q[1:0] == '0) && (mono >= mono_last_q));
     end
   end
 
@@ -176,6 +197,34 @@ module sdr_frer_lane_fv
   end
 
   // ===========================================================================
+  // Reset timeout
+  // ===========================================================================
+
+  // The time of the last pass is kept here apart from the state, and the
+  // operation is due to time out when RESET_TIMEOUT has passed since then.
+  // A difference of 2^63 ns or more reads as negative and never times out.
+  logic [SDR_TIME_W-1:0] pass_time_q;
+  logic [SDR_TIME_W-1:0] pass_time;
+  logic [SDR_TIME_W-1:0] idle;
+  logic [2:0] due_q;
+
+  assign pass_time = passed ? mono_q[2] : pass_time_q;
+  assign idle = mono - pass_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_time_q <= '0;
+    end else begin
+      pass_time_q <= pass_time;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    due_q <= {due_q[1:0], (TIMEOUT_US != 0) && !idle[SDR_TIME_W-1] &&
+              (idle >= SDR_TIME_W'(TIMEOUT_US * 1000))};
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -185,10 +234,15 @@ module sdr_frer_lane_fv
       if (taken && !consumed && live_q) begin
         assert (done_seq != tracked);
       end
-      // take-any only after a reset or a take flag
+      // take-any only after a reset, a take flag or the reset timeout, and
+      // always at the timeout
       if (active_done && consumed) begin
-        assert (take_q[2]);
+        assert (take_q[2] || due_q[2]);
       end
+      if (active_done && due_q[2]) begin
+        assert (consumed);
+      end
+      assert (last_pass_q == pass_time_q);
       // The invariants below make the property inductive. The pipeline
       // holds at most the one operation the harness counts, and the tracked
       // number, while live, sits in the history of the state.
