@@ -161,17 +161,20 @@ model-%: dv/model/%.m
 
 SBY          ?= sby
 FORMAL_TASKS := sdr_fifo:depth4 sdr_fifo:depth3 sdr_stage_fifo:depth3 sdr_stage_fifo:depth4 \
-                sdr_buf_alloc:cells3
+                sdr_buf_alloc:cells3 sdr_buf_qfree:entries4 sdr_buf_queue:entries3 \
+                sdr_buf_ref:once sdr_frer_lane:vector4 sdr_frer_lane:vector1 \
+                sdr_frer_lane:match sdr_frer_lane:timeout sdr_table_mode:stage3
 
+# Proofs run JOBS at a time. Every one runs, and any that does not pass fails
+# the target after the others have ended.
 formal:
 	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found"; exit 1; }
 	mkdir -p $(BUILD)/formal
-	for run in $(FORMAL_TASKS); do \
-	  proof=$${run%%:*}; task=$${run#*:}; \
-	  ( cd formal && TMPDIR=/tmp $(SBY) -f -d $(abspath $(BUILD))/formal/$${proof}_$$task \
-	    $$proof.sby $$task >/dev/null ) || { tail -n 20 $(BUILD)/formal/$${proof}_$$task/logfile.txt; exit 1; }; \
-	  tail -n 1 $(BUILD)/formal/$${proof}_$$task/logfile.txt; \
-	done
+	printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c ' \
+	  run={}; proof=$${run%%:*}; task=$${run#*:}; dir=$(abspath $(BUILD))/formal/$${proof}_$$task; \
+	  ( cd formal && TMPDIR=/tmp $(SBY) -f -d $$dir $$proof.sby $$task >/dev/null ) || \
+	    { tail -n 20 $$dir/logfile.txt; exit 1; }; \
+	  tail -n 1 $$dir/logfile.txt'
 
 # ============================================================================
 # Line and branch coverage (not part of CI)
