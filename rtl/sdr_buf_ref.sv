@@ -356,13 +356,17 @@ module sdr_buf_ref
   logic trk_gone_q;
   logic [SDR_CELL_W-1:0] trk_head_q;
   logic [COPY_W-1:0] trk_left_q;
+  logic [COPY_W-1:0] trk_count_q;
+  logic [COPY_W-1:0] trk_counted_q;
   logic trk_start;
   logic trk_done;
   logic trk_rel;
+  logic trk_compute;
 
   assign trk_start = init_valid_i && init_ready_o && !trk_live_q;
   assign trk_done = done_valid_i && done_ready_o && trk_live_q && (done_i.head == trk_head_q);
   assign trk_rel = rel_valid_o && rel_ready_i && (rel_o.head == trk_head_q);
+  assign trk_compute = c_read && trk_live_q && (c_q.frame.head == trk_head_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,10 +383,17 @@ module sdr_buf_ref
 
   always_ff @(posedge clk) begin
     if (trk_start) begin
-      trk_head_q <= init_head_i;
-      trk_left_q <= init_count_i;
-    end else if (trk_done) begin
-      trk_left_q <= trk_left_q - COPY_W'(1);
+      trk_head_q    <= init_head_i;
+      trk_left_q    <= init_count_i;
+      trk_count_q   <= init_count_i;
+      trk_counted_q <= '0;
+    end else begin
+      if (trk_done) begin
+        trk_left_q <= trk_left_q - COPY_W'(1);
+      end
+      if (trk_compute) begin
+        trk_counted_q <= trk_counted_q + c_q.amount;
+      end
     end
   end
 
@@ -394,6 +405,11 @@ module sdr_buf_ref
       trk_rel && trk_live_q |-> trk_left_q == '0)
   else $error("sdr_buf_ref: tracked frame %0d released with %0d copies out", trk_head_q,
                 trk_left_q);
+  a_trk_zero_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_compute |-> rel_push == (trk_counted_q + c_q.amount == trk_count_q))
+  else $error("sdr_buf_ref: tracked frame %0d count at zero before or after its last copy",
+                trk_head_q);
   a_trk_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel |-> !trk_gone_q)
   else $error("sdr_buf_ref: tracked frame %0d released twice", trk_head_q);
