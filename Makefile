@@ -160,10 +160,11 @@ model-%: dv/model/%.m
 # ============================================================================
 
 SBY          ?= sby
-FORMAL_TASKS := sdr_fifo:depth4 sdr_fifo:depth3 sdr_stage_fifo:depth3 sdr_stage_fifo:depth4 \
-                sdr_buf_alloc:cells3 sdr_buf_qfree:entries4 sdr_buf_queue:entries3 \
-                sdr_buf_ref:once sdr_frer_lane:vector4 sdr_frer_lane:vector1 \
-                sdr_frer_lane:match sdr_frer_lane:timeout sdr_table_mode:stage3
+# the longest proofs come first, so the parallel runs end together
+FORMAL_TASKS := sdr_buf_alloc:cells3 sdr_buf_queue:entries3 sdr_buf_ref:once \
+                sdr_buf_qfree:entries4 sdr_frer_lane:vector4 sdr_frer_lane:vector1 \
+                sdr_frer_lane:match sdr_frer_lane:timeout sdr_table_mode:stage3 \
+                sdr_fifo:depth4 sdr_fifo:depth3 sdr_stage_fifo:depth3 sdr_stage_fifo:depth4
 
 # Proofs run JOBS at a time. Every one runs, and any that does not pass fails
 # the target after the others have ended.
