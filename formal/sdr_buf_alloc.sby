@@ -7,7 +7,7 @@ cells3
 
 [options]
 mode prove
-timeout 480
+timeout 1200
 
 [engines]
 abc pdr

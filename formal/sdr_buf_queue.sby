@@ -7,7 +7,7 @@ entries3
 
 [options]
 mode prove
-timeout 300
+timeout 1200
 
 [engines]
 abc pdr

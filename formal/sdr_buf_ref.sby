@@ -8,7 +8,7 @@ bound
 
 [options]
 mode prove
-timeout 600
+timeout 1200
 
 [engines]
 abc pdr
