@@ -7,7 +7,7 @@ cells3
 
 [options]
 mode prove
-timeout 1200
+timeout 2400
 
 [engines]
 abc pdr

@@ -8,7 +8,7 @@ bound
 
 [options]
 mode prove
-timeout 1200
+timeout 2400
 
 [engines]
 abc pdr

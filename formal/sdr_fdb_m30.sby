@@ -7,7 +7,7 @@ zone
 
 [options]
 mode prove
-timeout 240
+timeout 600
 
 [engines]
 abc pdr

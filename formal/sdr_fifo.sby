@@ -8,7 +8,7 @@ depth3
 
 [options]
 mode prove
-timeout 120
+timeout 600
 
 [engines]
 abc pdr

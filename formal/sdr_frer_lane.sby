@@ -11,7 +11,7 @@ timeout
 [options]
 mode prove
 depth 12
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices

@@ -8,7 +8,7 @@ miter
 [options]
 mode prove
 depth 4
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices

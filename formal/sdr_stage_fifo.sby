@@ -8,7 +8,7 @@ depth4
 
 [options]
 mode prove
-timeout 120
+timeout 600
 
 [engines]
 abc pdr

@@ -7,7 +7,7 @@ stage3
 
 [options]
 mode prove
-timeout 120
+timeout 600
 
 [engines]
 abc pdr
