@@ -199,11 +199,15 @@ The items below are specified or required but not complete.
        testbench, so the 90% target of the requirements is not shown. The
        target is not part of CI.
    * - Formal proofs
-     - ``make formal`` proves sdr_fifo, sdr_stage_fifo and the cell
-       allocator at small sizes. No proof covers the queue manager, the
-       frame order of a port or the recovery history, and the bound on a
-       commit of sdr_table_mode depends on its environment, so it is not
-       proved.
+     - ``make formal`` proves sdr_fifo, sdr_stage_fifo, the cell allocator,
+       the free queue entries, the queue manager, the reference count
+       engine, the recovery decision and the mode sequencer at small sizes
+       (test plan, section 5). The release of a multicast frame within a
+       bound of its last copy is not proved: its task did not finish within
+       900 s under abc pdr, and k-induction to depth 40 failed from an
+       unreachable state, so it is not in the target. The recovery proof holds the function state in its
+       harness, so the banks, the forwarding and the take-any flags of
+       sdr_frer_state are checked only in simulation.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -228,26 +232,19 @@ The items below are specified or required but not complete.
        entries carry no IPV.
    * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
-       proof of ``make formal``. The exactly-once rule and "no sequence
-       number passes recovery twice" are RTL assertions in sdr_buf and
-       sdr_frer (test plan, section 5) besides the scoreboard checks, but
-       neither is proved. Their per-frame and per-function parts compare
-       the units with models kept in simulation only. A copy that never
-       leaves its queue is not an assertion failure, and only the drain
-       check at the end of a test finds it. The drop events of ingress,
-       the stream filters and the join are not tied to their drops by
-       assertions in those units.
-   * - Mutant M30
-     - Not run. It turns a range guard on the source port number of
-       sdr_fdb (port below 11) into port at most 11. No build produces port
-       11, so no test can catch it, and it is equivalent only in context,
-       which an equivalence check of the module alone cannot show. The two
-       waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32 and M39
-     - Not run: no test catches them and no equivalence proof was made. M32
-       (a read-ahead flag of the sdr_gcl walker set at a restart) is
-       equivalent, because a restart always enters the read state, which
-       clears the flag before the only state that reads it. M39 (the first
+       proof of ``make formal``. Free plus used queue entries, frame order
+       within a queue, the release of a multicast frame after its last copy
+       and "no sequence number passes recovery twice within its history"
+       are proved at small sizes for the units that hold them and are RTL
+       assertions besides the scoreboard checks. The exactly-once rule from
+       ingress to every destination port as a whole is not proved. Its
+       per-frame and per-function parts compare the units with models kept
+       in simulation only. A copy that never leaves its queue is not an
+       assertion failure, and only the drain check at the end of a test
+       finds it. The drop events of ingress, the stream filters and the
+       join are not tied to their drops by assertions in those units.
+   * - Mutant M39
+     - Not run: no test catches it and it has no proof. M39 (the first
        stage of sdr_gcl_due set whenever no event loads) changes only the
        pace check of the hold walker, whose input never loads. That check
        is then known one cycle sooner with the same value, as its registers
@@ -255,7 +252,12 @@ The items below are specified or required but not complete.
        sooner but never more than 8,192 ns ahead of it, and every hold still
        fires in its own cycle. Outputs can differ only in the end of a
        realignment, which 8.8 leaves free within 1,024 cycles, or where the
-       unchanged engine would land a hold late.
+       unchanged engine would land a hold late. It is not equivalent even in
+       sdr_gcl_due alone, where known_o rises one cycle sooner after
+       valid_i rises without load_i (found by reasoning), so neither eqy nor
+       a miter of the unit can prove it. The two waivers that the mutant
+       rules allow are taken by M08 and M14. M30 and M32 are proved
+       equivalent (test plan, section 5.2).
 
 4 Weaknesses
 ============
@@ -373,3 +375,21 @@ or by reasoning. None of them fails a test today.
        mcast_pool reads the spare cells from FREE_CELLS and checks the pool
        rule to within two cells. speeds_full checks only loss and the drain
        bound in its multicast and preemption phases.
+   * - Formal proofs
+     - The proofs run far below the real sizes: 3 queue entries and one
+       port with two queues, so the queue proof has no multicast copies, a
+       free-entry cache of 2 and a return FIFO of 3 against 8 and 4, a done
+       FIFO of 1 and a release FIFO of 2 with at most 3 copies against 8, 4
+       and 11, and histories of 1 and 4. A queue manager of 4 entries with
+       its cache inside did not finish within 240 s, and a reference count
+       engine with a done FIFO of 2, a release FIFO of 3 and 4 copies not
+       within 400 s. The queue proof takes the behaviour of the free-entry
+       cache from the sdr_buf_qfree proof and replaces the cache by free
+       outputs. The mode sequencer proof rests on a model of its owner,
+       whose drain and commit times are assumed.
+   * - sdr_table_mode
+     - A token that arrives in drain or commit is ignored, so its commit
+       would be lost without a trace. The owners take tokens only in run
+       (sdr_fdb and sdr_streamid in their token terms, sdr_psfp and
+       sdr_frer through their input ready), which a_token_in_run now checks
+       in simulation. Found by reasoning.

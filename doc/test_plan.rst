@@ -372,23 +372,29 @@ the assertions, not from ``make coverage``.
 5 Formal proofs
 ===============
 
-``make formal`` runs SymbiYosys on small instances of three units. Each proof
-has a harness in formal/ that drives the unit from free inputs, constrained
-only by the rules of its users, and checks immediate assertions. The abc pdr
-engine proves them for every reachable state, so the results are unbounded
-at the stated sizes. A proof that fails, times out or ends undecided fails the
-target. Each proof has a time limit in its .sby file (120 s for the FIFOs,
-480 s for the allocator).
+``make formal`` runs SymbiYosys on small instances of eight modules. Each
+proof has a harness in formal/ that drives the module from free inputs,
+constrained only by the rules of its users, and checks immediate assertions.
+The abc pdr engine proves them for every reachable state. The smtbmc engine
+(yices) proves the others by k-induction, with the invariants that make them
+inductive asserted as well. Both kinds of result are unbounded at the stated
+sizes. A proof that fails, times out or ends undecided fails the target. The
+proofs run ``JOBS`` at a time, and each has a time limit in its .sby file.
 
-The proofs are listed below. Times were measured with ``make formal`` from an
-empty build folder on a loaded 8-core host, 194 s in all.
+The proofs are listed below. Times were measured in one run of ``make formal
+JOBS=3`` from an empty build folder on an 8-core host with a load average of
+about 40. Each is given as wall-clock time and as the process time that
+SymbiYosys reports. The whole target took 1,187 s. Its process times add up
+to 531 s, so on an idle host with three jobs it is bound by the allocator
+proof, about 260 s. The time limits (2,400 s for the four pdr proofs of
+sdr_buf, 600 s for the others) only guard against a hang.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 22 44 10 8
 
    * - Proof
-     - Unit and size
+     - Module and size
      - Property
      - Result
      - Time
@@ -399,8 +405,8 @@ empty build folder on a loaded 8-core host, 194 s in all.
        different value, so a lost, repeated or early word shows as a
        mismatch. A flush may drop it. A full FIFO that is read is not full
        in the next cycle.
-     - pass, unbounded
-     - 3 s and 1 s
+     - pass, pdr
+     - 22/4 s and 8/1 s
    * - sdr_stage_fifo depth3, depth4
      - sdr_stage_fifo with 3 and with 4 entries of a marker bit and 2 data
        bits
@@ -408,8 +414,8 @@ empty build folder on a loaded 8-core host, 194 s in all.
        while no marker has entered at or after it. After a drop the count
        equals the entries up to and including the last marker. A full FIFO
        that is read is not full in the next cycle.
-     - pass, unbounded
-     - 2 s and 7 s
+     - pass, pdr
+     - 15/2 s and 63/10 s
    * - sdr_buf_alloc cells3
      - sdr_buf_alloc with 3 cells, an allocation cache of 1 and release
        FIFOs of 2
@@ -417,8 +423,61 @@ empty build folder on a loaded 8-core host, 194 s in all.
        release FIFO. Free plus used cells equals the pool. Free cells equal
        the fresh cells left plus the free list plus the cache. Used cells
        equal the cells held plus those released but not yet returned.
-     - pass, unbounded
-     - 176 s
+     - pass, pdr
+     - 1,186/257 s
+   * - sdr_buf_qfree entries4
+     - sdr_buf_qfree with 4 queue entries, a cache of 2 and a return FIFO
+       of 3
+     - An entry handed to the enqueue engine is not in use. The free list
+       uses the next-entry RAM only in its free slots and writes only the
+       next field of free entries. Free entries plus entries in use equal
+       the entry count.
+     - pass, pdr
+     - 146/25 s
+   * - sdr_buf_queue entries3
+     - sdr_buf_queue with 3 queue entries, 3 cells, one port with two
+       queues and two contexts, and sdr_buf_qfree replaced by free outputs
+     - A frame chosen by the solver is queued once, stays behind fewer
+       frames than its queue holds, and is dequeued after every frame queued
+       before it in its queue and never before. Every other frame has
+       another head cell. Its head record is valid within 4 cycles of it
+       reaching the head. The queues hold exactly the entries in use. A
+       dequeue returns an entry in use, an enqueue links behind an entry in
+       use, and every cycle that the free list may use the next-entry RAM
+       is free of queue accesses.
+     - pass, pdr
+     - 379/74 s
+   * - sdr_buf_ref once
+     - sdr_buf_ref with 2 cells, a done FIFO of 1, a release FIFO of 2 and
+       counts of 2 or 3 copies
+     - A multicast frame chosen by the solver is released only after the
+       last of its copies has finished, and only once. Its count reaches
+       zero, and its release is pushed, exactly when the compute stage
+       counts its last copy.
+     - pass, pdr
+     - 427/83 s
+   * - sdr_frer_lane vector4, vector1, match, timeout
+     - sdr_frer_lane with one recovery function: vector recovery with a
+       history of 4 and of 1, match recovery, and vector recovery with a
+       history of 4 and a RESET_TIMEOUT of 1 us
+     - A number chosen by the solver never passes twice while it is within
+       the history: after it passed, it may pass again only after a
+       take-any start or once a number at least HISTORY ahead of it has
+       passed (under match recovery, any other number). All 16-bit numbers
+       are covered, so the wrap is included. A take-any start happens only
+       on a take flag, a fresh function or the reset timeout, and always at
+       the timeout.
+     - pass, k-induction depth 12
+     - 113/20, 66/13, 80/15 and 145/27 s
+   * - sdr_table_mode stage3
+     - sdr_table_mode with an init sweep of 4, up to 3 staged entries a
+       commit, DRAIN_MAX 4 and COMMIT_MAX 8
+     - A descriptor enters with none or all of the entries of the last
+       commit applied, no descriptor is in the pipeline while entries are
+       applied, and exactly one mode is active. A commit returns to run
+       within DRAIN_MAX + COMMIT_MAX + 1 cycles of its token (13 cycles).
+     - pass, pdr
+     - 4/0 s
 
 The allocator's user takes a cell only while one is offered, links only
 cells it holds and is not releasing, releases chains of one or two linked
@@ -431,7 +490,57 @@ smallest pool in which a release meets a free list that is not empty, so the
 link write that appends to the list is exercised. Two-cell chains are the
 longest that the harness releases.
 
-The same properties run in simulation as the concurrent assertions below.
+The queue manager is proved in two parts, because with sdr_buf_qfree inside
+the proof did not finish within 240 s at 4 entries. The sdr_buf_qfree proof
+assumes of its user what the sdr_buf_queue proof shows: an entry is taken
+only by a busy enqueue engine and never in a free-list slot, an entry is
+returned only while in use, once, in a cycle without a take and after a
+dequeue accepted while ret_room_o was high, and the queues write only the
+next field of an entry in use. The sdr_buf_queue proof in turn assumes what
+the sdr_buf_qfree proof shows: the entry taken is not in use, and free-list
+writes touch only free entries in free slots. Its scheduler dequeues only a
+queue with a valid head record for an idle context, and both proofs keep
+every offer unchanged until it is taken. Both edit their copy of sdr_pkg to
+the stated numbers of entries and cells. The real cache is 8 entries deep
+and its return FIFO 4, so the proof of sdr_buf_qfree runs at reduced depths
+through its parameters.
+
+The reference count proof allows every count, copy-done event and release
+for other frames, including events that a correct queue manager never sends.
+The tracked frame's count arrives once, its copies finish only after the
+count was taken, and its head cell belongs to no other frame. That each
+event reaches the compute stage, and so that the release follows within a
+bound of the last copy, is not proved. The bound task of sdr_buf_ref.sby
+(release within 24 cycles of the last copy, while releases are taken and no
+count or copy arrives) did not finish within 900 s under abc pdr. Without
+the last of these assumptions, k-induction to depth 40 failed its induction
+step from an unreachable state, and its base case did not finish within
+400 s. The task is not in ``make formal``. The release
+itself is checked in simulation by the drain checks of the unit and
+top-level tests.
+
+The recovery proof is made on sdr_frer_lane, the smallest module that holds
+the recovery decision. The state of the function is held in the harness and
+handed to the next operation, which is what the banks and the forwarding of
+sdr_frer_state do. Operations are at least three cycles apart, and the
+monotonic time never moves back. The banks, the forwarding and the take-any
+flags of sdr_frer_state are not in the proof and are checked in simulation
+(a_state_kept, a_trk_once).
+
+The mode sequencer is proved with a model of its owning unit. The unit takes
+descriptors and tokens only in run, keeps pipe_busy_i high while a
+descriptor is in its pipeline, applies staged entries only in commit, and
+raises commit_end_i only after the last staged entry. Its pipeline drains
+within DRAIN_MAX cycles of the token and its commit ends within COMMIT_MAX
+cycles. Under these assumptions the commit bound is exact: a bound one cycle
+shorter fails. The bound of a real commit follows by putting in the drain
+and apply times of the owning unit (for example 64 staged FDB entries at one
+every two cycles).
+
+The properties also run in simulation as the concurrent assertions below.
+The tracked-copy, tracked-frame and tracked-number assertions follow one
+item at a time through the unit: the next one that arrives while none is
+tracked.
 
 .. list-table::
    :header-rows: 1
@@ -457,14 +566,53 @@ The same properties run in simulation as the concurrent assertions below.
    * - dv/buf cell ownership model
      - a cell handed out is not held; this is a testbench check, not an
        assertion in the unit
+   * - sdr_buf_qfree a_out_count, a_ram_slot
+     - free entries plus entries in use equal the entry count, and the
+       free list uses the RAM only in its slots
+   * - sdr_buf_queue a_entries_conserved, a_entry_free, a_entry_read_once
+       (model)
+     - queued plus free entries equal the entry count, an entry is taken
+       while free and returned while in use
+   * - sdr_buf_queue a_trk_inside, a_trk_order, a_trk_not_early,
+       a_trk_head_bound
+     - the tracked copy stays in its queue, leaves after every copy before
+       it with its own head cell and entry, never earlier, and its head
+       record is valid within 4 cycles of reaching the head
+   * - sdr_buf_ref a_trk_done_counted, a_trk_release_last,
+       a_trk_zero_at_last, a_trk_release_once
+     - the tracked frame finishes no more copies than it has, its count
+       reaches zero exactly at its last copy, and it is released only after
+       its last copy, once
+   * - sdr_frer_state a_trk_once
+     - the tracked number of sequence recovery never passes twice within
+       the history of its function, through the banks and the forwarding
+   * - sdr_frer_lane a_vector_behind, a_vector_window, a_take_any
+     - the per-operation part of the recovery proof
+   * - sdr_table_mode a_token_in_run, a_one_mode, a_run_after_commit,
+       a_commit_after_drain; sdr_frer a_take_in_run
+     - tokens arrive only in run, one mode at a time, run follows a commit
+       only at its end, a commit starts only after the drain with the
+       pipeline idle, and sdr_frer takes descriptors only in run
 
-The other two invariants of the requirements have no proof. They are
-checked by the assertions below in every simulation, at the top level and
-in the unit testbenches, as well as by the scoreboard. The rows marked
-(model) are immediate assertions in a clocked block that compare the unit
-with a model kept in simulation only (associative arrays and queues under
-``ifndef SYNTHESIS``), because no flop of the design holds the fact they
-check. The others are concurrent assertions on the unit's own state.
+5.1 Invariants of the requirements
+----------------------------------
+
+Free plus used cells equal 8,192 is proved for the allocator at 3 cells.
+Free plus used queue entries equal the entry count, and frame order within
+a queue, are proved for the queue manager at 3 entries and for its
+free-entry cache at 4. A multicast
+frame released only after its last copy, once, is proved for the reference
+count engine. No sequence number passes recovery twice within its history is
+proved for the recovery decision, not for the state banks around it. Commit
+atomicity is proved for the mode sequencer against a model of its owner. The
+exactly-once rule for frames from ingress to every destination port as a
+whole has no proof. It is checked by the assertions below in every
+simulation, at the top level and in the unit testbenches, as well as by the
+scoreboard. The rows marked (model) are immediate assertions in a clocked
+block that compare the unit with a model kept in simulation only
+(associative arrays and queues under ``ifndef SYNTHESIS``), because no flop
+of the design holds the fact they check. The others are concurrent
+assertions on the unit's own state.
 
 .. list-table::
    :header-rows: 1
@@ -521,11 +669,55 @@ recovery that ignored its history bit was caught by a_vector_behind (frer
 vector, random), recovery state not forwarded between back-to-back frames
 by a_take_allowed (frer back_to_back, same_function, random), and a
 reference count without its write bypass by a_count_read (buf mcast_burst,
-random).
+random). The proofs were tried the same way, each on a fault in a copy of
+the sources made by its .sby script: vector recovery that ignored its
+history bit failed sdr_frer_lane vector4, a frame RAM written in the wrong
+cycle (the fault of mutant M07) failed sdr_buf_queue, a reference count
+without its write bypass failed sdr_buf_ref once, and a commit bound one
+cycle short failed sdr_table_mode.
 
-The mode sequencer (sdr_table_mode) has no proof. Its commit ends only when
-its environment clears pipe_busy_i and raises commit_end_i, so a bound on it
-belongs to a proof that includes the owning unit.
+5.2 Mutant proofs
+-----------------
+
+Two rows of the mutant table are proved equivalent instead of run against a
+test. ``make mutants`` runs their proofs, named in the bench column as
+``formal`` with the proof and its task, on the sources as they are. The
+proofs build the mutant themselves from its row of dv/mutants/table.tsv and
+fail when the row's old text is no longer in its file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 56 10
+
+   * - Mutant
+     - Proof
+     - Argument
+     - Result
+   * - M30
+     - sdr_fdb_m30 zone
+     - The original and the mutated line differ only for source port 11,
+       and only where the compare is read (a descriptor that is no token,
+       not CPU-directed and from a unicast source). The proof shows on
+       sdr_fdb, with a small table, that such a descriptor never carries
+       port 11, under the assumption that every descriptor taken is a token
+       or comes from a port of the build. sdr_ing_arb asserts that
+       assumption where descriptors are produced (a_src_port). The mutant
+       therefore takes the same steps as the original from reset. Without
+       the assumption the proof fails.
+     - pass, pdr
+   * - M32
+     - sdr_gcl_walk_m32 miter
+     - A miter of sdr_gcl_walk and the mutant with the same inputs and the
+       same power-up values of the registers without reset. Every output
+       and every register is equal in every cycle, except the mutated flag,
+       which may differ only while the walker is idle. A restart, the only
+       way out of idle, clears it in both.
+     - pass, k-induction depth 4
+
+Mutant M39 has no proof. It is not equivalent even in sdr_gcl_due alone,
+where the mutant raises known_o one cycle sooner after valid_i rises without
+load_i, so it stays in the known issues.
+
 6 Coverage
 ==========
 
