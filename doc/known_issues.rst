@@ -386,7 +386,9 @@ or by reasoning. None of them fails a test today.
        within 400 s. The queue proof takes the behaviour of the free-entry
        cache from the sdr_buf_qfree proof and replaces the cache by free
        outputs. The mode sequencer proof rests on a model of its owner,
-       whose drain and commit times are assumed.
+       whose drain and commit times are assumed. Mutant M30 is proved by
+       the agreement of its line in every reachable state of an sdr_fdb
+       with 4 sets, not by a miter of two copies.
    * - sdr_table_mode
      - A token that arrives in drain or commit is ignored, so its commit
        would be lost without a trace. The owners take tokens only in run

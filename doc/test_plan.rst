@@ -681,9 +681,14 @@ cycle short failed sdr_table_mode.
 
 Two rows of the mutant table are proved equivalent instead of run against a
 test. ``make mutants`` runs their proofs, named in the bench column as
-``formal`` with the proof and its task, on the sources as they are. The
-proofs build the mutant themselves from its row of dv/mutants/table.tsv and
-fail when the row's old text is no longer in its file.
+``formal`` with the proof and its task, on the sources as they are. The M32
+proof builds the mutant from its row of dv/mutants/table.tsv, and the M30
+proof reads its row to check the line. Both fail when the row's old text is
+no longer in its file. M30 is not proved by a miter of two copies of
+sdr_fdb, which would need every register and RAM word of the two shown
+equal. Its proof shows instead that the original and the mutated line agree
+in every reachable state of the original, which is enough for the two
+modules to take the same steps from reset.
 
 .. list-table::
    :header-rows: 1
@@ -701,9 +706,8 @@ fail when the row's old text is no longer in its file.
        sdr_fdb, with a small table, that such a descriptor never carries
        port 11, under the assumption that every descriptor taken is a token
        or comes from a port of the build. sdr_ing_arb asserts that
-       assumption where descriptors are produced (a_src_port). The mutant
-       therefore takes the same steps as the original from reset. Without
-       the assumption the proof fails.
+       assumption where descriptors are produced (a_src_port). Without the
+       assumption the proof fails.
      - pass, pdr
    * - M32
      - sdr_gcl_walk_m32 miter
