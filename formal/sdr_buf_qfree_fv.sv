@@ -6,7 +6,7 @@ module sdr_buf_qfree_fv
   import sdr_pkg::*;
 #(
     parameter int unsigned CACHE_DEPTH = 2,
-    parameter int unsigned RET_DEPTH = 3
+    parameter int unsigned RET_DEPTH   = 3
 ) (
     input logic                    clk,
     input logic                    rst_n,

@@ -6,19 +6,19 @@ module sdr_buf_ref_fv
   import sdr_pkg::*;
 #(
     parameter int unsigned DONE_DEPTH = 2,
-    parameter int unsigned REL_DEPTH = 3,
+    parameter int unsigned REL_DEPTH  = 3,
     parameter int unsigned MAX_COPIES = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  init_valid,
-    input logic [SDR_CELL_W-1:0] init_head,
-    input logic [           3:0] init_count,
-    input logic                  done_valid,
-    input sdr_release_t          done,
-    input logic                  rel_ready,
-    input logic                  mark,
-    input logic [SDR_CELL_W-1:0] tracked
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_valid,
+    input logic         [SDR_CELL_W-1:0] init_head,
+    input logic         [           3:0] init_count,
+    input logic                          done_valid,
+    input sdr_release_t                  done,
+    input logic                          rel_ready,
+    input logic                          mark,
+    input logic         [SDR_CELL_W-1:0] tracked
 );
 
   localparam int unsigned COPY_W = $clog2(SDR_MAX_PORTS + 1);

@@ -5,17 +5,17 @@
 module sdr_fdb_m30_fv
   import sdr_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input sdr_rcfg_t        rcfg,
-    input logic             desc_valid,
-    input sdr_desc_t        desc,
-    input logic             res_ready,
-    input logic             stage_valid,
-    input sdr_stage_t       stage,
-    input logic             stage_drop,
-    input logic             hrd_valid,
-    input sdr_tbl_rd_req_t  hrd
+    input logic            clk,
+    input logic            rst_n,
+    input sdr_rcfg_t       rcfg,
+    input logic            desc_valid,
+    input sdr_desc_t       desc,
+    input logic            res_ready,
+    input logic            stage_valid,
+    input sdr_stage_t      stage,
+    input logic            stage_drop,
+    input logic            hrd_valid,
+    input sdr_tbl_rd_req_t hrd
 );
 
   // zone ports with a small table, as the line does not depend on its size

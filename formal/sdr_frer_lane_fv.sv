@@ -19,7 +19,7 @@ module sdr_frer_lane_fv
     input logic                  take_flag,
     input logic                  merged,
     input logic [SDR_TIME_W-1:0] mono,
-    input logic [SDR_SEQ_W-1:0]  tracked
+    input logic [ SDR_SEQ_W-1:0] tracked
 );
 
   // ===========================================================================
@@ -220,8 +220,10 @@ module sdr_frer_lane_fv
   end
 
   always_ff @(posedge clk) begin
-    due_q <= {due_q[1:0], (TIMEOUT_US != 0) && !idle[SDR_TIME_W-1] &&
-              (idle >= SDR_TIME_W'(TIMEOUT_US * 1000))};
+    due_q <= {
+      due_q[1:0],
+      (TIMEOUT_US != 0) && !idle[SDR_TIME_W-1] && (idle >= SDR_TIME_W'(TIMEOUT_US * 1000))
+    };
   end
 
   // ===========================================================================

@@ -29,47 +29,47 @@ module sdr_gcl_walk_m32_fv
   logic [1:0] busy;
 
   sdr_gcl_walk u_gold (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sched_i      (sched),
-      .params_i     (params),
-      .oper_bank_i  (oper_bank),
-      .change_i     (change),
-      .change_time_i(change_time),
-      .restart_i    (restart),
-      .restart_pos_i(restart_pos),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sched_i       (sched),
+      .params_i      (params),
+      .oper_bank_i   (oper_bank),
+      .change_i      (change),
+      .change_time_i (change_time),
+      .restart_i     (restart),
+      .restart_pos_i (restart_pos),
       .restart_emit_i(restart_emit),
-      .stop_i       (stop),
-      .rd_req_o     (rd_req[0]),
-      .rd_addr_o    (rd_addr[0]),
-      .rd_gnt_i     (rd_gnt),
-      .rd_data_i    (rd_data),
-      .ev_valid_o   (ev_valid[0]),
-      .ev_o         (ev[0]),
-      .ev_ready_i   (ev_ready),
-      .busy_o       (busy[0])
+      .stop_i        (stop),
+      .rd_req_o      (rd_req[0]),
+      .rd_addr_o     (rd_addr[0]),
+      .rd_gnt_i      (rd_gnt),
+      .rd_data_i     (rd_data),
+      .ev_valid_o    (ev_valid[0]),
+      .ev_o          (ev[0]),
+      .ev_ready_i    (ev_ready),
+      .busy_o        (busy[0])
   );
 
   sdr_gcl_walk_mutant u_mutant (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sched_i      (sched),
-      .params_i     (params),
-      .oper_bank_i  (oper_bank),
-      .change_i     (change),
-      .change_time_i(change_time),
-      .restart_i    (restart),
-      .restart_pos_i(restart_pos),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sched_i       (sched),
+      .params_i      (params),
+      .oper_bank_i   (oper_bank),
+      .change_i      (change),
+      .change_time_i (change_time),
+      .restart_i     (restart),
+      .restart_pos_i (restart_pos),
       .restart_emit_i(restart_emit),
-      .stop_i       (stop),
-      .rd_req_o     (rd_req[1]),
-      .rd_addr_o    (rd_addr[1]),
-      .rd_gnt_i     (rd_gnt),
-      .rd_data_i    (rd_data),
-      .ev_valid_o   (ev_valid[1]),
-      .ev_o         (ev[1]),
-      .ev_ready_i   (ev_ready),
-      .busy_o       (busy[1])
+      .stop_i        (stop),
+      .rd_req_o      (rd_req[1]),
+      .rd_addr_o     (rd_addr[1]),
+      .rd_gnt_i      (rd_gnt),
+      .rd_data_i     (rd_data),
+      .ev_valid_o    (ev_valid[1]),
+      .ev_o          (ev[1]),
+      .ev_ready_i    (ev_ready),
+      .busy_o        (busy[1])
   );
 
   // ===========================================================================
@@ -110,8 +110,7 @@ module sdr_gcl_walk_m32_fv
   assign same_control = (u_gold.state_q == u_mutant.state_q) && (u_gold.pos_q == u_mutant.pos_q) &&
       (u_gold.emit_q == u_mutant.emit_q) && (u_gold.rd_valid_q == u_mutant.rd_valid_q) &&
       (u_gold.spec_req_q == u_mutant.spec_req_q);
-  assign same_flag = (u_gold.spec_ok_q == u_mutant.spec_ok_q) ||
-      (u_gold.state_q == '0);
+  assign same_flag = (u_gold.spec_ok_q == u_mutant.spec_ok_q) || (u_gold.state_q == '0);
 
   always_comb begin
     if (!started_q) begin

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module sdr_table_mode_fv #(
-    parameter int unsigned STAGE_MAX = 3,
-    parameter int unsigned DRAIN_MAX = 4,
+    parameter int unsigned STAGE_MAX  = 3,
+    parameter int unsigned DRAIN_MAX  = 4,
     parameter int unsigned COMMIT_MAX = 8
 ) (
     input logic       clk,
@@ -80,8 +80,8 @@ module sdr_table_mode_fv #(
       end else if (apply) begin
         applied_q <= applied_q + 2'd1;
       end
-      drain_q   <= drain ? drain_q + 4'd1 : '0;
-      commit_q  <= commit ? commit_q + 5'd1 : '0;
+      drain_q  <= drain ? drain_q + 4'd1 : '0;
+      commit_q <= commit ? commit_q + 5'd1 : '0;
       if (token_take) begin
         pending_q <= 5'd1;
       end else if (run) begin

@@ -782,8 +782,8 @@ module sdr_buf_queue
   logic trk_out;
 
   assign trk_start = e_fire && !trk_valid_q;
-  assign trk_deq = d0_valid_q && trk_valid_q && (d0_queue_q == trk_queue_q);
-  assign trk_out = trk_deq && (trk_ahead_q == '0);
+  assign trk_deq   = d0_valid_q && trk_valid_q && (d0_queue_q == trk_queue_q);
+  assign trk_out   = trk_deq && (trk_ahead_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -821,8 +821,13 @@ module sdr_buf_queue
   a_trk_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_out |-> (start_in.head == trk_head_q) && (head_entry_q[d0_queue_q] == trk_entry_q))
-  else $error("sdr_buf_queue: queue %0d gave cell %0d for tracked cell %0d", trk_queue_q,
-                start_in.head, trk_head_q);
+  else
+    $error(
+        "sdr_buf_queue: queue %0d gave cell %0d for tracked cell %0d",
+        trk_queue_q,
+        start_in.head,
+        trk_head_q
+    );
   a_trk_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_deq && (trk_ahead_q != '0) |-> start_in.head != trk_head_q)

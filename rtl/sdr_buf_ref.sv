@@ -401,15 +401,16 @@ module sdr_buf_ref
   assert property (@(posedge clk) disable iff (!rst_n) trk_done |-> trk_left_q != '0)
   else $error("sdr_buf_ref: tracked frame %0d finished a copy it does not have", trk_head_q);
   a_trk_release_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_rel && trk_live_q |-> trk_left_q == '0)
-  else $error("sdr_buf_ref: tracked frame %0d released with %0d copies out", trk_head_q,
-                trk_left_q);
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rel && trk_live_q |-> trk_left_q == '0)
+  else
+    $error("sdr_buf_ref: tracked frame %0d released with %0d copies out", trk_head_q, trk_left_q);
   a_trk_zero_at_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_compute |-> rel_push == (trk_counted_q + c_q.amount == trk_count_q))
-  else $error("sdr_buf_ref: tracked frame %0d count at zero before or after its last copy",
-                trk_head_q);
+  else
+    $error(
+        "sdr_buf_ref: tracked frame %0d count at zero before or after its last copy", trk_head_q
+    );
   a_trk_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel |-> !trk_gone_q)
   else $error("sdr_buf_ref: tracked frame %0d released twice", trk_head_q);

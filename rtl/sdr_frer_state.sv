@@ -613,8 +613,10 @@ module sdr_frer_state
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_valid_q && trk_step && rcvy_pass && !rcvy_consumed && (b_rcvy_func_i == trk_func_q)
       |-> chk_seq_q != trk_seq_q)
-  else $error("sdr_frer_state: function %0d passed %0d twice within its history", trk_func_q,
-                trk_seq_q);
+  else
+    $error(
+        "sdr_frer_state: function %0d passed %0d twice within its history", trk_func_q, trk_seq_q
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -153,8 +153,11 @@ module sdr_table_mode #(
   else $error("sdr_table_mode: modes overlap");
 
   a_run_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (mode_q == MODE_RUN) && $past(mode_q == MODE_COMMIT) |-> $past(commit_end_i))
+  assert property (@(posedge clk) disable iff (!rst_n) (mode_q == MODE_RUN) && $past(
+      mode_q == MODE_COMMIT
+  ) |-> $past(
+      commit_end_i
+  ))
   else $error("sdr_table_mode: run entered before the commit ended");
   /* verilator lint_on SYNCASYNCNET */
 `endif
