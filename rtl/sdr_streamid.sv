@@ -119,11 +119,13 @@ module sdr_streamid
   logic init_done;
   logic sweep;
   logic mode_run;
-  logic mode_commit;
   logic commit_token;
   logic pipe_empty;
   logic commit_end;
 
+  // The commit does not pass through the drain and commit modes. Its writes
+  // start in the cycle the token reaches the lookup stage, because the last
+  // lookup ahead of it has already read the RAMs and the CAM by then.
   sdr_table_mode #(
       .SWEEP   (SETS),
       .INTERVAL(CFG.desc_interval)
@@ -131,15 +133,15 @@ module sdr_streamid
       .clk          (clk),
       .rst_n        (rst_n),
       .init_ready_i (1'b1),
-      .token_i      (commit_token),
-      .pipe_busy_i  (!pipe_empty),
-      .commit_end_i (commit_end),
+      .token_i      (1'b0),
+      .pipe_busy_i  (1'b0),
+      .commit_end_i (1'b0),
       .sweep_o      (sweep),
       .sweep_index_o(init_set),
       .ready_o      (init_done),
       .run_o        (mode_run),
       .drain_o      (),
-      .commit_o     (mode_commit),
+      .commit_o     (),
       .phase_o      ()
   );
 
@@ -217,7 +219,8 @@ module sdr_streamid
   logic hash_load;
   logic hash_release;
 
-  assign hash_load = key_valid_q && (!hash_valid_q || hash_release);
+  // A key is not compared against the CAM in the cycle a commit writes it.
+  assign hash_load = key_valid_q && (!hash_valid_q || hash_release) && !cam_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,9 +272,11 @@ module sdr_streamid
   logic stage_head_valid;
   staged_t stage_head;
   logic stage_pop;
+  logic stage_push;
   logic [STAGE_CNT_W-1:0] stage_count;
 
   assign stage_ready_o = init_done && stage_fifo_ready;
+  assign stage_push = stage_valid_i && stage_ready_o;
   assign stage_in = '{
           marker: stage_i.marker,
           index: stage_i.index[INDEX_W-1:0],
@@ -295,6 +300,46 @@ module sdr_streamid
   );
 
   // ===========================================================================
+  // Commit entry counts
+  // ===========================================================================
+
+  // Entries ahead of the marker are counted, so the token can leave with
+  // the last entry written and the marker is popped in a later cycle.
+  logic [STAGE_CNT_W-1:0] tail_count_q;
+  logic [STAGE_CNT_W-1:0] owned_count_q;
+  logic marker_live_q;
+  logic marker_pop;
+  logic commit_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_count_q  <= '0;
+      owned_count_q <= '0;
+      marker_live_q <= 1'b0;
+    end else begin
+      if (stage_drop_i) begin
+        tail_count_q <= '0;
+      end else if (stage_push && stage_i.marker) begin
+        tail_count_q <= '0;
+      end else if (stage_push) begin
+        tail_count_q <= tail_count_q + STAGE_CNT_W'(1);
+      end
+
+      if (stage_push && stage_i.marker) begin
+        owned_count_q <= tail_count_q;
+        marker_live_q <= 1'b1;
+      end else begin
+        if (commit_write) begin
+          owned_count_q <= owned_count_q - STAGE_CNT_W'(1);
+        end
+        if (commit_end) begin
+          marker_live_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Slot schedule
   // ===========================================================================
 
@@ -308,8 +353,10 @@ module sdr_streamid
   logic [INDEX_W-1:0] hrd_index_q;
   logic hrd_issue;
   logic hrd_cam;
-  logic commit_write;
   logic commit_cam;
+  logic commit_way_busy;
+  logic cam_write;
+  logic last_write;
   logic compare_valid_q;
   logic select_valid_q;
 
@@ -330,11 +377,19 @@ module sdr_streamid
   assign hrd_cam = 32'(hrd_index_q) >= SET_ENTRIES;
   assign hrd_issue = hrd_pend_q && init_done && !da_issue && !sa_issue;
 
-  // host reads go ahead of commit writes, which only costs the commit a cycle
+  // A host read of the way that the commit writes goes first and costs the
+  // commit a cycle. Reads of other ways and of the CAM share the cycle.
   assign commit_cam = 32'(stage_head.index) >= SET_ENTRIES;
-  assign commit_write = mode_commit && stage_head_valid && !stage_head.marker && !hrd_issue;
-  assign commit_end = mode_commit && stage_head_valid && stage_head.marker;
-  assign stage_pop = commit_write || commit_end;
+  assign commit_way_busy = hrd_issue && !hrd_cam && !commit_cam &&
+      (hrd_index_q[WAY_W-1:0] == stage_head.index[WAY_W-1:0]);
+  assign commit_write = commit_token && marker_live_q && (owned_count_q != '0) &&
+      stage_head_valid && !commit_way_busy;
+  assign cam_write = commit_write && commit_cam;
+  assign last_write = commit_write && (owned_count_q == STAGE_CNT_W'(1));
+  assign commit_end = commit_token && marker_live_q && pipe_empty &&
+      ((owned_count_q == '0) || last_write);
+  assign marker_pop = stage_head_valid && stage_head.marker && !marker_live_q;
+  assign stage_pop = commit_write || marker_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,11 +639,23 @@ module sdr_streamid
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [WAYS-1:0] hrd_way_access;
+  logic [WAYS-1:0] commit_way_access;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      hrd_way_access[w] = hrd_issue && !hrd_cam && (hrd_index_q[WAY_W-1:0] == WAY_W'(w));
+      commit_way_access[w] = commit_write && !commit_cam &&
+          (stage_head.index[WAY_W-1:0] == WAY_W'(w));
+    end
+  end
+
   a_ram_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_read, hrd_issue && !hrd_cam, commit_write && !commit_cam}
-  ) && !(sweep && (lookup_read || hrd_issue || commit_write)))
-  else $error("sdr_streamid: two accesses to the way RAMs in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lookup_read && ((|hrd_way_access) || (|commit_way_access))) &&
+      ((hrd_way_access & commit_way_access) == '0) &&
+      !(sweep && (lookup_read || hrd_issue || commit_write)))
+  else $error("sdr_streamid: two accesses to one way RAM in a cycle");
 
   a_result_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -596,12 +663,49 @@ module sdr_streamid
   else $error("sdr_streamid: result out of step with its descriptor");
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_commit |-> pipe_empty && !da_issue)
-  else $error("sdr_streamid: lookup in flight during a commit");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_token |-> !da_done_q && !da_issue)
+  else $error("sdr_streamid: lookup issued while the token holds the stage");
 
-  a_stage_pop_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> mode_commit)
-  else $error("sdr_streamid: staged entry applied outside a commit");
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write |-> !stage_head.marker)
+  else $error("sdr_streamid: marker reached the head before the entries it owns");
+
+  a_marker_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_pop |-> !commit_token || !marker_live_q)
+  else $error("sdr_streamid: marker popped while its commit runs");
+
+  a_owned_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(owned_count_q) + 32'(tail_count_q) <= 32'(stage_count))
+  else $error("sdr_streamid: more entries counted than staged");
+
+  a_cam_compare_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_write |-> !hash_load)
+  else $error("sdr_streamid: CAM compare loaded in a commit write");
+
+  // The token holds the lookup stage for one cycle per entry, at least
+  // three cycles, plus one cycle per host read that meets a write of its own way.
+  logic [7:0] hold_q;
+  logic [7:0] hold_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q      <= '0;
+      hold_wait_q <= '0;
+    end else if (!commit_token || commit_end) begin
+      hold_q      <= '0;
+      hold_wait_q <= '0;
+    end else begin
+      hold_q      <= hold_q + 8'(hold_q != '1);
+      hold_wait_q <= hold_wait_q + 8'(commit_way_busy && marker_live_q && (owned_count_q != '0));
+    end
+  end
+
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_end |-> 32'(hold_q) + 1 <= CFG.stage_sid + 32'(hold_wait_q))
+  else $error("sdr_streamid: commit held the lookup stage for %0d cycles", 32'(hold_q) + 1);
 
   a_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stage_count) <= STAGE_DEPTH)
