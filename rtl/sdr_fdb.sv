@@ -100,6 +100,7 @@ module sdr_fdb
   logic init_done;
   logic sweep;
   logic mode_run;
+  logic mode_drain;
   logic mode_commit;
   logic pipe_busy;
   logic desc_go;
@@ -120,7 +121,7 @@ module sdr_fdb
       .sweep_index_o(init_set),
       .ready_o      (init_done),
       .run_o        (mode_run),
-      .drain_o      (),
+      .drain_o      (mode_drain),
       .commit_o     (mode_commit),
       .phase_o      (phase)
   );
@@ -361,16 +362,20 @@ module sdr_fdb
 
   // background slot: a pending set write first, then host reads, then aging
   assign sw_write = sw_valid && (mode_commit || (phase == PH_BG));
-  assign iss_hrd = mode_run && (phase == PH_BG) && !sw_valid && hrd_valid_q;
   assign iss_age = mode_run && (phase == PH_BG) && !sw_valid && !hrd_valid_q && age_pend_q;
+
+  // A commit gives a host read the next read slot of its entries, so the
+  // read waits a cycle or two instead of the whole commit.
+  assign iss_hrd = hrd_valid_q && !sw_valid &&
+      (((mode_run || mode_drain) && (phase == PH_BG)) || mode_commit);
 
   // learn write of the previous descriptor
   assign lw_write = lw_valid && (phase == PH_LEARN);
 
   // Static writes are read-modify-writes of their set on one-port RAMs, so
   // the commit alternates a read with the write of the entry before it.
-  assign iss_static = mode_commit && !sw_valid && !commit_read_q && stage_head_valid &&
-      !stage_head.marker;
+  assign iss_static = mode_commit && !sw_valid && !commit_read_q && !hrd_valid_q &&
+      stage_head_valid && !stage_head.marker;
   assign commit_end = mode_commit && stage_head_valid && stage_head.marker &&
       !pipe_busy && !commit_read_q && out_ready;
   assign stage_pop = iss_static || commit_end;
