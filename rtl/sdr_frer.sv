@@ -235,6 +235,10 @@ module sdr_frer
   logic map_take;
   logic bank_free;
   logic hrd_take;
+  logic cm_map_read;
+  logic cm_map_write;
+  logic cm_func_read;
+  logic cm_func_write;
 
   assign map_take = frame_take && in_active;
 
@@ -246,10 +250,10 @@ module sdr_frer
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done_i    (init_done_o),
-      .open_i         (mode_run || mode_drain),
-      .map_free_i     (!map_take),
+      .open_i         (mode_run || mode_drain || mode_commit),
+      .map_free_i     (!map_take && !cm_map_read && !cm_map_write),
       .gen_free_i     (!read_gen),
-      .func_free_i    (bank_free),
+      .func_free_i    (bank_free && !cm_func_read && !cm_func_write),
       .hrd_valid_i    (hrd_valid_i),
       .hrd_ready_o    (hrd_ready_o),
       .hrd_i          (hrd_i),
@@ -273,12 +277,8 @@ module sdr_frer
   logic cm_fresh;
   logic [FUNCS-1:0] mapped;
   logic [FRER_MS_W-1:0] ms_q;
-  logic cm_map_read;
-  logic cm_map_write;
   frer_map_t cm_map;
   logic cm_gen_write;
-  logic cm_func_read;
-  logic cm_func_write;
   frer_func_t cm_word;
   frer_scan_t cm_scan;
 
