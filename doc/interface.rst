@@ -937,7 +937,16 @@ When several cases apply, only one bit is set, taken in this order: not
 ready, unmapped, bad write, then the others.
 A read of a WO register returns zero with OKAY. Reads of RAM-backed tables and
 counters hold the R channel until the data returns, which takes at most 64
-cycles.
+cycles. The bound also holds while a commit applies its entries, because the
+FDB, stream identification and FRER tables serve a host read between two
+commit writes. Gate list words never wait for the clear of both banks after
+a core reset (512 writes per port), which ends before STATUS.READY rises.
+
+Stream filters and meters are the one exception. A read that reaches sdr_psfp
+after the commit token waits until the token leaves the unit, and the 64
+cycles count from then. The wait is at most 16 cycles of pipeline drain, one
+cycle per staged filter entry, three cycles per staged meter entry and 4
+cycles for the marker, which is 212 cycles for a commit of 64 meter entries.
 
 In the tables below, access is RO (read only), RW, WO (write only, reads zero),
 RW1C (write 1 to clear) or RC (read has a side effect). Domain is core (reset by
