@@ -946,7 +946,9 @@ Stream filters and meters are the one exception. A read that reaches sdr_psfp
 after the commit token waits until the token leaves the unit, and the 64
 cycles count from then. The wait is at most 16 cycles of pipeline drain, one
 cycle per staged filter entry, three cycles per staged meter entry and 4
-cycles for the marker, which is 212 cycles for a commit of 64 meter entries.
+cycles for the marker, which is 212 cycles for a commit of 64 meter entries,
+plus every cycle in which sdr_frer does not take a descriptor that sdr_psfp
+offers.
 
 In the tables below, access is RO (read only), RW, WO (write only, reads zero),
 RW1C (write 1 to clear) or RC (read has a side effect). Domain is core (reset by
