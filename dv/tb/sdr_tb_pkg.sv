@@ -168,5 +168,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_gate_past_base.svh"
   `include "sdr_tb_test_reset_commit_access.svh"
   `include "sdr_tb_test_mcast_pool.svh"
+  `include "sdr_tb_test_commit_hold.svh"
+  `include "sdr_tb_test_stream_gate_step_back.svh"
 
 endpackage

@@ -76,6 +76,17 @@ module sdr_tb_top;
   end
 
   // ===========================================================================
+  // Commit hold of the lookup stages
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    sdr_tb_commit_hold_log::sample (
+        u_dut.u_switch.u_streamid.hash_valid_q && u_dut.u_switch.u_streamid.hash_q.token,
+        u_dut.u_switch.u_fdb.init_done && (!u_dut.u_switch.u_fdb.mode_run ||
+        (u_dut.u_switch.u_fdb.hs_valid_q && u_dut.u_switch.u_fdb.hs_q.token)));
+  end
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
 
@@ -360,6 +371,16 @@ module sdr_tb_top;
       end
       "mcast_pool": begin
         sdr_tb_test_mcast_pool t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_hold": begin
+        sdr_tb_test_commit_hold t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_step_back": begin
+        sdr_tb_test_stream_gate_step_back t;
         t    = new(env);
         test = t;
       end
