@@ -943,11 +943,11 @@ commit writes. Gate list words never wait for the clear of both banks after
 a core reset (512 writes per port), which ends before STATUS.READY rises.
 
 Stream filters and meters are the one exception. A read that reaches sdr_psfp
-after the commit token waits until the token leaves the unit, and the 64
-cycles count from then. The wait is at most 16 cycles of pipeline drain, one
-cycle per staged filter entry, three cycles per staged meter entry and 4
-cycles for the marker, which is 212 cycles for a commit of 64 meter entries,
-plus every cycle in which sdr_frer does not take a descriptor that sdr_psfp
+while it applies the entries of a commit waits until the commit token leaves
+the unit, and the 64 cycles count from then. The wait is at most one cycle
+per staged filter entry, three cycles per staged meter entry and 4 cycles
+for the marker, which is 196 cycles for a commit of 64 meter entries, plus
+every cycle in which sdr_frer does not take a descriptor that sdr_psfp
 offers.
 
 In the tables below, access is RO (read only), RW, WO (write only, reads zero),

@@ -33,7 +33,7 @@ class sdr_tb_test_commit_hold extends sdr_tb_stream_test;
   localparam int SAMPLES = 6;
   localparam int HOLD_BUDGET = 64;
   localparam int READ_LIMIT = 64;
-  localparam int PSFP_COMMIT_WAIT = 212;
+  localparam int PSFP_COMMIT_WAIT = 196;
   localparam int TRAFFIC_CYCLES = 6_000;
   localparam bit [19:0] REG_SID = 20'h4_0000;
 
