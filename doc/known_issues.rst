@@ -28,22 +28,37 @@ table says.
        1,001 commits with 20,263 frames checked and no mixed copy, and
        fails on two gate_o errors of port 0 at cycle 602,159 (ff where the
        list gives 0a and 39) and one preemptable fragment on port 3 that
-       ends 159 ns past a close (cycle 777,087). Backbone seed 2 stops at
-       cycle 1,232,226 when a 68-byte frame from port 0 leaves port 2,
-       outside its destination set. None of these is traced. The stream
-       gate faults of the earlier runs (a_record_order, a_takeover_pending,
-       a frame passed by a closed stream gate) no longer occur.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
-       commits)
+       ends 159 ns past a close (cycle 777,087). These are not traced.
+       Backbone seed 2 stops at cycle 1,232,226 when a 68-byte frame from
+       port 0 leaves port 2 where the model expects it dropped. Its stream
+       gate had taken over a new list while another bank was pending, and a
+       step of -38,011 ns put the frame's schedule time before that
+       takeover. The gate realigned with its oper list, as section 6.3 of
+       the specification gives, and passed the frame to its split mask. The
+       reference model of the random commits still used the list from
+       before the takeover, because it keeps that list after a step when
+       the gate has a pending bank. With that rule dropped in a local copy
+       of the model, the run passes all 1,001 commits with 20,456 frames
+       checked. The model is not changed here. stream_gate_step_back
+       checks the switch in the same case against the stream model. The
+       stream gate faults of the earlier runs (a_record_order,
+       a_takeover_pending, a frame passed by a closed stream gate) no longer
+       occur.
+   * - reconfig with +fixed_stream_gates (backbone, seed 3, 1,000 commits)
      - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model and are fixed. Seed 1 now
-       passes all 1,001 commits, with 19,181 frames checked, 12,895 of
-       them against the port gate model, and no hold, gate change, overrun
-       or mixed copy error. The earlier run of seed 1 showed set-and-hold
-       entries raising no hold after a backward step to before the base
-       minus a cycle. Whether this run made such a step was not checked.
-       Seeds 2 and 3 were not run again after the last fixes of the port
-       and stream gate engines.
+       errors came from the reference model and are fixed. The last run of
+       seed 1, which was not repeated with the changes to stream
+       identification, the FDB and sdr_frer, passed all 1,001 commits, with
+       19,181 frames checked, 12,895 of them against the port gate model.
+       Seed 2 passes all 1,001 commits with
+       18,973 frames checked, 12,834 of them against the port gate model,
+       and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
+       checked and no mixed copy, and fails on one hold_req_o error of port
+       0 at cycle 1,389,147, where the output rises at schedule time
+       5,002,485,541 ns and no entry programs a hold. It is not traced. The
+       earlier run of seed 1 showed set-and-hold entries raising no hold
+       after a backward step to before the base minus a cycle. Whether
+       these runs made such a step was not checked.
    * - gate_change_lead (backbone, 1)
      - One hold_req_o error on port 1: low at schedule time 282,201 ns
        where the port gate model expects the hold raised. Every other gate
@@ -83,10 +98,25 @@ architecture. Each names the make target that measured it.
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
        was not measured again. The total is 46 cycles in both builds
        against 64 (latency, ``make test``).
+   * - Commit hold of 64 cycles in the descriptor age budget
+     - sdr_fdb applies one staged entry every two cycles, because each
+       write reads its set on one-port way RAMs to remove dynamic copies of
+       its key. A full commit of 64 entries holds its lookup stage for 139
+       to 141 cycles in both builds, depending on the lookups in flight
+       (commit_hold, ``make test``), and the
+       fork in front of both branches stalls with it, so this hold takes
+       the place of the 64 cycles that the budget gives stream
+       identification, which now holds for 64. The age stays far below
+       4,096 cycles. One entry per cycle would need the target way written
+       in the cycle that reads the other three, with a second write only
+       when a dynamic copy is found, which still costs two cycles per entry
+       in the worst case, or two-port way RAMs, which ASAP7 offers only at
+       small sizes.
    * - Register read within 64 cycles
-     - List words of sdr_gcl wait for the 512-write clear after a core
-       reset, and sdr_frer and sdr_fdb hold host reads while a commit
-       applies its entries, so such reads can take longer.
+     - Stream filter and meter reads wait for a commit in sdr_psfp, up to
+       196 cycles for 64 staged meter entries, as section 11.1 of the
+       specification states. Other table reads stay within the bound while
+       a commit runs (commit_hold, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -314,17 +344,14 @@ or by reasoning. None of them fails a test today.
        working on. The pipeline model leaves out the map, the generators,
        host reads and the event queue.
    * - sdr_streamid
-     - Each 71-bit way takes a whole 256-bit macro. A commit always passes
-       a drain state, so a full 64-entry commit holds descriptors for
-       about 69 cycles, a little over the 64 of the descriptor age budget.
+     - Each 71-bit way takes a whole 256-bit macro. A host read of the way
+       that a commit is writing goes first, so a full commit holds the
+       lookup stage for 64 cycles plus one for each such read.
    * - sdr_buf
      - Free queue entries come back at one every two cycles. The cell
        allocator takes its size from the package constant, not from the
        configuration. Address and write data fan out to 64 macros without
        buffering.
-   * - sdr_fdb
-     - A commit applies one staged entry every two cycles, so 64 entries
-       hold descriptors for about 136 cycles.
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the
