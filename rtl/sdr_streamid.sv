@@ -218,6 +218,7 @@ module sdr_streamid
   hashed_t hash_q;
   logic hash_load;
   logic hash_release;
+  logic cam_write;
 
   // A key is not compared against the CAM in the cycle a commit writes it.
   assign hash_load = key_valid_q && (!hash_valid_q || hash_release) && !cam_write;
@@ -355,7 +356,6 @@ module sdr_streamid
   logic hrd_cam;
   logic commit_cam;
   logic commit_way_busy;
-  logic cam_write;
   logic last_write;
   logic compare_valid_q;
   logic select_valid_q;
