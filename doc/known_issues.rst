@@ -19,7 +19,7 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - make reconfig (zone 1, backbone 1 and 2, 1,000 commits)
+   * - make reconfig (zone 1, backbone 1, 1,000 commits)
      - Zone seed 1 runs all 1,001 commits with 15,844 frames checked, no
        copy mixed between two sets, no number released twice and no port
        gate error in 7,976 frames, then fails the drain: 113 frames stay
@@ -28,31 +28,21 @@ table says.
        1,001 commits with 20,263 frames checked and no mixed copy, and
        fails on two gate_o errors of port 0 at cycle 602,159 (ff where the
        list gives 0a and 39) and one preemptable fragment on port 3 that
-       ends 159 ns past a close (cycle 777,087). These are not traced.
-       Backbone seed 2 stops at cycle 1,232,226 when a 68-byte frame from
-       port 0 leaves port 2 where the model expects it dropped. Its stream
-       gate had taken over a new list while another bank was pending, and a
-       step of -38,011 ns put the frame's schedule time before that
-       takeover. The gate realigned with its oper list, as section 6.3 of
-       the specification gives, and passed the frame to its split mask. The
-       reference model of the random commits still used the list from
-       before the takeover, because it keeps that list after a step when
-       the gate has a pending bank. With that rule dropped in a local copy
-       of the model, the run passes all 1,001 commits with 20,456 frames
-       checked. The model is not changed here. stream_gate_step_back
-       checks the switch in the same case against the stream model. The
-       stream gate faults of the earlier runs (a_record_order,
-       a_takeover_pending, a frame passed by a closed stream gate) no longer
-       occur.
+       ends 159 ns past a close (cycle 777,087). These are not traced, and
+       neither run was repeated after the changes to the commits of stream
+       identification, the FDB and sdr_frer. Backbone seed 2 passes all
+       1,001 commits with those changes, with 20,404 frames checked and no
+       mixed copy. The stream gate faults of the earlier
+       runs (a_record_order, a_takeover_pending, a frame passed by a closed
+       stream gate) no longer occur.
    * - reconfig with +fixed_stream_gates (backbone, seed 3, 1,000 commits)
      - The earlier close overruns, early first beats and time-to-close
        errors came from the reference model and are fixed. The last run of
        seed 1, which was not repeated with the changes to stream
        identification, the FDB and sdr_frer, passed all 1,001 commits, with
        19,181 frames checked, 12,895 of them against the port gate model.
-       Seed 2 passes all 1,001 commits with
-       18,973 frames checked, 12,834 of them against the port gate model,
-       and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
+       Seed 2 passes all 1,001 commits with 18,973 frames checked, 12,834
+       of them against the port gate model, and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
        checked and no mixed copy, and fails on one hold_req_o error of port
        0 at cycle 1,389,147, where the output rises at schedule time
        5,002,485,541 ns and no entry programs a hold. It is not traced. The
@@ -392,7 +382,17 @@ or by reasoning. None of them fails a test today.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
-       instead of modelling both orders.
+       instead of modelling both orders. The stream model of the random
+       commits keeps the list from before a stream gate takeover after a
+       time step when the gate has another bank pending, where the gate
+       realigns with its oper list (section 6.3 of the specification). In
+       backbone seed 2 of the tree before the commit hold changes, a step of
+       -38,011 ns put a frame's schedule time before such a takeover, and
+       the run stopped at cycle 1,232,226 on a frame that the switch passed
+       and the model expected dropped. With that rule dropped in a local
+       copy of the model, the same run passed all 1,001 commits with 20,456
+       frames checked. The model is not changed here. stream_gate_step_back
+       checks the switch in the same case against the stream model.
    * - Tests after a core reset
      - reset_core and reset_commit_access resume the ports one at a time or
        withdraw frames not yet started, because learning order between
