@@ -45,7 +45,13 @@ table says.
        of them against the port gate model, and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
        checked and no mixed copy, and fails on one hold_req_o error of port
        0 at cycle 1,389,147, where the output rises at schedule time
-       5,002,485,541 ns and no entry programs a hold. It is not traced. The
+       5,002,485,541 ns and the port gate model finds no entry that
+       programs a hold. The list in force (base 5,002,401,716 ns, cycle
+       14,028 ns, entry 0 set-and-hold for 216 ns, hold advance 343 ns)
+       puts a hold exactly there, 343 ns before the start of its next
+       cycle, and a step of +11,099 ns was written in that cycle. The
+       model's handling of a step that meets a hold event is the likely
+       cause, which was not confirmed. The
        earlier run of seed 1 showed set-and-hold entries raising no hold
        after a backward step to before the base minus a cycle. Whether
        these runs made such a step was not checked.
