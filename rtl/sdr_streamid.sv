@@ -686,19 +686,21 @@ module sdr_streamid
 
   // The token holds the lookup stage for one cycle per entry, at least
   // three cycles, plus one cycle per host read that meets a write of its own way.
-  logic [7:0] hold_q;
-  logic [7:0] hold_wait_q;
+  localparam int unsigned HOLD_W = 8;
+
+  logic [HOLD_W-1:0] hold_q;
+  logic [HOLD_W-1:0] hold_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q      <= '0;
       hold_wait_q <= '0;
-    end else if (!commit_token || commit_end) begin
+    end else if (!commit_token || !marker_live_q || commit_end) begin
       hold_q      <= '0;
       hold_wait_q <= '0;
     end else begin
-      hold_q      <= hold_q + 8'(hold_q != '1);
-      hold_wait_q <= hold_wait_q + 8'(commit_way_busy && marker_live_q && (owned_count_q != '0));
+      hold_q      <= hold_q + HOLD_W'(hold_q != '1);
+      hold_wait_q <= hold_wait_q + HOLD_W'(commit_way_busy && (owned_count_q != '0));
     end
   end
 
