@@ -99,6 +99,7 @@ architecture. Each names the make target that measured it.
        write reads its set on one-port way RAMs to remove dynamic copies of
        its key. A full commit of 64 entries holds its lookup stage for 139
        to 141 cycles in both builds, depending on the lookups in flight
+       and on host reads, each of which takes a read slot of the commit
        (commit_hold, ``make test``), and the
        fork in front of both branches stalls with it, so this hold takes
        the place of the 64 cycles that the budget gives stream
