@@ -601,7 +601,6 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     realign_to.push_back(-1);
     foreach (gate_pending[g]) if (gate_pending[g] && gate_change.exists(g)) gate_change[g] = -1;
     foreach (gate_prev[g]) begin
-      if (gate_pending.exists(g) && gate_pending[g]) continue;
       if (gate_prev_cycle[g] > write_cycle + STEP_LAND_CYCLES)
         gate_prev_cycle[g] = write_cycle + STEP_LAND_CYCLES;
     end
