@@ -28,7 +28,9 @@ module sdr_gcl
 
   localparam int unsigned PORT_W = $clog2(NMAC);
 
-  // the engines run on the schedule time alone
+  // The engines run one cycle ahead, on the schedule time of the next cycle,
+  // and register their outputs, so every gate change still lands in the
+  // cycle of its time.
   /* verilator lint_off UNUSEDSIGNAL */
   sdr_now_t now_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -115,7 +117,8 @@ module sdr_gcl
   // ===========================================================================
 
   // R = done_time + lead, in two halves, so the engines see done two cycles
-  // late. The step path uses the schedule time plus the lead, two cycles old.
+  // late. The step path uses the next schedule time plus the lead, two
+  // cycles old.
 
   logic [1:0] done_q;
   logic [31:0] ref_low_q;
@@ -144,8 +147,8 @@ module sdr_gcl
       done_ref_q <= {ref_high_q + 32'(ref_carry_q), ref_low_q};
     end
 
-    {lead_carry_q, lead_low_q} <= {1'b0, now_i.sched[31:0]} + {1'b0, LEAD};
-    lead_high_q <= now_i.sched[63:32];
+    {lead_carry_q, lead_low_q} <= {1'b0, now_i.sched_next[31:0]} + {1'b0, LEAD};
+    lead_high_q <= now_i.sched_next[63:32];
     sched_lead_q <= {lead_high_q + 32'(lead_carry_q), lead_low_q};
   end
 
@@ -172,8 +175,8 @@ module sdr_gcl
     sdr_gcl_port u_port (
         .clk            (clk),
         .rst_n          (rst_n),
-        .sched_i        (now_i.sched),
-        .step_i         (now_i.step),
+        .sched_i        (now_i.sched_next),
+        .step_i         (now_i.step_next),
         .sched_lead_i   (sched_lead_q),
         .limit_i        (limit_q),
         .latch_i        (commit_i.latch),

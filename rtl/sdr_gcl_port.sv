@@ -8,6 +8,7 @@ module sdr_gcl_port
 (
     input  logic                           clk,
     input  logic                           rst_n,
+    // schedule time and step of the next cycle, as the outputs are registered
     input  logic          [SDR_TIME_W-1:0] sched_i,
     input  logic                           step_i,
     // schedule time plus the config-change lead, a few cycles old
@@ -473,12 +474,38 @@ module sdr_gcl_port
       .hold_close_o(hold_close)
   );
 
-  assign gate_o.ttc = realign_q ? '0 : ttc;
-  assign gate_o.hold_close = realign_q ? '0 : hold_close;
-  assign gate_o.open = open;
-  assign gate_o.hold = hold;
+  // Every output leaves from a flop. The engine runs on the time of the next
+  // cycle, so each value lands in the cycle it was computed for.
+  sdr_gate_t gate_q;
 
-  assign realign_o = realign_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q.open <= '1;
+      gate_q.ttc <= '0;
+      gate_q.hold_close <= '0;
+      gate_q.hold <= 1'b0;
+    end else begin
+      gate_q.open <= open;
+      gate_q.ttc <= realign_q ? '0 : ttc;
+      gate_q.hold_close <= realign_q ? '0 : hold_close;
+      gate_q.hold <= hold;
+    end
+  end
+
+  assign gate_o = gate_q;
+
+  // the status follows the registered gates
+  logic realign_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_out_q <= 1'b0;
+    end else begin
+      realign_out_q <= realign_q;
+    end
+  end
+
+  assign realign_o = realign_out_q;
   assign gate_change_o = takeover_q;
 
   // ===========================================================================

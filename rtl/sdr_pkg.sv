@@ -555,6 +555,9 @@ package sdr_pkg;
     logic [SDR_TIME_W-1:0] sched;
     logic [SDR_TIME_W-1:0] mono;
     logic step;
+    // schedule time and step of the next cycle, for registered compares
+    logic [SDR_TIME_W-1:0] sched_next;
+    logic step_next;
   } sdr_now_t;
 
   // host control of the time base, each request valid for one cycle; the

@@ -372,6 +372,8 @@ module sdr_time
   assign now_o.sched = {sched_hi_dly_q, sched_lo_dly_q[1]};
   assign now_o.mono  = {mono_hi_dly_q, mono_lo_dly_q[1]};
   assign now_o.step  = apply_q[3];
+  assign now_o.sched_next = {sched_hi_q, sched_lo_dly_q[0]};
+  assign now_o.step_next = apply_q[2];
 
   // ===========================================================================
   // Assertions

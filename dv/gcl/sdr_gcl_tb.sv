@@ -42,14 +42,18 @@ module sdr_gcl_tb;
   longint unsigned        step_ns;
   bit                     step_req;
 
-  // the schedule time advances by 1.739130 ns per cycle, as sdr_time does
+  // the schedule time advances by 1.739130 ns per cycle, as sdr_time does,
+  // and is given one cycle ahead as well
   always @(posedge clk) begin
     logic [32:0] sum;
     cycle <= cycle + 1;
     sum = {1'b0, frac} + {1'b0, SDR_INCR_DEFAULT[31:0]};
     frac <= sum[31:0];
-    now.sched <= now.sched + 64'(SDR_INCR_DEFAULT[39:32]) + 64'(sum[32]) + (step_req ? step_ns : 0);
-    now.step <= step_req;
+    now.sched <= now.sched_next;
+    now.step <= now.step_next;
+    now.sched_next <= now.sched_next + 64'(SDR_INCR_DEFAULT[39:32]) + 64'(sum[32]) +
+        (step_req ? step_ns : 0);
+    now.step_next <= step_req;
     step_req <= 1'b0;
   end
 
@@ -471,6 +475,7 @@ module sdr_gcl_tb;
     cc_start = 1'b0;
     now = '0;
     now.sched = GATE_BASE;
+    now.sched_next = GATE_BASE + 1;
     frac = '0;
     step_req = 1'b0;
     step_ns = 0;

@@ -368,6 +368,8 @@ task automatic test_step();
     step_ns = (round % 3 == 0) ? -longint'($urandom_range(1000, 300_000)) :
         longint'($urandom_range(1000, 2_000_000));
     step_req = 1'b1;
+    // the schedule time moves one cycle after the request
+    @(negedge clk);
     for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
     @(negedge clk);
     step_at = cycle;
@@ -487,6 +489,8 @@ task automatic test_realign();
     step_ns = (round % 2 == 0) ? -longint'($urandom_range(1000, 300_000)) :
         longint'($urandom_range(1000, 2_000_000));
     step_req = 1'b1;
+    // the schedule time moves one cycle after the request
+    @(negedge clk);
     for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
     @(negedge clk);
     step_at = cycle;
@@ -542,6 +546,8 @@ task automatic test_step_commit();
     step_ns = (round % 4 < 2) ? -longint'($urandom_range(1000, 300_000)) :
         longint'($urandom_range(1000, 2_000_000));
     step_req = 1'b1;
+    // the schedule time moves one cycle after the request
+    @(negedge clk);
     for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
     @(negedge clk);
     step_at = cycle;
@@ -618,6 +624,8 @@ task automatic test_step_base();
     @(negedge clk);
     step_ns = -longint'(22_899);
     step_req = 1'b1;
+    // the schedule time moves one cycle after the request
+    @(negedge clk);
     @(negedge clk);
     start = list.base - list.cycle;
     rise_at = 0;
