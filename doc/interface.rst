@@ -710,7 +710,9 @@ dispatch latency, the hold advance and the computation of every change.
 
 When the new list takes over, the oper registers take the admin values,
 IRQ_STATUS.GATE_CHANGE is set, and the admin bank is refilled from the new
-oper list within 1,024 cycles. GATE_STATUS.PENDING stays high from the commit
+oper list within 1,024 cycles. A hold raised by the old list falls at Tc
+unless a set-and-hold entry of the new list has raised it again before Tc,
+so a new list without set-and-release entries never keeps the old hold. GATE_STATUS.PENDING stays high from the commit
 request until then, and writes to the bank return SLVERR (BANK_LATCHED) while
 it is high. This covers every word in the bank's address range, the list
 words 0 and 1 and the admin parameters. A word 1 write that is refused leaves

@@ -17,18 +17,26 @@ module sdr_gcl_hold
     input  logic [SDR_TIME_W-1:0]       ev_at_i,
     input  logic [           1:0]       ev_op_i,
     input  logic                        ev_bank_i,
+    input  logic                        ev_wrap_i,
     output logic                        ev_ready_o,
     input  logic                        walk_restart_i,
     input  logic                        walk_stop_i,
     input  logic                        walk_busy_i,
-    // truncation, realignment and takeover to a disabled list
+    // oper list and the change under way
+    input  logic                        oper_bank_i,
+    input  logic [          31:0]       oper_cycle_i,
+    input  logic [          31:0]       oper_ext_i,
+    input  logic [SDR_TIME_W-1:0]       change_time_i,
+    // truncation, realignment and takeover
     input  logic                        cut_i,
+    input  logic                        cut_cancel_i,
     input  logic                        realign_i,
     input  logic                        realign_start_i,
     input  logic                        realign_walk_i,
     input  logic                        seek_done_i,
     input  logic                        seek_hold_seen_i,
     input  logic                        seek_hold_set_i,
+    input  logic                        takeover_i,
     input  logic                        drop_i,
     output logic                        hold_o,
     output logic                        settled_o
@@ -48,11 +56,15 @@ module sdr_gcl_hold
   logic hold_borrow_q;
   logic [31:0] hold_high_q;
   logic hold_op_q;
-  logic hold_skip_q;
-  logic hold_first_q;
+  logic hold_bank_q;
+  logic hold_wrap_q;
   logic hold_level_q;
+  logic hold_source_q;
   logic hold_out_q;
   logic hold_fire;
+  logic hold_level;
+  logic hold_source;
+  logic hold_drop;
   logic hold_now;
   logic [31:0] adv;
   logic take;
@@ -98,13 +110,85 @@ module sdr_gcl_hold
       .due_o  (pace_due)
   );
 
-  assign ev_ready_o = !hold_valid_q && !hold_take_q && !hold_calc_q && pace_due;
-  assign take = ev_valid_i && ev_ready_o;
+  // ===========================================================================
+  // Replay after a truncation
+  // ===========================================================================
+
+  // A truncation restarts the walker at the entry in force, so it gives
+  // again events that already took effect. Entry starts rise in list order,
+  // so every event that starts at or before the last one taken is passed
+  // over, until the first later one. The compare is registered while the
+  // walker holds its event.
+  localparam int unsigned ORDER_W = 34;
+
+  logic replay_q;
+  logic fired_valid_q;
+  logic [ORDER_W-1:0] fired_start_q;
+  logic [ORDER_W-1:0] replay_ref_q;
+  logic [ORDER_W-1:0] order_diff;
+  logic passed_q;
+  logic pass_over;
+
+  assign order_diff = ev_at_i[ORDER_W-1:0] - replay_ref_q;
+  assign pass_over  = replay_q && pace_valid_q && ev_valid_i && passed_q;
+
+  always_ff @(posedge clk) begin
+    passed_q <= order_diff[ORDER_W-1] || (order_diff == '0);
+  end
+
+  // ===========================================================================
+  // Pending event across a truncation
+  // ===========================================================================
+
+  // The event waiting for its time survives a truncation when it lies before
+  // the change time and is no cycle start that the extension stretches over,
+  // or, on a cancel, belongs to the old list. Its place from the change time
+  // is formed in two registered halves.
+  logic [31:0] gap_low_q;
+  logic gap_borrow_q;
+  logic [31:0] gap_high_q;
+  logic [GCL_OFF_W-1:0] gap_q;
+  logic keep;
+
+  always_ff @(posedge clk) begin
+    {gap_borrow_q, gap_low_q} <= {1'b0, change_time_i[31:0]} - {1'b0, hold_ev_at_q[31:0]};
+    gap_high_q <= change_time_i[63:32] - hold_ev_at_q[63:32];
+    gap_q <= gcl_clip(gap_high_q - 32'(gap_borrow_q), gap_low_q);
+  end
+
+  always_comb begin
+    if (cut_cancel_i) begin
+      keep = (hold_bank_q == oper_bank_i);
+    end else begin
+      keep = !gcl_le(gap_q, '0) &&
+          !((hold_bank_q == oper_bank_i) && hold_wrap_q &&
+            !gcl_le(GCL_OFF_W'(oper_cycle_i), gap_q) && !gcl_le(GCL_OFF_W'(oper_ext_i), gap_q));
+    end
+    keep = keep && hold_valid_q && hold_known && !hold_fire;
+  end
+
+  // the last event taken, the pending one when it fires now or is kept
+  logic taken_pending;
+
+  assign taken_pending = keep || hold_fire;
+
+  // ===========================================================================
+  // Level
+  // ===========================================================================
+
+  assign ev_ready_o = (!hold_valid_q && !hold_take_q && !hold_calc_q && pace_due &&
+                       !(replay_q && passed_q)) || pass_over;
+  assign take = ev_valid_i && ev_ready_o && !pass_over;
   assign hold_load = hold_calc_q;
 
-  // like the gates, the hold level changes in the cycle of its event
-  assign hold_fire = hold_valid_q && hold_known && hold_due && !(hold_skip_q && hold_first_q);
-  assign hold_now = drop_i ? 1'b0 : hold_fire ? hold_set_q : hold_level_q;
+  // Like the gates, the hold level changes in the cycle of its event. A
+  // takeover releases a hold that the old list raised, because the new list
+  // may have no release of its own, and keeps one the new list has raised.
+  assign hold_fire = hold_valid_q && hold_known && hold_due;
+  assign hold_level = hold_fire ? hold_set_q : hold_level_q;
+  assign hold_source = hold_fire ? hold_bank_q : hold_source_q;
+  assign hold_drop = drop_i || (takeover_i && (hold_source == oper_bank_i));
+  assign hold_now = hold_drop ? 1'b0 : hold_level;
 
   // the next event is known to lie ahead, or the walker has nothing to give
   assign settled_o = (hold_valid_q && hold_known && !hold_due) ||
@@ -117,41 +201,41 @@ module sdr_gcl_hold
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_level_q <= 1'b0;
-      hold_out_q   <= 1'b0;
-      hold_valid_q <= 1'b0;
-      hold_take_q  <= 1'b0;
-      hold_calc_q  <= 1'b0;
-      hold_skip_q  <= 1'b0;
-      hold_first_q <= 1'b0;
-      pace_valid_q <= 1'b0;
+      hold_level_q  <= 1'b0;
+      hold_out_q    <= 1'b0;
+      hold_source_q <= 1'b0;
+      hold_valid_q  <= 1'b0;
+      hold_take_q   <= 1'b0;
+      hold_calc_q   <= 1'b0;
+      pace_valid_q  <= 1'b0;
+      replay_q      <= 1'b0;
+      fired_valid_q <= 1'b0;
     end else begin
       pace_valid_q <= ev_valid_i && !ev_ready_o && !walk_restart_i && !walk_stop_i;
       hold_take_q  <= take && (ev_op_i != GCL_OP_SET);
       hold_calc_q  <= hold_take_q;
       if (hold_calc_q) begin
         hold_valid_q <= 1'b1;
-        hold_first_q <= 1'b1;
       end
-      if (hold_valid_q && hold_known) begin
-        hold_first_q <= 1'b0;
-        if (hold_due) begin
-          hold_valid_q <= 1'b0;
-          if (!(hold_skip_q && hold_first_q)) begin
-            hold_level_q <= hold_set_q;
-          end
-        end else if (hold_first_q) begin
-          hold_skip_q <= 1'b0;
-        end
+      if (hold_fire) begin
+        hold_valid_q  <= 1'b0;
+        fired_valid_q <= 1'b1;
+      end
+      hold_level_q  <= hold_now;
+      hold_source_q <= hold_source;
+
+      // the first event after the last one taken ends the replay
+      if (take) begin
+        replay_q <= 1'b0;
       end
 
-      // After a truncation the walker gives the entry in force again, and
-      // that first event is dropped when it is already due.
+      // A truncation replays from the entry in force. A kept event counts as
+      // taken, and events still in the pipeline are given again.
       if (cut_i) begin
-        hold_valid_q <= 1'b0;
+        hold_valid_q <= keep;
         hold_take_q  <= 1'b0;
         hold_calc_q  <= 1'b0;
-        hold_skip_q  <= 1'b1;
+        replay_q     <= taken_pending || fired_valid_q;
       end
 
       // the output holds its value through a realignment
@@ -159,19 +243,18 @@ module sdr_gcl_hold
         hold_out_q <= hold_now;
       end
 
-      if (drop_i) begin
-        hold_level_q <= 1'b0;
-      end
-
       if (realign_start_i) begin
-        hold_valid_q <= 1'b0;
-        hold_take_q  <= 1'b0;
-        hold_calc_q  <= 1'b0;
+        hold_valid_q  <= 1'b0;
+        hold_take_q   <= 1'b0;
+        hold_calc_q   <= 1'b0;
+        replay_q      <= 1'b0;
+        fired_valid_q <= 1'b0;
       end else if (realign_walk_i) begin
-        hold_skip_q <= 1'b0;
+        replay_q <= 1'b0;
         // the last hold or release of the entries passed by the seek
         if (seek_done_i && seek_hold_seen_i) begin
-          hold_level_q <= seek_hold_set_i;
+          hold_level_q  <= seek_hold_set_i;
+          hold_source_q <= oper_bank_i;
         end
       end
     end
@@ -184,6 +267,14 @@ module sdr_gcl_hold
       hold_ev_at_q <= ev_at_i;
       hold_adv_q <= adv;
       hold_op_q <= (ev_op_i == GCL_OP_HOLD);
+      hold_bank_q <= ev_bank_i;
+      hold_wrap_q <= ev_wrap_i;
+    end
+    if (hold_fire) begin
+      fired_start_q <= hold_ev_at_q[ORDER_W-1:0];
+    end
+    if (cut_i) begin
+      replay_ref_q <= taken_pending ? hold_ev_at_q[ORDER_W-1:0] : fired_start_q;
     end
     if (hold_take_q) begin
       hold_high_q <= hold_ev_at_q[63:32];

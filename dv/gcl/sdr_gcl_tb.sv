@@ -515,6 +515,8 @@ module sdr_gcl_tb;
       "realign": test_realign();
       "step_commit": test_step_commit();
       "step_base": test_step_base();
+      "hold_cut": test_hold_cut();
+      "hold_takeover": test_hold_takeover();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

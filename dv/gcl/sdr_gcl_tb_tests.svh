@@ -651,3 +651,165 @@ task automatic test_step_base();
     wait_refill(0);
   end
 endtask
+
+// ============================================================================
+// Hold across a config change
+// ============================================================================
+
+// a two-entry list: a set-and-hold window, then everything open and released
+function automatic gcl_list hold_window_list(input longint unsigned window,
+                                             input longint unsigned adv);
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 2;
+  list.interval[0] = window;
+  list.entry_gates[0] = 8'hF7;
+  list.entry_op[0] = 2'd1;
+  list.interval[1] = 1300;
+  list.entry_gates[1] = 8'hFF;
+  list.entry_op[1] = 2'd2;
+  list.cycle = window + 1300;
+  list.ext = 0;
+  list.hold_adv = adv;
+  list.release_adv = adv;
+  list.finish();
+  return list;
+endfunction
+
+// Hold level with equal advances, so list order and time order agree: the
+// latest event at or before t of the old list before tc and of the new list
+// from tc. A hold of the old list is released at tc.
+function automatic bit hold_across(input gcl_list old_list, input gcl_list new_list,
+                                   input longint unsigned tc, input longint unsigned t);
+  longint unsigned best, at, cs, start;
+  bit level, from_new, found;
+  found = 0;
+  level = 0;
+  from_new = 0;
+  best = 0;
+  cs = old_list.cycle_start((t < tc) ? t : tc);
+  for (int k = -2; k <= 2; k++) begin
+    start = cs + longint'(k) * old_list.cycle;
+    for (int i = 0; i < old_list.len; i++) begin
+      if (start + old_list.start[i] >= tc || old_list.entry_op[i] == 0) continue;
+      at = start + old_list.start[i] - old_list.hold_adv;
+      if (at <= t && (!found || at >= best)) begin
+        found = 1;
+        best = at;
+        level = (old_list.entry_op[i] == 1);
+        from_new = 0;
+      end
+    end
+  end
+  for (int k = 0; k <= 16; k++) begin
+    start = tc + longint'(k) * new_list.cycle;
+    for (int i = 0; i < new_list.len; i++) begin
+      if (new_list.entry_op[i] == 0) continue;
+      at = start + new_list.start[i] - new_list.hold_adv;
+      if (at <= t && (!found || at >= best)) begin
+        found = 1;
+        best = at;
+        level = (new_list.entry_op[i] == 1);
+        from_new = 1;
+      end
+    end
+  end
+  if (t >= tc && !from_new) level = 0;
+  return level;
+endfunction
+
+// Commits land so that the truncation at the known change time meets a hold
+// event that waits for its time. The hold must rise on time and follow the
+// old list, then the new one, in every cycle.
+task automatic test_hold_cut();
+  gcl_list old_list, new_list;
+  longint unsigned tc, due, done_at, cut_at, latency;
+  int near, mismatch_at;
+  old_list = hold_window_list(1200, 2000);
+  old_list.base = now.sched - 64'd1_000_000;
+  write_list(1, old_list);
+  check_on[1] = 1'b1;
+  ttc_on[1] = 1'b1;
+  commit_now(2, 2);
+  run_us(20);
+  wait_refill(1);
+  old_list = model[1].lists[$];
+  latency = 300;
+  near = 0;
+  for (int round = 0; round < 40; round++) begin
+    new_list = hold_window_list(1000 + longint'($urandom_range(0, 500)), 2000);
+    new_list.base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 3000));
+    write_list(1, new_list);
+
+    // the cut lands 0 to 40 cycles ahead of the next hold of the old list
+    due = old_list.cycle_start(now.sched + 4000) + old_list.cycle - old_list.hold_adv;
+    done_at = due - latency - longint'($urandom_range(0, 70));
+    while (now.sched < done_at) @(negedge clk);
+    commit_now(2, 0);
+    tc = model[1].lists[$].takeover;
+    new_list = model[1].lists[$];
+    cut_at = 0;
+    mismatch_at = 0;
+    while (now.sched < tc + 20_000) begin
+      @(negedge clk);
+      if (cut_at == 0 && u_dut.g_port[1].u_port.cut) cut_at = now.sched;
+      if (gate[1].hold !== hold_across(old_list, new_list, tc, now.sched))
+        fail($sformatf("hold %0d, expected %0d (Tc %0d, cut at %0d, hold due %0d)", gate[1].hold,
+                       !gate[1].hold, tc, cut_at, due));
+    end
+    if (cut_at == 0) fail("no truncation after the commit");
+    if (cut_at <= due && due - cut_at < 70) near++;
+    latency = cut_at - done_at;
+    wait_refill(1);
+    old_list = new_list;
+  end
+  $display("FIGURE gcl hold_cut %0d truncations within 70 ns ahead of a hold", near);
+  if (near < 5) fail("too few truncations near a hold");
+endtask
+
+// A new list without hold entries takes over inside a set-and-hold entry of
+// the old list: the hold falls at the change time and stays low.
+task automatic test_hold_takeover();
+  gcl_list old_list, new_list;
+  longint unsigned tc, boundary;
+  old_list = hold_window_list(1200, 300);
+  old_list.release_adv = 0;
+  old_list.base = now.sched - 64'd1_000_000;
+  write_list(0, old_list);
+  check_on[0] = 1'b1;
+  ttc_on[0] = 1'b1;
+  commit_now(1, 2);
+  run_us(20);
+  wait_refill(0);
+  old_list = model[0].lists[$];
+  for (int round = 0; round < 4; round++) begin
+    new_list = random_list(4, 4000, 1'b0);
+    // the new base lies inside entry 0 of the old list, past the lead
+    boundary = old_list.cycle_start(now.sched + LEAD + 8000);
+    new_list.base = boundary + 100 + longint'($urandom_range(0, 1000));
+    write_list(0, new_list);
+    commit_now(1, 2);
+    tc = model[0].lists[$].takeover;
+    if (tc != new_list.base) fail("change time off the new base");
+    while (now.sched < tc - 4) @(negedge clk);
+    if (!gate[0].hold) fail("no hold from the old list ahead of the change");
+    while (now.sched < tc + 20_000) begin
+      @(negedge clk);
+      if (now.sched >= tc + 2 && gate[0].hold) fail("hold of the old list kept after the change");
+    end
+    wait_refill(0);
+
+    // back to the hold list
+    old_list = hold_window_list(1200, 300);
+    old_list.release_adv = 0;
+    old_list.base = now.sched - 64'd1_000_000;
+    write_list(0, old_list);
+    commit_now(1, 2);
+    tc = model[0].lists[$].takeover;
+    while (now.sched < tc + 10_000) @(negedge clk);
+    wait_refill(0);
+    old_list = model[0].lists[$];
+  end
+endtask
