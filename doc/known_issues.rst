@@ -44,14 +44,6 @@ table says.
        minus a cycle. Whether this run made such a step was not checked.
        Seeds 2 and 3 were not run again after the last fixes of the port
        and stream gate engines.
-   * - gate_change_lead (backbone, 1)
-     - One hold_req_o error on port 1: low at schedule time 282,201 ns
-       where the port gate model expects the hold raised. Every other gate
-       check passes. The failure appears with the reworked receive
-       context, which moves the frames of the test and so its commits by
-       a few cycles, while the port gate engine is the same as in a tree
-       that passes. Whether the model misses an edge case of a commit near
-       a set-and-hold entry or the engine misses a hold was not traced.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
@@ -94,17 +86,22 @@ architecture. Each names the make target that measured it.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (about 44,000 cells per engine, ten engines), sdr_sched
+       sdr_gcl (47,833 cells per engine, ten engines), sdr_sched
        (about 30,600 per MAC port, 11,703 of it the shapers) and
        sdr_ingress (166,693) are the largest. In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
        descriptor arbiter and the write merge take about 15,000 and 13,000.
+       A gate engine, against its budget of 15,000, holds 6,384 flops. Its
+       close search takes 9,920 cells, the gate event slots 7,889, the
+       config change with its change-time unit 6,258, the two walkers
+       11,470 and the hold events 4,478. Most of it is 64-bit times that
+       could be offsets within the cycle.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-194 ps per engine, from sched_i to gate_o
-       only). The complete zone build has not been timed: a run of an
-       earlier tree was still in technology mapping after two hours.
+     - Not shown for the complete zone build, which has not been timed: a
+       run of an earlier tree was still in technology mapping after two
+       hours. Every unit synthesized alone meets it (table below).
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -155,13 +152,12 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 44,216
+     - 47,833
      - 4
-     - -194.0
-     - sched_i through the event compare and the gate state to gate_o, an
-       input-to-output path under the unit run's input and output delays
-       (in a build it runs from sdr_time to a register of sdr_sched or to
-       hold_req_o). Every path that ends at a register meets the clock.
+     - 41.6
+     - sched_i (the schedule time of the next cycle) to the event register
+       of the gate walker. Every output leaves from a register, and the
+       worst hold slack at the fast corner is 28.3 ps.
    * - sdr_sched_port
      - 30,600
      - 0
