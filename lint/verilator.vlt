@@ -11,6 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*sdr_pkg.sv"
 // Every unit takes the whole runtime configuration and reads only its fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*rcfg_i*"
 
+// The time of the next cycle is read by the port gate engines alone, so the
+// register file leaves those bits of its time input unread.
+lint_off -rule UNUSEDSIGNAL -file "*sdr_regs_file.sv" -match "*now_i*"
+
 // Outputs of common modules that a user does not need are left open.
 lint_off -rule PINCONNECTEMPTY
 
