@@ -175,10 +175,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - gcl hold, step, dense
      - hold and release timing, steps backward and forward, and a dense list
        of 488 ns slots (time to close as a lower bound)
-   * - gcl hold_cut, hold_takeover
+   * - gcl hold_cut, hold_takeover, hold_stretch
      - a truncation at the known change time that meets a hold waiting for
-       its time, checked every cycle across the change, and a list without
-       hold entries that takes over inside a set-and-hold entry
+       its time, checked every cycle across the change, a list without
+       hold entries that takes over inside a set-and-hold entry, and a hold
+       of a cycle that the extension stretches over to the change time
    * - psfp all
      - filters, meters and a stream gate against a model, with commits,
        register errors, a backward step and cancel

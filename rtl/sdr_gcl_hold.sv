@@ -17,7 +17,7 @@ module sdr_gcl_hold
     input  logic [SDR_TIME_W-1:0]       ev_at_i,
     input  logic [           1:0]       ev_op_i,
     input  logic                        ev_bank_i,
-    input  logic                        ev_wrap_i,
+    input  logic [SDR_TIME_W-1:0]       ev_cycle_start_i,
     output logic                        ev_ready_o,
     input  logic                        walk_restart_i,
     input  logic                        walk_stop_i,
@@ -27,6 +27,8 @@ module sdr_gcl_hold
     input  logic [          31:0]       oper_cycle_i,
     input  logic [          31:0]       oper_ext_i,
     input  logic [SDR_TIME_W-1:0]       change_time_i,
+    // start of the cycle of the gate entry in force
+    input  logic [SDR_TIME_W-1:0]       current_start_i,
     // truncation, realignment and takeover
     input  logic                        cut_i,
     input  logic                        cut_cancel_i,
@@ -57,7 +59,7 @@ module sdr_gcl_hold
   logic [31:0] hold_high_q;
   logic hold_op_q;
   logic hold_bank_q;
-  logic hold_wrap_q;
+  logic [SDR_TIME_W-1:0] hold_cycle_q;
   logic hold_level_q;
   logic hold_source_q;
   logic hold_out_q;
@@ -141,28 +143,39 @@ module sdr_gcl_hold
   // ===========================================================================
 
   // The event waiting for its time survives a truncation when it lies before
-  // the change time and is no cycle start that the extension stretches over,
-  // or, on a cancel, belongs to the old list. Its place from the change time
-  // is formed in two registered halves.
+  // the change time and not in a cycle that has yet to start and that the
+  // extension stretches over, or, on a cancel, when it belongs to the old
+  // list. Its place and its cycle start from the change time are formed in
+  // two registered halves.
   logic [31:0] gap_low_q;
   logic gap_borrow_q;
   logic [31:0] gap_high_q;
   logic [GCL_OFF_W-1:0] gap_q;
+  logic [31:0] cycle_gap_low_q;
+  logic cycle_gap_borrow_q;
+  logic [31:0] cycle_gap_high_q;
+  logic [GCL_OFF_W-1:0] cycle_gap_q;
+  logic started_q;
   logic keep;
 
   always_ff @(posedge clk) begin
     {gap_borrow_q, gap_low_q} <= {1'b0, change_time_i[31:0]} - {1'b0, hold_ev_at_q[31:0]};
     gap_high_q <= change_time_i[63:32] - hold_ev_at_q[63:32];
     gap_q <= gcl_clip(gap_high_q - 32'(gap_borrow_q), gap_low_q);
+    {cycle_gap_borrow_q, cycle_gap_low_q} <=
+        {1'b0, change_time_i[31:0]} - {1'b0, hold_cycle_q[31:0]};
+    cycle_gap_high_q <= change_time_i[63:32] - hold_cycle_q[63:32];
+    cycle_gap_q <= gcl_clip(cycle_gap_high_q - 32'(cycle_gap_borrow_q), cycle_gap_low_q);
+    started_q <= (hold_cycle_q == current_start_i);
   end
 
   always_comb begin
     if (cut_cancel_i) begin
       keep = (hold_bank_q == oper_bank_i);
     end else begin
-      keep = !gcl_le(gap_q, '0) &&
-          !((hold_bank_q == oper_bank_i) && hold_wrap_q &&
-            !gcl_le(GCL_OFF_W'(oper_cycle_i), gap_q) && !gcl_le(GCL_OFF_W'(oper_ext_i), gap_q));
+      keep = !gcl_le(gap_q, '0) && !((hold_bank_q == oper_bank_i) && !started_q &&
+                                     !gcl_le(GCL_OFF_W'(oper_cycle_i), cycle_gap_q) &&
+                                     !gcl_le(GCL_OFF_W'(oper_ext_i), cycle_gap_q));
     end
     keep = keep && hold_valid_q && hold_known && !hold_fire;
   end
@@ -268,7 +281,7 @@ module sdr_gcl_hold
       hold_adv_q <= adv;
       hold_op_q <= (ev_op_i == GCL_OP_HOLD);
       hold_bank_q <= ev_bank_i;
-      hold_wrap_q <= ev_wrap_i;
+      hold_cycle_q <= ev_cycle_start_i;
     end
     if (hold_fire) begin
       fired_start_q <= hold_ev_at_q[ORDER_W-1:0];

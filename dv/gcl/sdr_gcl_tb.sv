@@ -517,6 +517,7 @@ module sdr_gcl_tb;
       "step_base": test_step_base();
       "hold_cut": test_hold_cut();
       "hold_takeover": test_hold_takeover();
+      "hold_stretch": test_hold_stretch();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

@@ -680,18 +680,21 @@ endfunction
 
 // Hold level with equal advances, so list order and time order agree: the
 // latest event at or before t of the old list before tc and of the new list
-// from tc. A hold of the old list is released at tc.
+// from tc. The cycle that the extension stretches over gives no event, and a
+// hold of the old list is released at tc.
 function automatic bit hold_across(input gcl_list old_list, input gcl_list new_list,
                                    input longint unsigned tc, input longint unsigned t);
-  longint unsigned best, at, cs, start;
+  longint unsigned best, at, cs, start, last;
   bit level, from_new, found;
   found = 0;
   level = 0;
   from_new = 0;
   best = 0;
+  last = old_list.cycle_start(tc);
   cs = old_list.cycle_start((t < tc) ? t : tc);
   for (int k = -2; k <= 2; k++) begin
     start = cs + longint'(k) * old_list.cycle;
+    if (start == last && tc != last && tc - last < old_list.ext) continue;
     for (int i = 0; i < old_list.len; i++) begin
       if (start + old_list.start[i] >= tc || old_list.entry_op[i] == 0) continue;
       at = start + old_list.start[i] - old_list.hold_adv;
@@ -741,6 +744,8 @@ task automatic test_hold_cut();
   for (int round = 0; round < 40; round++) begin
     new_list = hold_window_list(1000 + longint'($urandom_range(0, 500)), 2000);
     new_list.base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 3000));
+    // every other list stretches its last cycle over the next change
+    if (round % 2 == 0) new_list.ext = 2 * new_list.cycle;
     write_list(1, new_list);
 
     // the cut lands 0 to 40 cycles ahead of the next hold of the old list
@@ -811,5 +816,61 @@ task automatic test_hold_takeover();
     while (now.sched < tc + 10_000) @(negedge clk);
     wait_refill(0);
     old_list = model[0].lists[$];
+  end
+endtask
+
+// A truncation meets a hold event of a cycle that has yet to start and that
+// the extension stretches over to the change time. That hold never rises.
+task automatic test_hold_stretch();
+  gcl_list old_list, new_list;
+  longint unsigned tc, boundary, done_at;
+  for (int round = 0; round < 4; round++) begin
+    old_list = new();
+    old_list.enable = 1;
+    old_list.gates = 8'hFF;
+    old_list.len = 3;
+    old_list.interval[0] = 5000;
+    old_list.entry_gates[0] = 8'hFF;
+    old_list.entry_op[0] = 2'd0;
+    old_list.interval[1] = 1500;
+    old_list.entry_gates[1] = 8'hF7;
+    old_list.entry_op[1] = 2'd1;
+    old_list.interval[2] = 5500;
+    old_list.entry_gates[2] = 8'hFF;
+    old_list.entry_op[2] = 2'd2;
+    old_list.cycle = 12_000;
+    old_list.ext = 12_000;
+    old_list.hold_adv = 1000;
+    old_list.release_adv = 1000;
+    old_list.base = now.sched - 64'd1_000_000;
+    old_list.finish();
+    write_list(3, old_list);
+    check_on[3] = 1'b1;
+    ttc_on[3] = 1'b1;
+    commit_now(8, 2);
+    tc = model[3].lists[$].takeover;
+    while (now.sched < tc + 2000) @(negedge clk);
+    wait_refill(3);
+    old_list = model[3].lists[$];
+
+    // the next boundary lies about 2 us past the truncation, and Tc 9 us
+    // past that boundary, inside the extension
+    new_list = hold_window_list(1200, 1000);
+    boundary = old_list.cycle_start(now.sched + 40_000);
+    done_at = boundary - 2300 - longint'($urandom_range(0, 400));
+    new_list.base = boundary + 9000;
+    write_list(3, new_list);
+    while (now.sched < done_at) @(negedge clk);
+    commit_now(8, 0);
+    tc = model[3].lists[$].takeover;
+    if (tc != new_list.base) fail("change time off the new base");
+    new_list = model[3].lists[$];
+    while (now.sched < tc + 10_000) begin
+      @(negedge clk);
+      if (gate[3].hold !== hold_across(old_list, new_list, tc, now.sched))
+        fail($sformatf("hold %0d, expected %0d (Tc %0d, boundary %0d)", gate[3].hold,
+                       !gate[3].hold, tc, boundary));
+    end
+    wait_refill(3);
   end
 endtask
