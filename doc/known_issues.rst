@@ -98,17 +98,17 @@ architecture. Each names the make target that measured it.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (47,833 cells per engine, ten engines), sdr_sched
+       sdr_gcl (48,946 cells per engine, ten engines), sdr_sched
        (about 30,600 per MAC port, 11,703 of it the shapers) and
        sdr_ingress (166,693) are the largest. In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
        descriptor arbiter and the write merge take about 15,000 and 13,000.
-       A gate engine, against its budget of 15,000, holds 6,384 flops. Its
-       close search takes 9,920 cells, the gate event slots 7,889, the
-       config change with its change-time unit 6,258, the two walkers
-       11,470 and the hold events 4,478. Most of it is 64-bit times that
+       A gate engine, against its budget of 15,000, holds 6,548
+       flops. Its close search takes 9,920 cells, the gate event slots
+       7,889, the config change with its change-time unit 6,258, the two
+       walkers 11,663 and the hold events 5,398. Most of it is 64-bit times that
        could be offsets within the cycle.
    * - Clock of 575 MHz
      - Not shown for the complete zone build, which has not been timed: a
@@ -164,12 +164,12 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 47,833
+     - 48,946
      - 4
-     - 41.6
-     - sched_i (the schedule time of the next cycle) to the event register
-       of the gate walker. Every output leaves from a register, and the
-       worst hold slack at the fast corner is 28.3 ps.
+     - 31.2
+     - sched_i (the schedule time of the next cycle) to the close cap
+       register of the config change. Every output leaves from a register,
+       and the worst hold slack at the fast corner is 28.3 ps.
    * - sdr_sched_port
      - 30,600
      - 0
