@@ -108,8 +108,8 @@ architecture. Each names the make target that measured it.
        A gate engine, against its budget of 15,000, holds 6,548
        flops. Its close search takes 9,920 cells, the gate event slots
        7,889, the config change with its change-time unit 6,258, the two
-       walkers 11,663 and the hold events 5,398. Most of it is 64-bit times that
-       could be offsets within the cycle.
+       walkers 11,663 and the hold events 5,398. Most of it is 64-bit
+       times that could be offsets within the cycle.
    * - Clock of 575 MHz
      - Not shown for the complete zone build, which has not been timed: a
        run of an earlier tree was still in technology mapping after two
