@@ -63,6 +63,43 @@ table says.
        a few cycles, while the port gate engine is the same as in a tree
        that passes. Whether the model misses an edge case of a commit near
        a set-and-hold entry or the engine misses a hold was not traced.
+   * - make reconfig (zone 1, backbone 2, 1,000 commits)
+     - Zone seed 1 runs all 1,001 commits with 15,861 frames checked and
+       drains, and fails on one counter: SDR_DROP_GATE_REALIGN of port 8
+       reads 9 where the model expects 10 (cycle 1,763,346). This stream
+       gate count is not traced. The run was made before the last fix of
+       the hold of sdr_gcl (gcl hold_stretch) and not repeated after it.
+       The earlier drain failure of port 8 came from a hold that a list
+       without set-and-release entries kept after it took over, and is
+       fixed (gcl hold_takeover). Backbone seed 1 now passes all 1,001
+       commits with 20,213 frames checked, 13,737 of them against the port
+       gate model. Its earlier failures were traced as follows. The two
+       gate_o errors of port 0 (ff where the list gives 0a and 39) are in
+       the port gate model: after a step of -34,267 ns the recomputed
+       change time lies 12,456 ns after the boundary at 5,001,347,023 ns,
+       within the extension of 13,232 ns, and the engine stretches the
+       entry in force over it, which 8.7 allows for a boundary reached
+       after the change time is known. The model exempts that boundary,
+       but files the exemption under the cycle in which the same schedule
+       time occurred before the backward step. The preemptable fragment on
+       port 3 that ended 159 ns past the change time of a commit (cycle
+       777,087) was of a class open in both lists around the change, so
+       its only close was the cap at Tc, and no time-to-close error was
+       reported, which points at the express check of sdr_sched. Neither
+       repeats once the hold fixes change the traffic of the run. Backbone
+       seed 2 stops at cycle 1,232,226 when a 68-byte frame from port 0
+       leaves port 2, outside its destination set, and is not traced.
+   * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
+       commits)
+     - The earlier close overruns, early first beats and time-to-close
+       errors came from the reference model and are fixed. Seed 1 now
+       passes all 1,001 commits, with 19,181 frames checked, 12,895 of
+       them against the port gate model, and no hold, gate change, overrun
+       or mixed copy error. The earlier run of seed 1 showed set-and-hold
+       entries raising no hold after a backward step to before the base
+       minus a cycle. Whether this run made such a step was not checked.
+       Seeds 2 and 3 were not run again after the last fixes of the port
+       and stream gate engines.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
@@ -86,9 +123,9 @@ architecture. Each names the make target that measured it.
      - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration under full traffic, 1,000 commits
-     - Not shown: the 1,000-commit runs of ``make reconfig`` fail in both
-       builds (section 1). The short runs of ``make test`` (51 commits)
-       pass in both builds.
+     - Not shown: the 1,000-commit run of ``make reconfig`` fails in the
+       zone build (section 1). The backbone run of seed 1 passes. The
+       short runs of ``make test`` (51 commits) pass in both builds.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -121,17 +158,22 @@ architecture. Each names the make target that measured it.
    * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
        below 100,000, sdr_regs below 40,000
      - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (about 44,000 cells per engine, ten engines), sdr_sched
+       sdr_gcl (48,946 cells per engine, ten engines), sdr_sched
        (about 30,600 per MAC port, 11,703 of it the shapers) and
        sdr_ingress (166,693) are the largest. In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
        descriptor arbiter and the write merge take about 15,000 and 13,000.
+       A gate engine, against its budget of 15,000, holds 6,548
+       flops. Its close search takes 9,920 cells, the gate event slots
+       7,889, the config change with its change-time unit 6,258, the two
+       walkers 11,663 and the hold events 5,398. Most of it is 64-bit
+       times that could be offsets within the cycle.
    * - Clock of 575 MHz
-     - Missed in sdr_gcl (-194 ps per engine, from sched_i to gate_o
-       only). The complete zone build has not been timed: a run of an
-       earlier tree was still in technology mapping after two hours.
+     - Not shown for the complete zone build, which has not been timed: a
+       run of an earlier tree was still in technology mapping after two
+       hours. Every unit synthesized alone meets it (table below).
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -182,13 +224,12 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 44,216
+     - 48,946
      - 4
-     - -194.0
-     - sched_i through the event compare and the gate state to gate_o, an
-       input-to-output path under the unit run's input and output delays
-       (in a build it runs from sdr_time to a register of sdr_sched or to
-       hold_req_o). Every path that ends at a register meets the clock.
+     - 31.2
+     - sched_i (the schedule time of the next cycle) to the close cap
+       register of the config change. Every output leaves from a register,
+       and the worst hold slack at the fast corner is 28.3 ps.
    * - sdr_sched_port
      - 30,600
      - 0

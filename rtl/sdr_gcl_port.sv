@@ -8,6 +8,7 @@ module sdr_gcl_port
 (
     input  logic                           clk,
     input  logic                           rst_n,
+    // schedule time and step of the next cycle, as the outputs are registered
     input  logic          [SDR_TIME_W-1:0] sched_i,
     input  logic                           step_i,
     // schedule time plus the config-change lead, a few cycles old
@@ -309,17 +310,25 @@ module sdr_gcl_port
       .ev_at_i         (walk_ev[W_HOLD].at),
       .ev_op_i         (walk_ev[W_HOLD].op),
       .ev_bank_i       (walk_ev[W_HOLD].pos.bank),
+      .ev_cycle_start_i(walk_ev[W_HOLD].pos.start),
       .ev_ready_o      (walk_ev_ready[W_HOLD]),
       .walk_restart_i  (walk_restart[W_HOLD]),
       .walk_stop_i     (walk_stop[W_HOLD]),
       .walk_busy_i     (walk_busy[W_HOLD]),
+      .oper_bank_i     (oper_bank),
+      .oper_cycle_i    (oper.cycle),
+      .oper_ext_i      (oper.ext),
+      .change_time_i   (change_time),
+      .current_start_i (current.start),
       .cut_i           (cut),
+      .cut_cancel_i    (cut_cancel),
       .realign_i       (realign_q),
       .realign_start_i (realign_start),
       .realign_walk_i  (realign_walk),
       .seek_done_i     (seek_done),
       .seek_hold_seen_i(seek_hold_seen),
       .seek_hold_set_i (seek_hold_set),
+      .takeover_i      (takeover),
       .drop_i          (takeover && !admin.enable),
       .hold_o          (hold),
       .settled_o       (hold_settled)
@@ -473,12 +482,38 @@ module sdr_gcl_port
       .hold_close_o(hold_close)
   );
 
-  assign gate_o.ttc = realign_q ? '0 : ttc;
-  assign gate_o.hold_close = realign_q ? '0 : hold_close;
-  assign gate_o.open = open;
-  assign gate_o.hold = hold;
+  // Every output leaves from a flop. The engine runs on the time of the next
+  // cycle, so each value lands in the cycle it was computed for.
+  sdr_gate_t gate_q;
 
-  assign realign_o = realign_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q.open <= '1;
+      gate_q.ttc <= '0;
+      gate_q.hold_close <= '0;
+      gate_q.hold <= 1'b0;
+    end else begin
+      gate_q.open <= open;
+      gate_q.ttc <= realign_q ? '0 : ttc;
+      gate_q.hold_close <= realign_q ? '0 : hold_close;
+      gate_q.hold <= hold;
+    end
+  end
+
+  assign gate_o = gate_q;
+
+  // the status follows the registered gates
+  logic realign_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_out_q <= 1'b0;
+    end else begin
+      realign_out_q <= realign_q;
+    end
+  end
+
+  assign realign_o = realign_out_q;
   assign gate_change_o = takeover_q;
 
   // ===========================================================================
