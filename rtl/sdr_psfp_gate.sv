@@ -49,6 +49,8 @@ module sdr_psfp_gate
   logic [GATES-1:0] latched_q;
   logic [GATES-1:0] bad_q;
   logic [GATES-1:0] oper_bank_q;
+  logic [GATES-1:0] list_share_q;
+  logic [GATES-1:0] param_share_q;
   logic [GATES-1:0] stale_q;
   logic [GATES-1:0] change_q;
   logic [GATES-1:0] cancel_set;
@@ -56,13 +58,14 @@ module sdr_psfp_gate
   logic [GATES-1:0] bad_set;
   logic [GATES-1:0] bad_clr;
   logic [GATES-1:0] takeover;
-  logic [GATES-1:0] refill;
+  logic [GATES-1:0] bulk_take;
+  logic [GATES-1:0] take_ready;
   logic [GATES-1:0] rebuild;
-  logic [GATES-1:0] refilled;
   logic [GATES-1:0] realigned;
   logic [GATES-1:0] change_taken;
+  logic [GATES-1:0] param_share_clr;
 
-  // A latched bank stays pending through takeover and refill. The change
+  // A latched bank stays pending until its takeover. The change
   // request waits for the walker, which clears it when it takes the change
   // time or when a cancel withdraws it. Only the banks of the commit in
   // flight request a change at its done, because a bank of an earlier commit
@@ -75,16 +78,24 @@ module sdr_psfp_gate
       latched_q   <= '0;
       bad_q       <= '0;
       oper_bank_q <= '0;
+      list_share_q <= '0;
+      param_share_q <= '0;
       stale_q     <= '0;
       change_q    <= '0;
     end else begin
       written_q <= (written_q | written_set) & ~(commit_i.latch ? written_q : '0) &
           ~(host_fence_i ? ~pending_q : '0);
-      pending_q <= (pending_q | (commit_i.latch ? written_q : '0)) & ~cancel_set & ~refilled;
+      pending_q <= (pending_q | (commit_i.latch ? written_q : '0)) & ~cancel_set & ~takeover;
       latched_q <= commit_i.done ? '0 :
           (latched_q | (commit_i.latch ? written_q : '0)) & ~cancel_set;
       bad_q <= (bad_q | bad_set) & ~bad_clr;
-      oper_bank_q <= oper_bank_q ^ takeover;
+      // After a takeover the admin bank reads as the new oper bank. Both
+      // lists share the oper bank until the host writes an admin list word,
+      // and both parameter sets share the admin RAM until the host writes an
+      // admin parameter, so a takeover moves no data.
+      oper_bank_q <= oper_bank_q ^ (takeover & ~list_share_q);
+      list_share_q <= (list_share_q | takeover) & ~cp_done;
+      param_share_q <= (param_share_q | takeover) & ~param_share_clr;
       stale_q <= now_i.step ? '1 : (stale_q & ~realigned) | rebuild;
       change_q <= (change_q | (commit_i.done ? latched_q & pending_q : '0)) & ~cancel_set &
           ~change_taken;
@@ -130,14 +141,9 @@ module sdr_psfp_gate
   logic wk_ap_req;
   logic [GATE_W-1:0] wk_ap_addr;
   logic wk_op_req;
-  logic wk_op_we;
   logic [GATE_W-1:0] wk_op_addr;
-  gparam_t wk_op_wdata;
   logic wk_lr_req;
-  logic wk_lr_we;
   logic [LIST_W-1:0] wk_lr_addr;
-  gentry_t wk_lr_wdata;
-  logic [ENTRIES-1:0] wk_lr_mask;
   logic wk_tc_req;
   logic wk_tc_we;
   logic [GATE_W-1:0] wk_tc_addr;
@@ -154,10 +160,26 @@ module sdr_psfp_gate
   logic wk_tc_gnt;
   logic wk_rec_gnt;
 
+  // admin list copy and takeover unit
+  logic cp_req;
+  logic cp_we;
+  logic [LIST_W-1:0] cp_addr;
+  gentry_t cp_wdata;
+  logic [ENTRIES-1:0] cp_mask;
+  logic cp_gnt;
+  logic [GATES-1:0] cp_done;
+  logic tk_tc_req;
+  logic [GATE_W-1:0] tk_tc_addr;
+  logic tk_tc_gnt;
+  logic [GATE_W-1:0] walk_gate;
+
   // host side
   logic h_ap_req;
   logic h_ap_we;
   logic h_op_req;
+  logic h_op_we;
+  gparam_t h_op_wdata;
+  logic h_copy_req;
   logic h_lr_req;
   logic h_lr_we;
   logic h_tc_req;
@@ -168,7 +190,8 @@ module sdr_psfp_gate
   gparam_t h_ap_wdata;
   gentry_t h_lr_wdata;
 
-  // the host comes first, the walker waits for its grant
+  // the host comes first, the walker waits for its grant, and the list copy
+  // and the takeover unit take what both leave
   logic init_q;
   logic [GATE_W:0] init_bank_q;
   logic rec_init_done;
@@ -179,16 +202,16 @@ module sdr_psfp_gate
     ap_addr  = h_ap_req ? h_gate : wk_ap_addr;
     ap_wdata = h_ap_wdata;
     op_req   = h_op_req || wk_op_req;
-    op_we    = !h_op_req && wk_op_we;
+    op_we    = h_op_req && h_op_we;
     op_addr  = h_op_req ? h_gate : wk_op_addr;
-    op_wdata = wk_op_wdata;
-    lr_req   = h_lr_req || wk_lr_req;
-    lr_we    = h_lr_req ? h_lr_we : wk_lr_we;
-    lr_addr  = h_lr_req ? h_lr_addr : wk_lr_addr;
-    lr_wdata = h_lr_req ? h_lr_wdata : wk_lr_wdata;
-    tc_req   = h_tc_req || wk_tc_req;
-    tc_we    = !h_tc_req && wk_tc_we;
-    tc_addr  = h_tc_req ? h_gate : wk_tc_addr;
+    op_wdata = h_op_wdata;
+    lr_req   = h_lr_req || wk_lr_req || cp_req;
+    lr_we    = h_lr_req ? h_lr_we : !wk_lr_req && cp_we;
+    lr_addr  = h_lr_req ? h_lr_addr : wk_lr_req ? wk_lr_addr : cp_addr;
+    lr_wdata = h_lr_req ? h_lr_wdata : cp_wdata;
+    tc_req   = h_tc_req || wk_tc_req || tk_tc_req;
+    tc_we    = !h_tc_req && wk_tc_req && wk_tc_we;
+    tc_addr  = h_tc_req ? h_gate : wk_tc_req ? wk_tc_addr : tk_tc_addr;
     tc_wdata = wk_tc_wdata;
     if (init_q) begin
       ap_req   = 1'b1;
@@ -277,9 +300,9 @@ module sdr_psfp_gate
     end else if (h_lr_req && h_lr_we) begin
       mask_we    = 1'b1;
       mask_wdata = h_mask_wdata;
-    end else if (lr_req && lr_we && (refilled != '0)) begin
+    end else if (cp_done != '0) begin
       mask_we    = 1'b1;
-      mask_wdata = wk_lr_mask;
+      mask_wdata = cp_mask;
     end
   end
 
@@ -355,6 +378,8 @@ module sdr_psfp_gate
   assign wk_lr_gnt  = !h_lr_req && !init_q;
   assign wk_tc_gnt  = !h_tc_req && !init_q;
   assign wk_rec_gnt = !h_rec_req && !lk_slot_i && rec_init_done;
+  assign cp_gnt     = !h_lr_req && !wk_lr_req && !init_q;
+  assign tk_tc_gnt  = !h_tc_req && !wk_tc_req && !init_q;
 
   sdr_psfp_gwalk #(
       .CFG(CFG)
@@ -367,31 +392,28 @@ module sdr_psfp_gate
       .change_i      (change_q),
       .stale_i       (stale_q),
       .oper_bank_i   (oper_bank_q),
+      .list_share_i  (list_share_q),
+      .param_share_i (param_share_q),
       .cancel_i      (cancel_set),
-      .refill_o      (refill),
       .rebuild_o     (rebuild),
       .takeover_o    (takeover),
-      .refilled_o    (refilled),
       .realigned_o   (realigned),
       .change_taken_o(change_taken),
+      .take_ready_o  (take_ready),
+      .walk_gate_o   (walk_gate),
+      .bulk_take_i   (bulk_take),
       .ap_req_o      (wk_ap_req),
       .ap_addr_o     (wk_ap_addr),
       .ap_gnt_i      (wk_ap_gnt),
       .ap_rdata_i    (ap_rdata),
       .op_req_o      (wk_op_req),
-      .op_we_o       (wk_op_we),
       .op_addr_o     (wk_op_addr),
-      .op_wdata_o    (wk_op_wdata),
       .op_gnt_i      (wk_op_gnt),
       .op_rdata_i    (op_rdata),
       .lr_req_o      (wk_lr_req),
-      .lr_we_o       (wk_lr_we),
       .lr_addr_o     (wk_lr_addr),
-      .lr_wdata_o    (wk_lr_wdata),
       .lr_gnt_i      (wk_lr_gnt),
       .lr_rdata_i    (lr_rdata),
-      .lr_mask_o     (wk_lr_mask),
-      .lr_mask_i     (mask_rdata),
       .tc_req_o      (wk_tc_req),
       .tc_we_o       (wk_tc_we),
       .tc_addr_o     (wk_tc_addr),
@@ -404,6 +426,51 @@ module sdr_psfp_gate
       .rec_wdata_o   (wk_rec_wdata),
       .rec_gnt_i     (wk_rec_gnt),
       .rec_rdata_i   (rec_rdata)
+  );
+
+  // ===========================================================================
+  // Takeover at the change time
+  // ===========================================================================
+
+  sdr_psfp_gtake #(
+      .CFG(CFG)
+  ) u_take (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run_i      (init_done_o),
+      .sched_i    (now_i.sched),
+      .step_i     (now_i.step),
+      .ready_i    (take_ready & pending_q),
+      .walk_gate_i(walk_gate),
+      .tc_req_o   (tk_tc_req),
+      .tc_addr_o  (tk_tc_addr),
+      .tc_gnt_i   (tk_tc_gnt),
+      .tc_rdata_i (tc_rdata),
+      .take_o     (bulk_take)
+  );
+
+  // ===========================================================================
+  // Admin list copy
+  // ===========================================================================
+
+  sdr_psfp_grefill #(
+      .CFG(CFG)
+  ) u_copy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .share_i    (list_share_q),
+      .req_i      (h_copy_req),
+      .gate_i     (h_gate),
+      .oper_bank_i(oper_bank_q),
+      .done_o     (cp_done),
+      .lr_req_o   (cp_req),
+      .lr_we_o    (cp_we),
+      .lr_addr_o  (cp_addr),
+      .lr_wdata_o (cp_wdata),
+      .lr_mask_o  (cp_mask),
+      .lr_gnt_i   (cp_gnt),
+      .lr_rdata_i (lr_rdata),
+      .lr_mask_i  (mask_rdata)
   );
 
   // ===========================================================================
@@ -429,17 +496,22 @@ module sdr_psfp_gate
       .written_i       (written_q),
       .stale_i         (stale_q),
       .oper_bank_i     (oper_bank_q),
-      .refill_i        (refill),
+      .list_share_i    (list_share_q),
+      .param_share_i   (param_share_q),
       .takeover_i      (takeover),
       .written_set_o   (written_set),
       .bad_set_o       (bad_set),
       .bad_clr_o       (bad_clr),
       .cancel_set_o    (cancel_set),
+      .param_share_clr_o(param_share_clr),
+      .copy_req_o      (h_copy_req),
       .gate_o          (h_gate),
       .ap_req_o        (h_ap_req),
       .ap_we_o         (h_ap_we),
       .ap_wdata_o      (h_ap_wdata),
       .op_req_o        (h_op_req),
+      .op_we_o         (h_op_we),
+      .op_wdata_o      (h_op_wdata),
       .lr_req_o        (h_lr_req),
       .lr_we_o         (h_lr_we),
       .lr_addr_o       (h_lr_addr),
@@ -464,9 +536,10 @@ module sdr_psfp_gate
   assert property (@(posedge clk) disable iff (!rst_n) lk_i |-> lk_slot_i)
   else $error("sdr_psfp_gate: lookup outside its slot");
 
-  a_refill_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (refilled & ~pending_q) == '0)
-  else $error("sdr_psfp_gate: refill of a bank that is not pending");
+  a_share_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (param_share_clr & pending_q) == '0)
+  else $error("sdr_psfp_gate: admin bank of a pending gate unshared");
 
   a_takeover_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (takeover & ~pending_q) == '0)

@@ -84,4 +84,101 @@ package sdr_psfp_gate_pkg;
     ;
   endfunction
 
+  // List position at t_after of the record, and the n_ copy at t_next, from
+  // which a change time that comes late recomputes the next interval. fresh
+  // marks a position in the list that takes over, and tc_at places the
+  // change time in the record (2 at t_after, 1 at t_next).
+  typedef struct packed {
+    logic still;
+    logic fresh;
+    logic [1:0] tc_at;
+    logic [SG_ENTRY_W-1:0] entry;
+    logic [SDR_TIME_W-1:0] cycle_end;
+    logic n_still;
+    logic n_fresh;
+    logic [SG_ENTRY_W-1:0] n_entry;
+    logic [SDR_TIME_W-1:0] n_cycle_end;
+  } front_t;
+
+  localparam front_t FRONT_STILL = '{
+      still: 1'b1,
+      fresh: 1'b0,
+      tc_at: '0,
+      entry: '0,
+      cycle_end: '1,
+      n_still: 1'b1,
+      n_fresh: 1'b0,
+      n_entry: '0,
+      n_cycle_end: '1
+  };
+
+  // states of the stream gate walk
+  typedef enum logic [5:0] {
+    W_IDLE,
+    W_ALU,
+    W_V_READ,
+    W_V_CAP,
+    W_V_CMP,
+    W_A_PARAM,
+    W_A_ENTRY,
+    W_A_ENTRD,
+    W_A_TC,
+    W_A_TCRD,
+    W_A_CALC,
+    W_A_CAND,
+    W_A_END,
+    W_A_CUT,
+    W_A_EXT,
+    W_A_FRONT,
+    W_A_WRAP,
+    W_A_NEWP,
+    W_A_NEWC,
+    W_A_NEWF,
+    W_A_WRITE,
+    W_T_READ,
+    W_T_AP,
+    W_T_APRD,
+    W_T_CAP,
+    W_T_NXT,
+    W_T_OPRD,
+    W_T_OPCAP,
+    W_T_EXT,
+    W_T_STILL,
+    W_T_FR,
+    W_T_WRITE,
+    W_CC_PARAM,
+    W_CC_GO,
+    W_CC_STORE,
+    W_R_BEGIN,
+    W_R_WALK,
+    W_R_T0,
+    W_R_T1,
+    W_R_T2,
+    W_R_PACK,
+    W_R_WRITE
+  } walk_e;
+
+  // a realignment job from the phase unit to the walk
+  typedef struct packed {
+    logic stepped;
+    logic still;
+    gstate_t state;
+    logic [SG_LEN_W-1:0] len;
+    logic [31:0] cycle;
+    logic [31:0] phase;
+    logic [SDR_TIME_W-1:0] ref_time;
+    logic [SDR_TIME_W-1:0] cycle_end;
+    logic [SDR_TIME_W-1:0] next_end;
+  } job_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gstate_t ctrl_state(input gparam_t p);
+    return '{entry: '0, open: p.open, ipv_valid: p.ipv_valid, ipv: p.ipv};
+  endfunction
+
+  function automatic gstate_t entry_state(input gentry_t e, input logic [SG_ENTRY_W-1:0] index);
+    return '{entry: index, open: e.open, ipv_valid: e.ipv_valid, ipv: e.ipv};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -18,12 +18,15 @@ module sdr_psfp_gflags
     input  logic [ GATES-1:0] cancel_i,
     // updates from the walk
     input  logic [ GATES-1:0] tc_valid_set_i,
-    input  logic [ GATES-1:0] tc_valid_clr_i,
     input  logic [ GATES-1:0] tc_new_set_i,
     input  logic [ GATES-1:0] tc_new_clr_i,
     input  logic [ GATES-1:0] recalc_clr_i,
-    input  logic [ GATES-1:0] refill_set_i,
-    input  logic [ GATES-1:0] refill_clr_i,
+    input  logic [ GATES-1:0] take_i,
+    input  logic [ GATES-1:0] bulk_take_i,
+    // list positions the walk writes
+    input  logic              front_we_i,
+    input  logic [GATE_W-1:0] front_gate_i,
+    input  logic              front_fresh_i,
     input  logic [ GATES-1:0] watch_set_i,
     input  logic [ GATES-1:0] watch_clr_i,
     input  logic              watch_take_i,
@@ -36,7 +39,8 @@ module sdr_psfp_gflags
     output logic [ GATES-1:0] tc_valid_o,
     output logic [ GATES-1:0] tc_new_o,
     output logic [ GATES-1:0] recalc_o,
-    output logic [ GATES-1:0] refill_o,
+    output logic [ GATES-1:0] taken_o,
+    output logic [ GATES-1:0] take_ready_o,
     // choices
     output logic              cc_any_o,
     output logic [GATE_W-1:0] cc_pick_o,
@@ -47,39 +51,66 @@ module sdr_psfp_gflags
 );
 
   // ===========================================================================
-  // Change time and refill flags
+  // Change time flags
   // ===========================================================================
 
   logic [GATES-1:0] tc_valid_q;
   logic [GATES-1:0] tc_new_q;
   logic [GATES-1:0] recalc_q;
-  logic [GATES-1:0] refill_q;
   logic [GATES-1:0] recalc_keep;
 
   // A step can land while the walker takes a bank over, after the visit
   // passed its stale check. The takeover stands, so it also drops the
   // recomputation, which would give the gate a second change time and a
   // second takeover.
-  assign recalc_keep = ~recalc_clr_i & ~cancel_i & ~refill_set_i;
+  assign recalc_keep = ~recalc_clr_i & ~cancel_i & ~take_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tc_valid_q <= '0;
       tc_new_q   <= '0;
       recalc_q   <= '0;
-      refill_q   <= '0;
     end else begin
-      tc_valid_q <= (tc_valid_q | tc_valid_set_i) & ~tc_valid_clr_i & ~cancel_i;
+      tc_valid_q <= (tc_valid_q | tc_valid_set_i) & ~cancel_i & ~take_i;
       tc_new_q   <= (tc_new_q | tc_new_set_i) & ~tc_new_clr_i & ~cancel_i;
       recalc_q   <= ((step_i ? tc_valid_q : '0) | recalc_q) & recalc_keep;
-      refill_q   <= (refill_q | refill_set_i) & ~refill_clr_i;
     end
   end
 
   assign tc_valid_o = tc_valid_q;
   assign tc_new_o   = tc_new_q;
   assign recalc_o   = recalc_q;
-  assign refill_o   = refill_q;
+
+  // ===========================================================================
+  // Change placed in the record, and takeovers ahead of the walk
+  // ===========================================================================
+
+  // cut_q follows the list position last written for the gate, which lies
+  // in the new list from the advance that places the change time until the
+  // advance across it. taken_q marks a gate that the takeover unit took
+  // over before that advance, so the walk reads its new list in the oper
+  // role until it writes a position in the list that runs.
+  logic [GATES-1:0] cut_q;
+  logic [GATES-1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q   <= '0;
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_q | bulk_take_i;
+      if (front_we_i) begin
+        cut_q[front_gate_i] <= front_fresh_i;
+        if (!front_fresh_i) begin
+          taken_q[front_gate_i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign taken_o = taken_q;
+  // a cancel in the same cycle gives way to the takeover
+  assign take_ready_o = tc_valid_q & ~recalc_q & ~tc_new_q & cut_q & ~stale_i & ~taken_q;
 
   // ===========================================================================
   // Lowest gate wanting a change time or a realignment
@@ -171,7 +202,7 @@ module sdr_psfp_gflags
       watch_pick_q <= '0;
       watch_last_q <= '0;
     end else begin
-      watch_q <= step_i ? '0 : (watch_q | watch_set_i) & ~watch_clr_i & ~cancel_i & ~refill_set_i;
+      watch_q <= step_i ? '0 : (watch_q | watch_set_i) & ~watch_clr_i & ~cancel_i & ~take_i;
       watch_any_q <= watch_first_any && !step_i;
       watch_pick_q <= watch_later_any ? watch_later : watch_first;
       if (watch_take_i) begin
@@ -188,9 +219,18 @@ module sdr_psfp_gflags
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_refill_latched :
-  assert property (@(posedge clk) disable iff (!rst_n) (refill_set_i & refill_q) == '0)
-  else $error("sdr_psfp_gflags: takeover while the admin bank is refilled");
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_i & ~tc_valid_q) == '0)
+  else $error("sdr_psfp_gflags: takeover of a gate with no change time");
+
+  a_bulk_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) (bulk_take_i & ~cut_q) == '0)
+  else $error("sdr_psfp_gflags: takeover ahead of the walk before the change is placed");
+
+  a_bulk_front :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_we_i |-> !bulk_take_i[front_gate_i])
+  else $error("sdr_psfp_gflags: takeover of the gate whose position the walk writes");
 
   a_watch_known :
   assert property (@(posedge clk) disable iff (!rst_n) (watch_q & ~tc_valid_q) == '0)

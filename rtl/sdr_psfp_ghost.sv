@@ -30,18 +30,24 @@ module sdr_psfp_ghost
     input  logic      [     GATES-1:0] written_i,
     input  logic      [     GATES-1:0] stale_i,
     input  logic      [     GATES-1:0] oper_bank_i,
-    input  logic      [     GATES-1:0] refill_i,
+    input  logic      [     GATES-1:0] list_share_i,
+    input  logic      [     GATES-1:0] param_share_i,
     input  logic      [     GATES-1:0] takeover_i,
     output logic      [     GATES-1:0] written_set_o,
     output logic      [     GATES-1:0] bad_set_o,
     output logic      [     GATES-1:0] bad_clr_o,
     output logic      [     GATES-1:0] cancel_set_o,
+    output logic      [     GATES-1:0] param_share_clr_o,
+    // a list write waits for the copy of its admin list after a takeover
+    output logic                       copy_req_o,
     // RAM requests, one cycle each and ahead of the walker
     output logic      [    GATE_W-1:0] gate_o,
     output logic                       ap_req_o,
     output logic                       ap_we_o,
     output gparam_t                    ap_wdata_o,
     output logic                       op_req_o,
+    output logic                       op_we_o,
+    output gparam_t                    op_wdata_o,
     output logic                       lr_req_o,
     output logic                       lr_we_o,
     output logic      [    LIST_W-1:0] lr_addr_o,
@@ -89,6 +95,7 @@ module sdr_psfp_ghost
     H_IDLE,
     H_ISSUE,
     H_DATA,
+    H_COPY,
     H_WRITE,
     H_STATUS,
     H_RSP
@@ -151,6 +158,9 @@ module sdr_psfp_ghost
   logic h_ap_req;
   logic h_ap_we;
   logic h_op_req;
+  logic h_op_we;
+  logic h_param_ap_q;
+  logic h_list_admin;
   logic h_lr_req;
   logic h_lr_we;
   logic h_tc_req;
@@ -163,6 +173,7 @@ module sdr_psfp_ghost
   logic [GATES-1:0] bad_set;
   logic [GATES-1:0] bad_clr;
   logic [GATES-1:0] cancel_set;
+  logic [GATES-1:0] param_share_clr;
 
   host_e h_state_q;
   kind_e h_kind_q;
@@ -223,6 +234,7 @@ module sdr_psfp_ghost
     h_ap_req = 1'b0;
     h_ap_we = 1'b0;
     h_op_req = 1'b0;
+    h_op_we = 1'b0;
     h_lr_req = 1'b0;
     h_lr_we = 1'b0;
     h_tc_req = 1'b0;
@@ -231,7 +243,10 @@ module sdr_psfp_ghost
     if (h_state_q == H_ISSUE) begin
       unique case (h_kind_q)
         K_ADMIN: h_ap_req = 1'b1;
-        K_OPER: h_op_req = 1'b1;
+        K_OPER: begin
+          h_ap_req = param_share_i[h_gate_q];
+          h_op_req = !param_share_i[h_gate_q];
+        end
         K_CHANGE_LO, K_CHANGE_HI: h_tc_req = 1'b1;
         K_ADMIN_LIST, K_OPER_LIST: h_lr_req = 1'b1;
         K_STATUS: begin
@@ -241,6 +256,13 @@ module sdr_psfp_ghost
         default: begin
         end
       endcase
+    end else if (h_state_q == H_DATA) begin
+      // The first parameter write after a takeover leaves the oper values
+      // in the oper RAM, which read the admin RAM until then.
+      if (h_kind_q == K_ADMIN && h_write_q && param_share_i[h_gate_q]) begin
+        h_op_req = 1'b1;
+        h_op_we  = 1'b1;
+      end
     end else if (h_state_q == H_WRITE) begin
       if (h_kind_q == K_ADMIN) begin
         h_ap_req = 1'b1;
@@ -252,8 +274,10 @@ module sdr_psfp_ghost
     end
   end
 
+  // an admin list left unwritten since the last takeover reads the oper bank
+  assign h_list_admin = (h_kind_q == K_ADMIN_LIST) && !list_share_i[h_gate_q];
   assign h_lr_addr = {
-    (h_kind_q == K_OPER_LIST) ? oper_bank_i[h_gate_q] : !oper_bank_i[h_gate_q], h_gate_q, h_entry_q
+    h_list_admin ? !oper_bank_i[h_gate_q] : oper_bank_i[h_gate_q], h_gate_q, h_entry_q
   };
   assign h_lr_wdata = '{
           open: h_wdata_q[0],
@@ -326,7 +350,9 @@ module sdr_psfp_ghost
           end
         end
         H_DATA: begin
-          if ((h_kind_q == K_ADMIN || h_kind_q == K_ADMIN_LIST) && h_write_q) begin
+          if (h_kind_q == K_ADMIN_LIST && h_write_q && list_share_i[h_gate_q]) begin
+            h_state_q <= H_COPY;
+          end else if ((h_kind_q == K_ADMIN || h_kind_q == K_ADMIN_LIST) && h_write_q) begin
             h_state_q <= H_WRITE;
           end else if (h_kind_q == K_STATUS) begin
             h_state_q <= H_STATUS;
@@ -335,6 +361,11 @@ module sdr_psfp_ghost
           end
           if (h_kind_q == K_CHANGE_LO) begin
             h_latch_q <= 1'b1;
+          end
+        end
+        H_COPY: begin
+          if (!list_share_i[h_gate_q]) begin
+            h_state_q <= H_WRITE;
           end
         end
         H_WRITE: h_state_q <= H_RSP;
@@ -354,6 +385,9 @@ module sdr_psfp_ghost
       h_wdata_q <= ureg_i.wdata;
       h_rdata_q <= '0;
     end
+    if (h_state_q == H_ISSUE) begin
+      h_param_ap_q <= param_share_i[h_gate_q];
+    end
     if (h_state_q == H_DATA) begin
       h_mask_q <= mask_rdata_i;
       unique case (h_kind_q)
@@ -361,7 +395,7 @@ module sdr_psfp_ghost
           h_rdata_q  <= param_word(ap_rdata_i, h_word_q);
           h_ap_wdata <= param_merge(ap_rdata_i, h_word_q, h_wdata_q);
         end
-        K_OPER: h_rdata_q <= param_word(op_rdata_i, h_word_q);
+        K_OPER: h_rdata_q <= param_word(h_param_ap_q ? ap_rdata_i : op_rdata_i, h_word_q);
         K_CHANGE_LO: begin
           h_rdata_q  <= tc_rdata_i[HALF_W-1:0];
           h_rlatch_q <= tc_rdata_i[SDR_TIME_W-1:HALF_W];
@@ -405,6 +439,10 @@ module sdr_psfp_ghost
     bad_set = '0;
     bad_clr = '0;
     cancel_set = '0;
+    param_share_clr = '0;
+    if (h_op_we) begin
+      param_share_clr[h_gate_q] = 1'b1;
+    end
     if (h_state_q == H_WRITE) begin
       written_set[h_gate_q] = 1'b1;
       if (h_kind_q == K_ADMIN) begin
@@ -414,7 +452,7 @@ module sdr_psfp_ghost
     end
     // a takeover_i that came first wins over the cancel
     if (h_state_q == H_RSP && h_kind_q == K_CMD && h_write_q && h_wdata_q[0]) begin
-      cancel_set[h_gate_q] = pending_i[h_gate_q] && !refill_i[h_gate_q] && !takeover_i[h_gate_q];
+      cancel_set[h_gate_q] = pending_i[h_gate_q] && !takeover_i[h_gate_q];
     end
   end
 
@@ -433,6 +471,10 @@ module sdr_psfp_ghost
   assign ap_we_o          = h_ap_we;
   assign ap_wdata_o       = h_ap_wdata;
   assign op_req_o         = h_op_req;
+  assign op_we_o          = h_op_we;
+  assign op_wdata_o       = ap_rdata_i;
+  assign copy_req_o       = (h_state_q == H_COPY) && list_share_i[h_gate_q];
+  assign param_share_clr_o = param_share_clr;
   assign lr_req_o         = h_lr_req;
   assign lr_we_o          = h_lr_we;
   assign lr_addr_o        = h_lr_addr;

@@ -1,5 +1,5 @@
 // =============================================================================
-// sdr_psfp_grefill.sv : stream gate admin bank refill after takeover
+// sdr_psfp_grefill.sv : stream gate admin list copy after a takeover
 // =============================================================================
 
 module sdr_psfp_grefill
@@ -14,10 +14,14 @@ module sdr_psfp_grefill
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
-    input  logic    [  GATES-1:0] refill_i,
+    // gates whose admin list still reads the oper bank, and the one the
+    // host waits for
+    input  logic    [  GATES-1:0] share_i,
+    input  logic                  req_i,
+    input  logic    [ GATE_W-1:0] gate_i,
     input  logic    [  GATES-1:0] oper_bank_i,
     output logic    [  GATES-1:0] done_o,
-    // list RAM, granted when the walker leaves it free
+    // list RAM, granted when the host and the walker leave it free
     output logic                  lr_req_o,
     output logic                  lr_we_o,
     output logic    [ LIST_W-1:0] lr_addr_o,
@@ -28,10 +32,11 @@ module sdr_psfp_grefill
     input  logic    [ENTRIES-1:0] lr_mask_i
 );
 
-  // Only the entries written in the new oper list are copied, one read and
-  // one write each. The last write goes to entry 0 and also gives the admin
-  // bank the entry mask of the oper bank, so unwritten entries read zero in
-  // both and a list of a few entries is copied in a few cycles.
+  // Gates are copied in the background after their takeover, the one the
+  // host waits for first. Only the entries written in the oper list are
+  // copied, one read and one write each. The last write goes to entry 0 and also gives the admin bank
+  // the entry mask of the oper bank, so unwritten entries read zero in both
+  // and a list of a few entries is copied in a few cycles.
   typedef enum logic [2:0] {
     RF_IDLE,
     RF_HEAD,
@@ -50,21 +55,21 @@ module sdr_psfp_grefill
   logic [ENTRIES-1:0] mask_q;
   gentry_t head_q;
   gentry_t data_q;
-  logic refill_any;
-  logic [GATE_W-1:0] refill_pick;
   logic [SG_ENTRY_W-1:0] left_first;
+  logic share_any;
+  logic [GATE_W-1:0] share_pick;
 
   // ===========================================================================
   // Gate and entry choice
   // ===========================================================================
 
   always_comb begin
-    refill_any  = 1'b0;
-    refill_pick = '0;
+    share_any  = 1'b0;
+    share_pick = '0;
     for (int g = GATES - 1; g >= 0; g--) begin
-      if (refill_i[g]) begin
-        refill_any  = 1'b1;
-        refill_pick = GATE_W'(g);
+      if (share_i[g]) begin
+        share_any  = 1'b1;
+        share_pick = GATE_W'(g);
       end
     end
   end
@@ -91,8 +96,8 @@ module sdr_psfp_grefill
     end else begin
       unique case (state_q)
         RF_IDLE: begin
-          if (refill_any) begin
-            gate_q  <= refill_pick;
+          if (req_i || share_any) begin
+            gate_q  <= req_i ? gate_i : share_pick;
             entry_q <= '0;
             state_q <= RF_HEAD;
           end
@@ -153,9 +158,13 @@ module sdr_psfp_grefill
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_refill_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q != RF_IDLE) |-> refill_i[gate_q])
-  else $error("sdr_psfp_grefill: copy of a gate that asks for no refill");
+  a_copy_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != RF_IDLE) |-> share_i[gate_q])
+  else $error("sdr_psfp_grefill: copy of a gate whose admin list is its own");
+
+  a_host_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) req_i |-> share_i[gate_i])
+  else $error("sdr_psfp_grefill: host waits for a copy of a gate that needs none");
 
   a_copy_written :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -44,7 +44,6 @@ module sdr_psfp_meter
   localparam int unsigned BUCKET_W = 48;
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
   localparam int unsigned CHUNK_W = 16;
-  localparam int unsigned SUM_W = BUCKET_W + 2;
   localparam int unsigned DEPTH = 8;
 
   typedef struct packed {
@@ -86,10 +85,6 @@ module sdr_psfp_meter
 
   function automatic logic [BUCKET_W-1:0] scale_low(input logic [BURST_W-1:0] value);
     return (BUCKET_W'(value) << 8) + (BUCKET_W'(value) << 3) + BUCKET_W'(value);
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] wide(input logic [BUCKET_W-1:0] value);
-    return SUM_W'(value);
   endfunction
 
   // ===========================================================================
@@ -552,190 +547,53 @@ module sdr_psfp_meter
   end
 
   // ===========================================================================
-  // Thresholds (stages 4 and 5)
+  // Thresholds and colour (stages 4 to 6)
   // ===========================================================================
 
-  // Each colour test becomes a compare of a product with a threshold formed
-  // from the buckets ahead of it, so the colour is known in the cycle the
-  // products arrive. base is the coupled excess fill without its products,
-  // Te + Tc - CBS.
-  logic signed [SUM_W-1:0] over_c5_q;
-  logic signed [SUM_W-1:0] green5_q;
-  logic signed [SUM_W-1:0] fit_e5_q;
-  logic signed [SUM_W-1:0] over_e5_q;
-  logic signed [SUM_W-1:0] tc_left5_q;
-  logic signed [SUM_W-1:0] te_left5_q;
-  logic signed [SUM_W-1:0] both5_q;
-  logic signed [SUM_W-1:0] bits_cap5_q;
-  logic signed [SUM_W-1:0] caps5_q;
-  logic [BUCKET_W-1:0] cap_c_left5_q;
-  logic [BUCKET_W-1:0] cap_e_left5_q;
-  logic fit_cap_c5_q;
-  logic fit_cap_e5_q;
-  logic used5_q;
-  logic [SDR_TIME_W-1:0] last5_q;
-  logic [INDEX_W-1:0] index5_q;
-  logic red5_q;
-  logic [BUCKET_W-1:0] tc5_q;
-  logic [BUCKET_W-1:0] te5_q;
-  logic [BUCKET_W-1:0] cap_c5_q;
-  logic [BUCKET_W-1:0] cap_e5_q;
-  logic mark_red_en5_q;
-  logic drop_yellow5_q;
-  logic coupling5_q;
-
-  always_ff @(posedge clk) begin
-    over_c5_q      <= wide(cfg4_q.cap_c) - wide(tc4_q);
-    green5_q       <= wide(bits4_q) - wide(tc4_q);
-    fit_e5_q       <= wide(bits4_q) - wide(te4_q);
-    over_e5_q      <= wide(cfg4_q.cap_e) - wide(te4_q);
-    tc_left5_q     <= wide(tc4_q) - wide(bits4_q);
-    te_left5_q     <= wide(te4_q) - wide(bits4_q);
-    both5_q        <= wide(tc4_q) + wide(te4_q);
-    bits_cap5_q    <= wide(bits4_q) + wide(cfg4_q.cap_c);
-    caps5_q        <= wide(cfg4_q.cap_e) + wide(cfg4_q.cap_c);
-    cap_c_left5_q  <= cfg4_q.cap_c - bits4_q;
-    cap_e_left5_q  <= cfg4_q.cap_e - bits4_q;
-    fit_cap_c5_q   <= bits4_q <= cfg4_q.cap_c;
-    fit_cap_e5_q   <= bits4_q <= cfg4_q.cap_e;
-    used5_q        <= used4_q;
-    last5_q        <= last4_q;
-    index5_q       <= index4_q;
-    red5_q         <= red4_q;
-    tc5_q          <= tc4_q;
-    te5_q          <= te4_q;
-    cap_c5_q       <= cfg4_q.cap_c;
-    cap_e5_q       <= cfg4_q.cap_e;
-    mark_red_en5_q <= cfg4_q.mark_red_en;
-    drop_yellow5_q <= cfg4_q.drop_yellow;
-    coupling5_q    <= cfg4_q.coupling;
-  end
-
-  logic signed [SUM_W-1:0] over_c6_q;
-  logic signed [SUM_W-1:0] green6_q;
-  logic signed [SUM_W-1:0] fit_e6_q;
-  logic signed [SUM_W-1:0] over_e6_q;
-  logic signed [SUM_W-1:0] tc_left6_q;
-  logic signed [SUM_W-1:0] te_left6_q;
-  logic signed [SUM_W-1:0] base6_q;
-  logic signed [SUM_W-1:0] base_left6_q;
-  logic signed [SUM_W-1:0] fit_ce6_q;
-  logic signed [SUM_W-1:0] over_ce6_q;
-  logic [BUCKET_W-1:0] cap_c_left6_q;
-  logic [BUCKET_W-1:0] cap_e_left6_q;
-  logic fit_cap_c6_q;
-  logic fit_cap_e6_q;
   logic used6_q;
   logic [SDR_TIME_W-1:0] last6_q;
   logic [INDEX_W-1:0] index6_q;
-  logic red6_q;
-  logic [BUCKET_W-1:0] tc6_q;
-  logic [BUCKET_W-1:0] te6_q;
-  logic [BUCKET_W-1:0] cap_c6_q;
-  logic [BUCKET_W-1:0] cap_e6_q;
-  logic mark_red_en6_q;
-  logic drop_yellow6_q;
-  logic coupling6_q;
-
-  always_ff @(posedge clk) begin
-    over_c6_q      <= over_c5_q;
-    green6_q       <= green5_q;
-    fit_e6_q       <= fit_e5_q;
-    over_e6_q      <= over_e5_q;
-    tc_left6_q     <= tc_left5_q;
-    te_left6_q     <= te_left5_q;
-    base6_q        <= both5_q - wide(cap_c5_q);
-    base_left6_q   <= both5_q - bits_cap5_q;
-    fit_ce6_q      <= bits_cap5_q - both5_q;
-    over_ce6_q     <= caps5_q - both5_q;
-    cap_c_left6_q  <= cap_c_left5_q;
-    cap_e_left6_q  <= cap_e_left5_q;
-    fit_cap_c6_q   <= fit_cap_c5_q;
-    fit_cap_e6_q   <= fit_cap_e5_q;
-    used6_q        <= used5_q;
-    last6_q        <= last5_q;
-    index6_q       <= index5_q;
-    red6_q         <= red5_q;
-    tc6_q          <= tc5_q;
-    te6_q          <= te5_q;
-    cap_c6_q       <= cap_c5_q;
-    cap_e6_q       <= cap_e5_q;
-    mark_red_en6_q <= mark_red_en5_q;
-    drop_yellow6_q <= drop_yellow5_q;
-    coupling6_q    <= coupling5_q;
-  end
-
-  // ===========================================================================
-  // Colour and new buckets (stage 6)
-  // ===========================================================================
-
-  logic signed [SUM_W-1:0] prod_c6;
-  logic signed [SUM_W-1:0] prod_e6;
-  logic signed [SUM_W-1:0] prod_ce6;
-  logic over6;
-  logic coupled6;
-  logic over_e6;
-  logic fit_e6;
-  logic green6;
+  logic drop6;
   logic yellow6;
-  logic red6;
   logic red_state6;
-  logic signed [SUM_W-1:0] fill_c6;
-  logic signed [SUM_W-1:0] fill_e6;
-  logic signed [SUM_W-1:0] keep_c6;
-  logic signed [SUM_W-1:0] take_c6;
-  logic signed [SUM_W-1:0] keep_e6;
-  logic signed [SUM_W-1:0] take_e6;
-  logic signed [SUM_W-1:0] keep_ce6;
-  logic signed [SUM_W-1:0] take_ce6;
   logic [BUCKET_W-1:0] tc_new6;
   logic [BUCKET_W-1:0] te_new6;
 
-  assign prod_c6 = wide(prod_c);
-  assign prod_e6 = wide(prod_e);
-  assign prod_ce6 = wide(prod_ce);
-
-  assign over6 = prod_c6 > over_c6_q;
-  assign coupled6 = coupling6_q && over6;
-  assign over_e6 = coupled6 ? (prod_ce6 > over_ce6_q) : (prod_e6 > over_e6_q);
-  assign fit_e6 = coupled6 ? (prod_ce6 >= fit_ce6_q) : (prod_e6 >= fit_e6_q);
-  assign green6 = !red6_q && (over6 ? fit_cap_c6_q : (prod_c6 >= green6_q));
-  assign yellow6 = !red6_q && !green6 && (over_e6 ? fit_cap_e6_q : fit_e6);
-  assign red6 = !green6 && !yellow6;
-  assign red_state6 = red6_q || (red6 && mark_red_en6_q);
-
-  // Every sum is formed beside the colour tests and picked after them, so no
-  // add waits for a compare. A sum is used only where the bucket stays below
-  // its burst size.
-  assign keep_c6 = wide(tc6_q) + prod_c6;
-  assign take_c6 = tc_left6_q + prod_c6;
-  assign keep_e6 = wide(te6_q) + prod_e6;
-  assign take_e6 = te_left6_q + prod_e6;
-  assign keep_ce6 = base6_q + prod_ce6;
-  assign take_ce6 = base_left6_q + prod_ce6;
-
-  always_comb begin
-    fill_c6 = green6 ? take_c6 : keep_c6;
-    if (coupled6) begin
-      fill_e6 = yellow6 ? take_ce6 : keep_ce6;
-    end else begin
-      fill_e6 = yellow6 ? take_e6 : keep_e6;
-    end
-    if (over6) begin
-      tc_new6 = green6 ? cap_c_left6_q : cap_c6_q;
-    end else begin
-      tc_new6 = BUCKET_W'(fill_c6);
-    end
-    if (over_e6) begin
-      te_new6 = yellow6 ? cap_e_left6_q : cap_e6_q;
-    end else begin
-      te_new6 = BUCKET_W'(fill_e6);
-    end
-  end
+  sdr_psfp_mcolour #(
+      .INDEX_W (INDEX_W),
+      .BUCKET_W(BUCKET_W)
+  ) u_colour (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid_i      (stage_q[6]),
+      .used_i       (used4_q),
+      .last_i       (last4_q),
+      .index_i      (index4_q),
+      .red_i        (red4_q),
+      .tc_i         (tc4_q),
+      .te_i         (te4_q),
+      .bits_i       (bits4_q),
+      .cap_c_i      (cfg4_q.cap_c),
+      .cap_e_i      (cfg4_q.cap_e),
+      .mark_red_en_i(cfg4_q.mark_red_en),
+      .drop_yellow_i(cfg4_q.drop_yellow),
+      .coupling_i   (cfg4_q.coupling),
+      .prod_c_i     (prod_c),
+      .prod_e_i     (prod_e),
+      .prod_ce_i    (prod_ce),
+      .used_o       (used6_q),
+      .last_o       (last6_q),
+      .index_o      (index6_q),
+      .drop_o       (drop6),
+      .yellow_o     (yellow6),
+      .red_state_o  (red_state6),
+      .tc_o         (tc_new6),
+      .te_o         (te_new6)
+  );
 
   assign res_valid_o  = stage_q[6];
-  assign res_drop_o   = stage_q[6] && used6_q && (red6 || (yellow6 && drop_yellow6_q));
-  assign res_yellow_o = stage_q[6] && used6_q && yellow6 && !drop_yellow6_q;
+  assign res_drop_o   = stage_q[6] && used6_q && drop6;
+  assign res_yellow_o = stage_q[6] && used6_q && yellow6;
 
   // The write-back waits a cycle when a request takes the state RAM. The next
   // result is at least four cycles away, and a request of the same meter in
@@ -824,12 +682,6 @@ module sdr_psfp_meter
   a_commit_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) cw_i |-> (stage_q == '0) && !req_i)
   else $error("sdr_psfp_meter: commit write with frames in flight");
-
-  a_buckets_capped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_q[6] && used6_q |-> (tc_new6 <= cap_c6_q) && (te_new6 <= cap_e6_q) &&
-      (over6 || fill_c6 >= 0) && (over_e6 || fill_e6 >= 0))
-  else $error("sdr_psfp_meter: bucket above its burst size or below zero");
 
   a_one_colour :
   assert property (@(posedge clk) disable iff (!rst_n) !(res_drop_o && res_yellow_o))

@@ -1,0 +1,508 @@
+// =============================================================================
+// sdr_psfp_gseq.sv : stream gate walk sequence and its RAM requests
+// =============================================================================
+
+module sdr_psfp_gseq
+  import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned GATES = CFG.num_stream_gates,
+    localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates),
+    localparam int unsigned LIST_W = 1 + GATE_W + SG_ENTRY_W
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             run_i,
+    // the step flag of the schedule time only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sdr_now_t                         now_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output walk_e                            state_o,
+    output logic            [    GATE_W-1:0] gate_o,
+    output logic                             tc_known_o,
+    // gate flags and choices
+    input  logic            [     GATES-1:0] change_i,
+    input  logic            [     GATES-1:0] stale_i,
+    input  logic            [     GATES-1:0] oper_bank_i,
+    input  logic            [     GATES-1:0] param_share_i,
+    input  logic            [     GATES-1:0] tc_valid_i,
+    input  logic            [     GATES-1:0] tc_new_i,
+    input  logic            [     GATES-1:0] recalc_i,
+    input  logic            [     GATES-1:0] taken_i,
+    input  logic                             cc_any_i,
+    input  logic            [    GATE_W-1:0] cc_pick_i,
+    input  logic                             watch_any_i,
+    input  logic            [    GATE_W-1:0] watch_pick_i,
+    output logic            [     GATES-1:0] tc_valid_set_o,
+    output logic            [     GATES-1:0] tc_new_set_o,
+    output logic            [     GATES-1:0] tc_new_clr_o,
+    output logic            [     GATES-1:0] recalc_clr_o,
+    output logic            [     GATES-1:0] walk_take_o,
+    output logic            [     GATES-1:0] realigned_o,
+    output logic            [     GATES-1:0] change_taken_o,
+    output logic            [     GATES-1:0] watch_set_o,
+    output logic            [     GATES-1:0] watch_clr_o,
+    output logic                             watch_take_o,
+    // change time unit
+    input  logic                             cc_busy_i,
+    input  logic                             cc_done_i,
+    input  logic            [SDR_TIME_W-1:0] cc_change_i,
+    // realignment jobs
+    input  logic                             ph_valid_i,
+    input  logic            [    GATE_W-1:0] ph_gate_i,
+    output logic                             ph_take_o,
+    input  logic                             launch_want_i,
+    input  logic            [    GATE_W-1:0] realign_pick_i,
+    output logic                             launch_rd_o,
+    // the walk reads whether the job is still and was stepped only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t                             job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             found_i,
+    input  logic                             rl_lr_req_i,
+    input  logic            [SG_ENTRY_W-1:0] rl_lr_entry_i,
+    // datapath
+    input  logic                             alu_go_i,
+    input  walk_e                            alu_ret_i,
+    input  logic                             alu_done_i,
+    input  logic                             alu_ge_i,
+    input  grec_t                            rec_i,
+    // the sequence reads the flags and entries of the list position only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  front_t                           front_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  front_t                           front_new_i,
+    input  grec_t                            rec_adv_i,
+    input  front_t                           front_out_i,
+    input  logic                             param_admin_i,
+    input  logic                             list_admin_i,
+    input  logic                             advance_i,
+    input  logic                             take_now_i,
+    input  logic                             near_tc_i,
+    input  logic                             next_passed_i,
+    input  logic                             t_stretch_i,
+    // RAM requests
+    output logic                             ap_req_o,
+    output logic            [    GATE_W-1:0] ap_addr_o,
+    input  logic                             ap_gnt_i,
+    output logic                             op_req_o,
+    output logic            [    GATE_W-1:0] op_addr_o,
+    input  logic                             op_gnt_i,
+    output logic                             lr_req_o,
+    output logic            [    LIST_W-1:0] lr_addr_o,
+    input  logic                             lr_gnt_i,
+    output logic                             tc_req_o,
+    output logic                             tc_we_o,
+    output logic            [    GATE_W-1:0] tc_addr_o,
+    output logic            [SDR_TIME_W-1:0] tc_wdata_o,
+    input  logic                             tc_gnt_i,
+    output logic                             rec_req_o,
+    output logic                             rec_we_o,
+    output logic            [    GATE_W-1:0] rec_addr_o,
+    output grec_t                            rec_wdata_o,
+    input  logic                             rec_gnt_i,
+    output logic                             fr_req_o,
+    output logic                             fr_we_o,
+    output front_t                           fr_wdata_o
+);
+
+  // Records are visited three times between two realignment jobs, so the
+  // gates realigned first stay current while the rest wait.
+  localparam logic [1:0] VISITS_PER_TURN = 2'd3;
+
+  // ===========================================================================
+  // Sequence state
+  // ===========================================================================
+
+  walk_e state_q;
+  walk_e ret_q;
+  logic [GATE_W-1:0] gate_q;
+  logic [GATE_W-1:0] visit_q;
+  logic [1:0] turn_q;
+  logic watch_turn_q;
+  logic watch_go;
+  logic cc_go;
+  logic cc_pend_q;
+  logic cc_res_q;
+  logic cc_stepped_q;
+  logic [GATE_W-1:0] cc_gate_q;
+  logic tc_known;
+  logic fsm_lr;
+  logic cc_store;
+
+  assign watch_go   = watch_any_i && !watch_turn_q;
+  assign state_o    = state_q;
+  assign gate_o     = gate_q;
+  assign tc_known_o = tc_known;
+
+  // A change time starts ahead of realignment jobs and visits, because the
+  // unit then runs beside them and a step must not delay a takeover.
+  assign cc_go = !cc_pend_q && cc_any_i;
+  assign watch_take_o = (state_q == W_IDLE) && run_i && !cc_res_q && watch_go;
+
+  // a result is kept only if no step came and the gate still wants it
+  assign cc_store = (change_i[gate_q] || recalc_i[gate_q]) && !cc_stepped_q;
+
+  // A change time that a step made stale is not cut into the record. The
+  // recomputed one enters through the new change path, and a fresh front
+  // written from the stale one would hide the takeover for good.
+  assign tc_known = tc_valid_i[gate_q] && !recalc_i[gate_q];
+
+  assign ph_take_o = (state_q == W_IDLE) && run_i && !cc_res_q && !watch_go && !cc_go && ph_valid_i &&
+      (turn_q == '0);
+
+  // ===========================================================================
+  // RAM requests
+  // ===========================================================================
+
+  always_comb begin
+    ap_req_o = 1'b0;
+    ap_addr_o = gate_q;
+    op_req_o = 1'b0;
+    op_addr_o = gate_q;
+    fsm_lr = 1'b0;
+    lr_addr_o = {list_admin_i ? !oper_bank_i[gate_q] : oper_bank_i[gate_q], gate_q, front_i.entry};
+    tc_req_o = 1'b0;
+    tc_we_o = 1'b0;
+    tc_addr_o = gate_q;
+    tc_wdata_o = cc_change_i;
+    rec_req_o = 1'b0;
+    rec_we_o = 1'b0;
+    rec_addr_o = gate_q;
+    rec_wdata_o = rec_i;
+    fr_req_o = 1'b0;
+    fr_we_o = 1'b0;
+    fr_wdata_o = front_new_i;
+    unique case (state_q)
+      W_V_READ: begin
+        rec_req_o = 1'b1;
+        fr_req_o    = rec_gnt_i;
+      end
+      W_A_PARAM, W_T_OPRD: begin
+        ap_req_o = param_admin_i;
+        op_req_o = !param_admin_i;
+      end
+      W_A_ENTRD:                                fsm_lr = !front_i.still;
+      W_A_TCRD, W_T_READ:                       tc_req_o = 1'b1;
+      W_A_NEWP, W_T_APRD, W_CC_PARAM:           ap_req_o = 1'b1;
+      W_A_WRITE, W_T_WRITE, W_R_WRITE: begin
+        rec_req_o = !(state_q == W_R_WRITE && job_i.stepped);
+        rec_we_o  = 1'b1;
+        fr_req_o    = rec_gnt_i && rec_req_o;
+        fr_we_o     = 1'b1;
+        if (state_q == W_A_WRITE) begin
+          rec_wdata_o = rec_adv_i;
+          fr_wdata_o    = front_out_i;
+        end else begin
+          // these records end short, so both positions are the same
+          fr_wdata_o.n_still     = front_new_i.still;
+          fr_wdata_o.n_fresh     = front_new_i.fresh;
+          fr_wdata_o.n_entry     = front_new_i.entry;
+          fr_wdata_o.n_cycle_end = front_new_i.cycle_end;
+        end
+      end
+      W_CC_STORE: begin
+        tc_req_o = cc_store;
+        tc_we_o  = 1'b1;
+      end
+      W_R_WALK: begin
+        fsm_lr    = rl_lr_req_i;
+        lr_addr_o = {oper_bank_i[gate_q], gate_q, rl_lr_entry_i};
+      end
+      default: begin
+      end
+    endcase
+    lr_req_o = fsm_lr;
+
+    // the launcher takes the oper parameters when the walk leaves them free
+    if (param_share_i[realign_pick_i]) begin
+      launch_rd_o = launch_want_i && !ap_req_o && ap_gnt_i;
+      if (launch_rd_o) begin
+        ap_req_o  = 1'b1;
+        ap_addr_o = realign_pick_i;
+      end
+    end else begin
+      launch_rd_o = launch_want_i && !op_req_o && op_gnt_i;
+      if (launch_rd_o) begin
+        op_req_o  = 1'b1;
+        op_addr_o = realign_pick_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Walk sequence
+  // ===========================================================================
+
+  always_comb begin
+    tc_valid_set_o   = '0;
+    tc_new_set_o     = '0;
+    tc_new_clr_o     = '0;
+    recalc_clr_o     = '0;
+    walk_take_o      = '0;
+    realigned_o    = '0;
+    change_taken_o = '0;
+    watch_set_o      = '0;
+    watch_clr_o      = '0;
+    if (state_q == W_V_CMP) begin
+      watch_set_o[gate_q] = near_tc_i;
+      watch_clr_o[gate_q] = !near_tc_i;
+    end
+    // the advance across the change time takes the gate over, unless the
+    // takeover unit came first
+    if (state_q == W_A_WRITE && rec_gnt_i && take_now_i && !taken_i[gate_q] && tc_valid_i[gate_q])
+        begin
+      walk_take_o[gate_q] = 1'b1;
+    end
+    if (state_q == W_T_WRITE && rec_gnt_i) begin
+      tc_new_clr_o[gate_q] = 1'b1;
+    end
+    if (state_q == W_CC_STORE && cc_store && tc_gnt_i) begin
+      tc_valid_set_o[gate_q]   = 1'b1;
+      tc_new_set_o[gate_q]     = 1'b1;
+      recalc_clr_o[gate_q]     = 1'b1;
+      change_taken_o[gate_q] = change_i[gate_q];
+    end
+    if (state_q == W_R_WRITE && rec_gnt_i && !job_i.stepped) begin
+      realigned_o[gate_q] = 1'b1;
+      tc_new_set_o[gate_q]  = tc_valid_i[gate_q] && !recalc_i[gate_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= W_IDLE;
+      ret_q        <= W_IDLE;
+      visit_q      <= '0;
+      gate_q       <= '0;
+      cc_pend_q    <= 1'b0;
+      cc_res_q     <= 1'b0;
+      cc_stepped_q <= 1'b0;
+      cc_gate_q    <= '0;
+      turn_q       <= '0;
+      watch_turn_q <= 1'b0;
+    end else begin
+      if (now_i.step) begin
+        cc_stepped_q <= 1'b1;
+      end
+      if (cc_done_i) begin
+        cc_res_q <= 1'b1;
+      end
+      begin
+        unique case (state_q)
+          W_IDLE: begin
+            if (!run_i) begin
+              state_q <= W_IDLE;
+            end else if (cc_res_q) begin
+              cc_res_q  <= 1'b0;
+              cc_pend_q <= 1'b0;
+              gate_q    <= cc_gate_q;
+              state_q   <= W_CC_STORE;
+            end else if (watch_go) begin
+              watch_turn_q <= 1'b1;
+              gate_q       <= watch_pick_i;
+              state_q      <= W_V_READ;
+            end else if (cc_go) begin
+              watch_turn_q <= 1'b0;
+              cc_gate_q    <= cc_pick_i;
+              gate_q       <= cc_pick_i;
+              // a step in this cycle reaches the reference only later
+              cc_stepped_q <= now_i.step;
+              state_q      <= W_CC_PARAM;
+            end else if (ph_valid_i && turn_q == '0) begin
+              watch_turn_q <= 1'b0;
+              turn_q       <= VISITS_PER_TURN;
+              gate_q       <= ph_gate_i;
+              state_q      <= W_R_BEGIN;
+            end else begin
+              watch_turn_q <= 1'b0;
+              turn_q <= (turn_q == '0) ? '0 : turn_q - 2'd1;
+              gate_q <= visit_q;
+              visit_q <= visit_q + GATE_W'(1);
+              state_q <= W_V_READ;
+            end
+          end
+          W_ALU: begin
+            if (alu_done_i) begin
+              state_q <= ret_q;
+            end
+          end
+
+          // visit: advance the record once its current interval has ended
+          W_V_READ: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_CAP;
+            end
+          end
+          W_V_CAP: begin
+            if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
+              state_q <= W_IDLE;
+            end else begin
+              state_q <= W_V_CMP;
+            end
+          end
+          // A new change time enters the record before any advance. An
+          // advance that cut at it first would end an interval that starts
+          // after the change time, which a short record after a step or an
+          // interval longer than CONFIG_LEAD both give. A gate taken over
+          // ahead of the walk first advances across its own change time, so
+          // a change committed after that takeover never meets it, and a
+          // change time that a step made stale waits for its recomputation.
+          W_V_CMP: begin
+            if (tc_new_i[gate_q] && tc_known && !taken_i[gate_q]) begin
+              state_q <= W_T_READ;
+            end else if (advance_i) begin
+              state_q <= W_A_PARAM;
+            end else begin
+              state_q <= W_IDLE;
+            end
+          end
+
+          // advance: state and end of the interval that starts at t_after
+          W_A_PARAM: begin
+            if (param_admin_i ? ap_gnt_i : op_gnt_i) begin
+              state_q <= W_A_ENTRY;
+            end
+          end
+          W_A_ENTRY: state_q <= W_A_ENTRD;
+          W_A_ENTRD: begin
+            if (front_i.still || lr_gnt_i) begin
+              state_q <= W_A_TC;
+            end
+          end
+          W_A_TC: state_q <= W_A_TCRD;
+          W_A_TCRD: begin
+            if (tc_gnt_i) begin
+              state_q <= W_A_CALC;
+            end
+          end
+          W_A_CALC: begin
+            if (front_i.still) begin
+              state_q <= (tc_known && !front_i.fresh) ? W_A_NEWP : W_A_WRITE;
+            end
+          end
+          W_A_CAND: state_q <= W_A_END;
+          W_A_END: state_q <= W_A_FRONT;
+          W_A_CUT: state_q <= alu_ge_i ? W_A_NEWP : W_A_FRONT;
+          W_A_EXT: state_q <= t_stretch_i ? W_A_NEWP : W_A_FRONT;
+          W_A_FRONT, W_A_WRAP, W_A_NEWF: state_q <= W_A_WRITE;
+          W_A_NEWP: begin
+            if (ap_gnt_i) begin
+              state_q <= W_A_NEWC;
+            end
+          end
+          // a record written by any path is visited again at once, so a
+          // short one is filled and one that is behind catches up
+          W_A_WRITE: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+
+          // a new change time enters the record
+          W_T_READ: begin
+            if (tc_gnt_i) begin
+              state_q <= W_T_AP;
+            end
+          end
+          W_T_AP: state_q <= W_T_APRD;
+          W_T_APRD: begin
+            if (ap_gnt_i) begin
+              state_q <= W_T_CAP;
+            end
+          end
+          // A cycle start at t_next that has passed already began its cycle,
+          // so only one still ahead may be stretched to Tc.
+          W_T_NXT: begin
+            if (!alu_ge_i && !next_passed_i && front_i.n_entry == '0 && !front_i.n_still &&
+                !front_i.n_fresh) begin
+              state_q <= W_T_OPRD;
+            end else if (!alu_ge_i) begin
+              state_q <= W_T_WRITE;
+            end
+          end
+          // a cycle of the old list starts at t_next, which the extension
+          // may skip by stretching the current interval to Tc
+          W_T_OPRD: begin
+            if (param_admin_i ? ap_gnt_i : op_gnt_i) begin
+              state_q <= W_T_OPCAP;
+            end
+          end
+          W_T_EXT: begin
+            if (!t_stretch_i) begin
+              state_q <= W_T_WRITE;
+            end
+          end
+          W_T_FR: state_q <= W_T_WRITE;
+          W_T_WRITE: begin
+            if (rec_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+
+          // change time and realignment start
+          W_CC_PARAM: begin
+            if (ap_gnt_i) begin
+              state_q <= W_CC_GO;
+            end
+          end
+          W_CC_GO: begin
+            cc_pend_q <= 1'b1;
+            state_q   <= W_IDLE;
+          end
+          W_CC_STORE: begin
+            if (tc_gnt_i || !tc_req_o) begin
+              state_q <= W_IDLE;
+            end
+          end
+
+          // realignment: walk the oper list from the start of the cycle that
+          // holds the reference time, one entry a cycle
+          W_R_BEGIN: state_q <= job_i.still ? W_R_WRITE : W_R_WALK;
+          W_R_WALK: begin
+            if (found_i) begin
+              state_q <= W_R_T0;
+            end
+          end
+          W_R_T1, W_R_T2: state_q <= W_R_PACK;
+          W_R_PACK: state_q <= W_R_WRITE;
+          // a step during the walk leaves the gate stale for another round
+          W_R_WRITE: begin
+            if (job_i.stepped) begin
+              state_q <= W_IDLE;
+            end else if (rec_gnt_i) begin
+              state_q <= W_V_READ;
+            end
+          end
+          default: state_q <= W_IDLE;
+        endcase
+      end
+      if (alu_go_i) begin
+        ret_q   <= alu_ret_i;
+        state_q <= W_ALU;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_req_o && rec_we_o && rec_gnt_i |-> (rec_wdata_o.t_prev <= rec_wdata_o.t_cur) &&
+      (rec_wdata_o.t_cur <= rec_wdata_o.t_next) && (rec_wdata_o.t_next <= rec_wdata_o.t_after))
+  else $error("sdr_psfp_gseq: record edges out of order");
+
+  a_cc_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_busy_i |-> cc_pend_q)
+  else $error("sdr_psfp_gseq: change time unit busy with no gate waiting for it");
+
+  a_one_cc :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == W_CC_GO) |-> !cc_pend_q)
+  else $error("sdr_psfp_gseq: change time unit started twice");
+`endif
+
+endmodule
