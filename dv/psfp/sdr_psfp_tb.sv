@@ -1355,8 +1355,8 @@ module sdr_psfp_tb;
     for (int delay = 0; delay < 12; delay++) begin
       write_bank(gate, (delay % 2 == 0) ? 64'd36_000 : 64'd30_000, 1'b1);
       commit_gate(now.sched + 64'(ns_per_cycle));
-      while (u_dut.u_gate.u_walk.take_q) @(posedge clk);
-      for (int c = 0; !(u_dut.u_gate.u_walk.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
+      while (u_dut.u_gate.u_walk.u_step.take_q) @(posedge clk);
+      for (int c = 0; !(u_dut.u_gate.u_walk.u_step.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
            c++) begin
         if (c == 200_000) begin
           $error("gate %0d: no takeover within %0d cycles of the commit", gate, c);
@@ -1614,6 +1614,233 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Takeover of every gate at one change time
+  // ===========================================================================
+
+  localparam int unsigned TAKEOVER_BOUND = 1_024;
+  localparam int unsigned CHANGE_KNOWN_BOUND = 2_048;
+  localparam int unsigned COPY_BOUND = 1_024;
+  localparam int unsigned COPY_GATE = 254;
+  localparam int unsigned MASS_GATES = 256;
+  localparam int unsigned MASS_ENTRIES = 64;
+  localparam int unsigned MASS_INTERVAL = 20_000;
+  localparam logic [63:0] MASS_CYCLE = 64'(MASS_ENTRIES * MASS_INTERVAL);
+  // the change time lies at least this far past the reference time, so every
+  // change time is known before it
+  localparam logic [63:0] MASS_MARGIN = 64'd200_000;
+
+  bit mass_frames_on = 1'b0;
+
+  // frames of the model gate, or an idle gap when the test runs without them
+  task automatic mass_gap(input int unsigned gap);
+    if (mass_frames_on) gate_frames(1, gap);
+    else repeat (gap) @(posedge clk);
+  endtask
+
+  function automatic gentry_m mass_entry(input int unsigned round, input int unsigned gate,
+                                         input int unsigned entry);
+    gentry_m e;
+    e.open = ((entry + gate + round) % (3 + round) != 0);
+    e.ipv_valid = ((entry + round) % 2 == 0);
+    e.ipv = (entry * (round + 1) + gate) % 8;
+    e.interval = MASS_INTERVAL;
+    return e;
+  endfunction
+
+  task automatic mass_write(input int unsigned round);
+    for (int g = 0; g < MASS_GATES; g++) begin
+      for (int i = 0; i < MASS_ENTRIES; i++) begin
+        gentry_m e;
+        e = mass_entry(round, g, i);
+        ureg_expect(1'b1, list_reg(0, g, i, 1), e.interval, SDR_UREG_OK, 1'b0, 1'b0, '0);
+        ureg_expect(1'b1, list_reg(0, g, i, 0), {e.ipv[2:0], e.ipv_valid, 3'b000, e.open},
+                    SDR_UREG_OK, 1'b0, 1'b0, '0);
+      end
+      ureg_expect(1'b1, gate_reg(g, 'h04), MASS_ENTRIES, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h08), 32'(MASS_CYCLE), SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h10), 32'd0, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      ureg_expect(1'b1, gate_reg(g, 'h00), 32'h3, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    end
+  endtask
+
+  // A commit of every gate, placed so that the change time lies past the
+  // reference time by the margin. It returns the cycles from commit done to
+  // the last change time known and from the change time to the last PENDING
+  // clear, with frames of the model gate sent throughout.
+  task automatic mass_commit(input int unsigned round, output logic [63:0] tc,
+                             output int unsigned known_cycles, output int unsigned clear_cycles);
+    logic [63:0] done_time;
+    longint unsigned done_cycle;
+    longint unsigned tc_cycle;
+    longint unsigned known_cycle;
+    int unsigned left;
+
+    while (next_boundary(now.sched + 64'(CFG.config_change_lead_ns), MASS_CYCLE) -
+           (now.sched + 64'(CFG.config_change_lead_ns)) < MASS_MARGIN) begin
+      mass_gap(60);
+    end
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    @(posedge clk);
+    commit <= '0;
+    done_cycle = cycle;
+    tc = next_boundary(done_time + 64'(CFG.config_change_lead_ns), MASS_CYCLE);
+    if (round == 0) begin
+      gate_tc = tc;
+      gate_on = 1'b1;
+    end else begin
+      gate_tc2 = tc;
+      gate_done2 = done_time;
+      gate2_on = 1'b1;
+    end
+    $display("mass: round %0d committed at %0d ns, change time %0d ns", round, done_time, tc);
+
+    // change times known, then PENDING held to the change time
+    known_cycle = 0;
+    tc_cycle = 0;
+    left = MASS_GATES;
+    while (left != 0) begin
+      if (known_cycle == 0 && u_dut.u_gate.u_walk.u_flags.tc_valid_q == '1) known_cycle = cycle;
+      if (tc_cycle == 0 && now.sched >= tc) tc_cycle = cycle;
+      left = $countones(u_dut.u_gate.pending_q);
+      if (tc_cycle == 0 && left != MASS_GATES) begin
+        $error("mass: %0d gates left PENDING at %0d ns, before the change time %0d ns",
+               MASS_GATES - left, now.sched, tc);
+        errors++;
+        tc_cycle = cycle;
+      end
+      if (tc_cycle != 0 && cycle - tc_cycle > 64'(8 * TAKEOVER_BOUND)) begin
+        $error("mass: %0d gates still PENDING %0d cycles after the change time", left,
+               cycle - tc_cycle);
+        errors++;
+        break;
+      end
+      if (mass_frames_on && $urandom_range(0, 40) == 0) gate_frames(1, 0);
+      else @(posedge clk);
+    end
+    known_cycles = (known_cycle == 0) ? 32'hFFFF_FFFF : int'(known_cycle - done_cycle);
+    clear_cycles = int'(cycle - tc_cycle);
+  endtask
+
+  // admin and oper words of a few gates after the takeover
+  task automatic mass_readback(input int unsigned round);
+    int unsigned gates[3] = '{0, 131, 255};
+    foreach (gates[k]) begin
+      ureg_expect(1'b0, gate_reg(gates[k], 'h24), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'(MASS_ENTRIES));
+      ureg_expect(1'b0, gate_reg(gates[k], 'h28), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'(MASS_CYCLE));
+      ureg_expect(1'b0, gate_reg(gates[k], 'h04), '0, SDR_UREG_OK, 1'b0, 1'b1, 32'(MASS_ENTRIES));
+      for (int i = 0; i < MASS_ENTRIES; i++) begin
+        gentry_m e;
+        e = mass_entry(round, gates[k], i);
+        for (int oper = 0; oper < 2; oper++) begin
+          ureg_expect(1'b0, list_reg(oper, gates[k], i, 0), '0, SDR_UREG_OK, 1'b0, 1'b1, {
+                      24'd0, e.ipv[2:0], e.ipv_valid, 3'b000, e.open});
+          ureg_expect(1'b0, list_reg(oper, gates[k], i, 1), '0, SDR_UREG_OK, 1'b0, 1'b1,
+                      e.interval);
+        end
+      end
+    end
+  endtask
+
+  task automatic mass_test(input bit with_frames);
+    filter_m f;
+    logic [63:0] tc;
+    int unsigned known_cycles[2];
+    int unsigned clear_cycles[2];
+    int unsigned worst_known;
+    int unsigned worst_clear;
+    longint unsigned copy_start;
+    int unsigned copy_cycles;
+    gentry_m e;
+
+    ns_per_cycle = 2;
+    mass_frames_on = with_frames;
+    model_gate = 255;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    // two rounds: every gate from disabled to a first list, then to a second
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < MASS_ENTRIES; i++) begin
+        if (round == 0) gate_list.push_back(mass_entry(round, model_gate, i));
+        else gate_list2.push_back(mass_entry(round, model_gate, i));
+      end
+      if (round == 0) gate_cycle = MASS_CYCLE;
+      else gate_cycle2 = MASS_CYCLE;
+      gate_ext = 0;
+      mass_write(round);
+      mass_commit(round, tc, known_cycles[round], clear_cycles[round]);
+      $display("mass: round %0d change times known %0d cycles after commit done, last PENDING clear %0d cycles after the change time",
+               round, known_cycles[round], clear_cycles[round]);
+
+      // A list write right after the takeover of every gate waits for the
+      // copy of its admin list, which the other entries then keep.
+      if (round == 1) begin
+        e = mass_entry(1, COPY_GATE, 5);
+        copy_start = cycle;
+        ureg_expect(1'b1, list_reg(0, COPY_GATE, 5, 0), {24'd0, 3'd6, 1'b1, 3'b000, !e.open},
+                    SDR_UREG_OK, 1'b0, 1'b0, '0);
+        copy_cycles = int'(cycle - copy_start);
+        ureg_expect(1'b0, list_reg(0, COPY_GATE, 5, 0), '0, SDR_UREG_OK, 1'b0, 1'b1, {
+                    24'd0, 3'd6, 1'b1, 3'b000, !e.open});
+        ureg_expect(1'b0, list_reg(1, COPY_GATE, 5, 0), '0, SDR_UREG_OK, 1'b0, 1'b1, {
+                    24'd0, e.ipv[2:0], e.ipv_valid, 3'b000, e.open});
+        for (int i = 0; i < MASS_ENTRIES; i += 9) begin
+          if (i == 5) continue;
+          e = mass_entry(1, COPY_GATE, i);
+          ureg_expect(1'b0, list_reg(0, COPY_GATE, i, 0), '0, SDR_UREG_OK, 1'b0, 1'b1, {
+                      24'd0, e.ipv[2:0], e.ipv_valid, 3'b000, e.open});
+          ureg_expect(1'b0, list_reg(0, COPY_GATE, i, 1), '0, SDR_UREG_OK, 1'b0, 1'b1,
+                      e.interval);
+        end
+      end
+      // frames of the model gate under the list that took over
+      while (now.sched < tc + 64'(4 * MASS_INTERVAL)) gate_frames(1, 60);
+      wait_idle();
+      mass_readback(round);
+    end
+
+    worst_known = (known_cycles[0] > known_cycles[1]) ? known_cycles[0] : known_cycles[1];
+    worst_clear = (clear_cycles[0] > clear_cycles[1]) ? clear_cycles[0] : clear_cycles[1];
+    $display(
+        "FIGURE psfp stream gate takeover %0d cycles from the change time to the last PENDING clear, 256 gates of 64 entries (bound %0d)",
+        worst_clear, TAKEOVER_BOUND);
+    $display(
+        "FIGURE psfp stream gate change times %0d cycles from commit done to the last one known, 256 gates (bound %0d)",
+        worst_known, CHANGE_KNOWN_BOUND);
+    $display(
+        "FIGURE psfp stream gate admin list write right after a takeover of 256 gates %0d cycles (bound %0d)",
+        copy_cycles, COPY_BOUND);
+    if (copy_cycles > COPY_BOUND) begin
+      $error("mass: first admin list write took %0d cycles, bound %0d", copy_cycles, COPY_BOUND);
+      errors++;
+    end
+    if (worst_clear > TAKEOVER_BOUND) begin
+      $error("mass: last PENDING clear %0d cycles after the change time, bound %0d", worst_clear,
+             TAKEOVER_BOUND);
+      errors++;
+    end
+    if (with_frames && worst_known > CHANGE_KNOWN_BOUND) begin
+      $error("mass: last change time known %0d cycles after commit done, bound %0d", worst_known,
+             CHANGE_KNOWN_BOUND);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -1686,6 +1913,8 @@ module sdr_psfp_tb;
       "take_step": take_step_test();
       "pending_step": pending_step_test();
       "long_step": long_step_test();
+      "mass": mass_test(1'b0);
+      "mass_frames": mass_test(1'b1);
       default: all_test(frames);
     endcase
 

@@ -166,6 +166,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_preempt_rx_limit.svh"
   `include "sdr_tb_test_speeds_full.svh"
   `include "sdr_tb_test_stream_gate_past_base.svh"
+  `include "sdr_tb_test_stream_gate_mass.svh"
   `include "sdr_tb_test_reset_commit_access.svh"
   `include "sdr_tb_test_mcast_pool.svh"
 

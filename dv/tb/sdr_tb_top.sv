@@ -353,6 +353,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_gate_mass": begin
+        sdr_tb_test_stream_gate_mass t;
+        t    = new(env);
+        test = t;
+      end
       "reset_commit_access": begin
         sdr_tb_test_reset_commit_access t;
         t    = new(env);
