@@ -725,6 +725,15 @@ cancel of a stream gate change after COMMIT_TIME rebuilds the gate record,
 and frames that meet the gate in the next 2,048 cycles may be dropped as
 GATE_REALIGN (free).
 
+A stream gate whose change time is known before Tc takes over at most 1,024
+cycles after Tc, also when every stream gate changes at the same Tc. Its
+admin bank reads as the new oper list from the takeover on, so its PENDING
+falls at the takeover. The admin list is then copied from the oper list in
+the background, one gate at a time. A write of list word 0 to the admin
+bank of a stream gate whose copy has not ended holds its response until
+the copy of that gate ends, at most 1,024 cycles, and a stream gate
+register access that follows the write waits as long.
+
 8.8 Time steps
 --------------
 

@@ -52,6 +52,18 @@ table says.
        a few cycles, while the port gate engine is the same as in a tree
        that passes. Whether the model misses an edge case of a commit near
        a set-and-hold entry or the engine misses a hold was not traced.
+   * - psfp mass_frames (1)
+     - All 256 stream gates get 64-entry lists and are committed twice at
+       one change time, with frames of gate 255 throughout. The test fails
+       its check of the 2,048 cycles of 8.7 on the change times: the shared
+       change-time unit gives the last of the 256 gates its change time
+       38,303 cycles after commit done. The frames of this run all match
+       the model. A change time that late can enter a record after the
+       record's next edge has passed, and frames in the gap that follows
+       are then dropped as GATE_REALIGN (section 4, sdr_psfp), which a run
+       of the test with other commit times showed. psfp mass, the same
+       test without the frames before each change and without this check,
+       passes.
    * - gate_express_window (zone, 1)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). The
@@ -85,8 +97,10 @@ architecture. Each names the make target that measured it.
        against 64 (latency, ``make test``).
    * - Register read within 64 cycles
      - List words of sdr_gcl wait for the 512-write clear after a core
-       reset, and sdr_frer and sdr_fdb hold host reads while a commit
-       applies its entries, so such reads can take longer.
+       reset, sdr_frer and sdr_fdb hold host reads while a commit applies
+       its entries, and a stream gate register read waits behind a list
+       word 0 write that waits for the copy of its admin list after a
+       takeover (up to 1,024 cycles, 8.7), so such reads can take longer.
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -298,14 +312,23 @@ or by reasoning. None of them fails a test today.
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
        dropped as GATE_REALIGN). One shared change-time unit serves all
-       stream gates at about 132 cycles each. Takeovers and admin refills
-       run one gate at a time, a refill taking about 4 cycles per written
-       entry, so by a count of cycles (not simulated) only about three
-       gates with 64-entry lists, or some 20 with short lists, that change
-       at the same time all leave PENDING within the 1,024 cycles of 8.7.
-       A host filter read holds the descriptor input for one cycle.
-       sdr_psfp_gwalk.sv (1,431 lines), sdr_psfp_meter.sv (839) and
-       sdr_psfp.sv (684) are longer than the 600-line guide.
+       stream gates at about 132 cycles each, so 256 gates committed
+       together know their change times 35,603 to 38,303 cycles after
+       commit done (psfp mass and mass_frames), against the 2,048 cycles
+       of 8.7. A change time that enters a record after the record's next
+       edge has passed cuts the record back to that edge until the advance
+       that follows, about 25 cycles, and frames in the gap are dropped as
+       GATE_REALIGN. The takeover unit reads one change time per cycle in
+       the cycles the walker and the host leave the change time RAM free,
+       so a round over 256 pending gates takes at least 256 cycles, and it
+       takes over only gates whose change the walker has placed in the
+       record. The background copy of the admin lists after a takeover
+       takes about 260 cycles per 64-entry list, so a list word 0 write
+       right after a mass takeover waited 542 cycles (psfp mass), and a
+       stream gate register read behind it takes longer than the 64
+       cycles of 11.1. The change was not put through a design review. A host filter read
+       holds the descriptor input for one cycle. sdr_psfp.sv (684 lines)
+       is longer than the 600-line guide.
    * - sdr_frer
      - The recovery state is kept twice (two mirror banks). A map write
        costs up to 10 commit cycles. The scan pauses while more than eight

@@ -251,6 +251,13 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - the 8-cycle latency and issue interval, realignment of 256 gates of
        64 entries, a change exactly one extension after a boundary, and two
        short intervals in a row
+   * - psfp mass, mass_known
+     - all 256 stream gates with 64-entry lists committed twice at one change
+       time, the cycles from the change time to the last PENDING clear
+       against 1,024, admin and oper words read back, the first admin list
+       write after a takeover timed and checked, and frames of one gate
+       across both changes; mass_known also holds the time to the last
+       change time known to 2,048 cycles
    * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
        scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
      - the cases of the recovery models, reset values, a reset in mid
@@ -275,6 +282,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        on the latched bank, no takeover, no GATE_CHANGE), a cancel with
        nothing pending and one after a takeover, and bases placed on the
        commit time with the change time checked against COMMIT_TIME
+   * - stream_gate_mass
+     - all 256 stream gates given 64-entry lists through the registers and
+       committed at one change time, every gate polled from the change time
+       with any PENDING read later than 1,024 cycles failing, a refused
+       write while PENDING, list words read back, and frames of three gates
+       across the change
    * - preempt_rx_limit
      - a preemptable frame received in pieces between express frames and
        dropped at INGRESS_LIMIT, and one refused at a class limit filled by
