@@ -251,13 +251,14 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - the 8-cycle latency and issue interval, realignment of 256 gates of
        64 entries, a change exactly one extension after a boundary, and two
        short intervals in a row
-   * - psfp mass, mass_known
+   * - psfp mass, mass_frames
      - all 256 stream gates with 64-entry lists committed twice at one change
        time, the cycles from the change time to the last PENDING clear
-       against 1,024, admin and oper words read back, the first admin list
-       write after a takeover timed and checked, and frames of one gate
-       across both changes; mass_known also holds the time to the last
-       change time known to 2,048 cycles
+       against 1,024, admin and oper words read back, a list write right
+       after the takeover timed and checked, and frames of one gate under
+       the new lists; mass_frames also sends frames before and across each
+       change and holds the time to the last change time known to 2,048
+       cycles
    * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
        scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
      - the cases of the recovery models, reset values, a reset in mid
