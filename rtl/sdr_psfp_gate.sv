@@ -64,6 +64,7 @@ module sdr_psfp_gate
   logic [GATES-1:0] realigned;
   logic [GATES-1:0] change_taken;
   logic [GATES-1:0] param_share_clr;
+  logic [GATES-1:0] cp_done;
 
   // A latched bank stays pending until its takeover. The change
   // request waits for the walker, which clears it when it takes the change
@@ -89,10 +90,9 @@ module sdr_psfp_gate
       latched_q <= commit_i.done ? '0 :
           (latched_q | (commit_i.latch ? written_q : '0)) & ~cancel_set;
       bad_q <= (bad_q | bad_set) & ~bad_clr;
-      // After a takeover the admin bank reads as the new oper bank. Both
-      // lists share the oper bank until the host writes an admin list word,
-      // and both parameter sets share the admin RAM until the host writes an
-      // admin parameter, so a takeover moves no data.
+      // A takeover moves no data. The admin list reads the oper bank until
+      // its background copy ends, and the oper parameters read the admin RAM
+      // until the host next writes an admin parameter.
       oper_bank_q <= oper_bank_q ^ (takeover & ~list_share_q);
       list_share_q <= (list_share_q | takeover) & ~cp_done;
       param_share_q <= (param_share_q | takeover) & ~param_share_clr;
@@ -167,7 +167,6 @@ module sdr_psfp_gate
   gentry_t cp_wdata;
   logic [ENTRIES-1:0] cp_mask;
   logic cp_gnt;
-  logic [GATES-1:0] cp_done;
   logic tk_tc_req;
   logic [GATE_W-1:0] tk_tc_addr;
   logic tk_tc_gnt;
