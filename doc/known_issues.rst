@@ -326,10 +326,10 @@ or by reasoning. None of them fails a test today.
        takes about 260 cycles per 64-entry list, so a list word 0 write
        right after a mass takeover waited 542 cycles (psfp mass), and a
        stream gate register read behind it takes longer than the 64
-       cycles of 11.1. The change was not put through a design review. A host filter read
-       holds the descriptor input for one cycle. sdr_psfp.sv (684 lines,
-       606 of logic) and sdr_psfp_meter.sv (691 lines, 610 of logic) are
-       a little longer than the 600-line guide.
+       cycles of 11.1. The change was not put through a design review.
+       A host filter read holds the descriptor input for one cycle.
+       sdr_psfp.sv (684 lines, 606 of logic) and sdr_psfp_meter.sv (691
+       lines, 610 of logic) are a little longer than the 600-line guide.
    * - sdr_frer
      - The recovery state is kept twice (two mirror banks). A map write
        costs up to 10 commit cycles. The scan pauses while more than eight
