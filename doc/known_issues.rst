@@ -153,10 +153,15 @@ unit.
      - 589.1
      - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 193,990
+     - 209,767
      - 35
-     - 86.8
-     - meter commit index to the staging FIFO write pointer
+     - 143.4
+     - realignment phase unit state to the address of the admin parameter
+       RAM (through the launcher). sdr_psfp_gate takes 77,046 cells,
+       sdr_psfp_meter 58,220 and the three staging FIFO slices about 17,200
+       each. The takeover unit, the background list copy and their per-gate
+       flags added about 16,000 cells to the 193,990 of the tree before
+       them, so the unit is further over its budget of 160,000 cells.
    * - sdr_frer
      - 138,204
      - 7
