@@ -159,9 +159,10 @@ unit.
      - realignment phase unit state to the address of the admin parameter
        RAM (through the launcher). sdr_psfp_gate takes 77,046 cells,
        sdr_psfp_meter 58,220 and the three staging FIFO slices about 17,200
-       each. The takeover unit, the background list copy and their per-gate
-       flags added about 16,000 cells to the 193,990 of the tree before
-       them, so the unit is further over its budget of 160,000 cells.
+       each. The unit grew by 15,777 cells with the takeover change (from
+       193,990), so it is further over its budget of 160,000 cells. The
+       takeover unit, the background list copy and their per-gate flags sit
+       in sdr_psfp_gate, and no figure below the unit level was taken.
    * - sdr_frer
      - 138,204
      - 7
