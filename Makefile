@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and mutants for Schedar-TSN
+# Makefile : lint, test, elab, formal, mutants and coverage for Schedar-TSN
 # =============================================================================
 
 BUILD     ?= build
@@ -22,7 +22,7 @@ VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
-.PHONY: all lint test elab mutants model formal synth clean reconfig
+.PHONY: all lint test elab mutants model formal synth clean reconfig coverage
 
 all: lint test elab
 
@@ -37,27 +37,86 @@ lint-%:
 	$(SLANG) -q -f rtl/sdr_$*.f --top $(TOP_$*)
 
 # ============================================================================
-# Tests
+# Testbenches
 # ============================================================================
 
-# The sdr_frer bench builds once its unit exists; until then its list lines fail.
-FRER_TB   := $(if $(wildcard rtl/sdr_frer.sv),$(BUILD)/tb_frer/Vsdr_frer_tb)
-FRER_RTL  := $(if $(wildcard rtl/sdr_frer.f),-f rtl/sdr_frer.f,rtl/sdr_pkg.sv \
-             $(filter-out rtl/sdr_pkg.sv,$(wildcard rtl/sdr_fifo.sv rtl/sdr_stage_fifo.sv rtl/sdr_ram_*.sv rtl/sdr_frer*.sv)))
+# Every bench is built once, with line, branch and covergroup coverage, and
+# both the test list and the coverage report use these binaries.
+TB_VFLAGS := $(VFLAGS) --coverage-line --coverage-user dv/coverage.vlt
 
-# every testbench binary that the test list runs, one line per bench
-TEST_BINS := $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
-TEST_BINS += $(BUILD)/tb_buf/Vsdr_buf_tb
-TEST_BINS += $(BUILD)/tb_sched/Vsdr_sched_tb
-TEST_BINS += $(BUILD)/tb_egress/Vsdr_egress_tb
-TEST_BINS += $(BUILD)/tb_gcl/Vsdr_gcl_tb
-TEST_BINS += $(BUILD)/tb_psfp/Vsdr_psfp_tb
-TEST_BINS += $(BUILD)/tb_cnt/Vsdr_cnt_tb
-TEST_BINS += $(BUILD)/tb_regs/Vsdr_regs_tb
-TEST_BINS += $(FRER_TB)
+BENCHES   := zone backbone buf sched egress gcl psfp cnt regs frer
+bench_exe  = $(BUILD)/tb_$(1)/$(if $(filter zone backbone,$(1)),Vsdr_tb_top,Vsdr_$(1)_tb)
+TEST_BINS := $(foreach bench,$(BENCHES),$(call bench_exe,$(bench)))
+TB_DEPS   := dv/coverage.vlt
 
-test: $(TEST_BINS)
-	scripts/run_tests $(BUILD) $(JOBS) dv/tests/list.txt
+.PHONY: benches runs coverage
+
+benches: $(TEST_BINS)
+
+$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
+	  -f rtl/sdr_zone.f $(TB_FILES) -o Vsdr_tb_top
+
+$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_backbone.f dv/tb/sdr_tb.f $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) +define+SDR_TB_BACKBONE --Mdir $(BUILD)/tb_backbone \
+	  --top-module sdr_tb_top -f rtl/sdr_backbone.f $(TB_FILES) -o Vsdr_tb_top
+
+$(BUILD)/tb_buf/Vsdr_buf_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_buf --top-module sdr_buf_tb \
+	  -f rtl/sdr_buf.f dv/models/*.sv $(shell cat dv/buf/sdr_buf_tb.f 2>/dev/null) -o Vsdr_buf_tb
+
+$(BUILD)/tb_egress/Vsdr_egress_tb: rtl/*.sv dv/egress/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_egress --top-module sdr_egress_tb \
+	  -f rtl/sdr_egress.f $(shell cat dv/egress/sdr_egress_tb.f 2>/dev/null) -o Vsdr_egress_tb
+
+$(BUILD)/tb_frer/Vsdr_frer_tb: rtl/*.sv dv/frer/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_frer --top-module sdr_frer_tb \
+	  -f rtl/sdr_frer.f $(shell cat dv/frer/sdr_frer_tb.f 2>/dev/null) -o Vsdr_frer_tb
+
+$(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
+	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
+
+$(BUILD)/tb_psfp/Vsdr_psfp_tb: rtl/*.sv rtl/macros/*.sv dv/psfp/*.sv dv/psfp/sdr_psfp_tb.f $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_psfp --top-module sdr_psfp_tb \
+	  -f dv/psfp/sdr_psfp_tb.f -o Vsdr_psfp_tb
+
+$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
+	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb
+
+$(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
+	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
+
+$(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_regs --top-module sdr_regs_tb \
+	  -f rtl/sdr_regs.f $(shell cat dv/regs/sdr_regs_tb.f 2>/dev/null) -o Vsdr_regs_tb
+
+# ============================================================================
+# Tests and coverage
+# ============================================================================
+
+# The list runs once per make call, so "make test coverage" reports both from
+# the same runs.
+runs: $(TEST_BINS)
+	scripts/run_tests run $(BUILD) $(JOBS) dv/tests/list.txt
+
+test: runs
+	scripts/run_tests report $(BUILD) dv/tests/list.txt
+
+coverage: runs
+	scripts/coverage_report $(BUILD)
 
 # 1,000 random commits under full traffic in each build, outside CI
 RECONFIG_COMMITS ?= 1000
@@ -70,55 +129,6 @@ reconfig: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
 	  grep -E '^(FIGURE|TEST|ERROR)' $(BUILD)/logs/reconfig_$$build.log; \
 	done
 	! grep -L '^TEST PASSED' $(addprefix $(BUILD)/logs/reconfig_,$(addsuffix .log,$(BUILDS))) | grep .
-
-$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
-	  -f rtl/sdr_zone.f $(TB_FILES) -o Vsdr_tb_top
-
-$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_backbone.f dv/tb/sdr_tb.f
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) +define+SDR_TB_BACKBONE --Mdir $(BUILD)/tb_backbone \
-	  --top-module sdr_tb_top -f rtl/sdr_backbone.f $(TB_FILES) -o Vsdr_tb_top
-
-$(BUILD)/tb_buf/Vsdr_buf_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_buf --top-module sdr_buf_tb \
-	  -f rtl/sdr_buf.f dv/models/*.sv $(shell cat dv/buf/sdr_buf_tb.f 2>/dev/null) -o Vsdr_buf_tb
-
-$(BUILD)/tb_egress/Vsdr_egress_tb: rtl/*.sv dv/egress/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_egress --top-module sdr_egress_tb \
-	  -f rtl/sdr_egress.f $(shell cat dv/egress/sdr_egress_tb.f 2>/dev/null) -o Vsdr_egress_tb
-
-$(BUILD)/tb_frer/Vsdr_frer_tb: rtl/*.sv dv/frer/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_frer --top-module sdr_frer_tb \
-	  $(FRER_RTL) $(shell cat dv/frer/sdr_frer_tb.f 2>/dev/null) -o Vsdr_frer_tb
-
-$(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
-	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
-
-$(BUILD)/tb_psfp/Vsdr_psfp_tb: rtl/*.sv rtl/macros/*.sv dv/psfp/*.sv dv/psfp/sdr_psfp_tb.f
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_psfp --top-module sdr_psfp_tb \
-	  -f dv/psfp/sdr_psfp_tb.f -o Vsdr_psfp_tb
-
-$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
-	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb
-$(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
-	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
-
-$(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv
-	mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tb_regs --top-module sdr_regs_tb \
-	  -f rtl/sdr_regs.f $(shell cat dv/regs/sdr_regs_tb.f 2>/dev/null) -o Vsdr_regs_tb
 
 # ============================================================================
 # Elaboration
@@ -172,45 +182,6 @@ formal:
 	    $$proof.sby $$task >/dev/null ) || { tail -n 20 $(BUILD)/formal/$${proof}_$$task/logfile.txt; exit 1; }; \
 	  tail -n 1 $(BUILD)/formal/$${proof}_$$task/logfile.txt; \
 	done
-
-# ============================================================================
-# Line and branch coverage (not part of CI)
-# ============================================================================
-
-COV_BUILD   := $(BUILD)/cov
-COV_BENCHES := zone buf egress sched gcl psfp cnt regs frer
-COV_VFLAGS  := $(VFLAGS) --coverage-line --coverage-user
-# zone tests to run, all of them when empty; unit lines always run in full
-COV_ZONE    ?=
-COV_TIMEOUT ?= 3600
-
-COV_BINS := $(COV_BUILD)/tb_zone/Vsdr_tb_top \
-            $(foreach bench,$(filter-out zone frer,$(COV_BENCHES)),$(COV_BUILD)/tb_$(bench)/Vsdr_$(bench)_tb) \
-            $(if $(FRER_TB),$(COV_BUILD)/tb_frer/Vsdr_frer_tb)
-
-.PHONY: coverage coverage-bins
-
-# The bench rules above build the coverage binaries under their own folder.
-coverage-bins:
-	$(MAKE) BUILD=$(COV_BUILD) VFLAGS='$(COV_VFLAGS)' $(COV_BINS)
-
-coverage: coverage-bins
-	mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/logs
-	rm -f $(COV_BUILD)/dat/*.dat $(COV_BUILD)/logs/*.log
-	awk -v benches='$(COV_BENCHES)' -v zone='$(COV_ZONE)' \
-	  'BEGIN { split(benches, b); for (i in b) keep[b[i]] = 1; \
-	           count = split(zone, z); for (i in z) pick[z[i]] = 1 } \
-	   /^[ \t]*(#|$$)/ { next } \
-	   keep[$$1] && ($$1 != "zone" || count == 0 || pick[$$2])' \
-	  dv/tests/list.txt >$(COV_BUILD)/list.txt
-	xargs -P $(JOBS) -L 1 sh -c ' \
-	  case $$0 in zone) exe=tb_zone/Vsdr_tb_top ;; *) exe=tb_$$0/Vsdr_$$0_tb ;; esac; \
-	  run=$${0}_$${1}_$$2; \
-	  timeout $(COV_TIMEOUT) $(COV_BUILD)/$$exe +test=$$1 +seed=$$2 +verilator+seed+$$2 \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_BUILD)/dat/$$run.dat \
-	    >$(COV_BUILD)/logs/$$run.log 2>&1; \
-	  echo exit=$$? >>$(COV_BUILD)/logs/$$run.log' <$(COV_BUILD)/list.txt
-	scripts/coverage_report $(COV_BUILD) $(COV_BUILD)/list.txt
 
 # ============================================================================
 # Synthesis and pre-placement timing (not part of CI)
