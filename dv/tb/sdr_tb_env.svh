@@ -14,6 +14,7 @@ class sdr_tb_env;
   sdr_tb_host              host;
   sdr_tb_rx_port           rx          [NP];
   sdr_tb_tx_port           tx          [NP];
+  sdr_tb_cover             cover_points;
 
   longint                  cycle;
   longint                  now_ps;
@@ -30,6 +31,7 @@ class sdr_tb_env;
     sb          = new(report, model);
     gm          = new(report, sb);
     host        = new(vif, report);
+    cover_points = new();
     for (int p = 0; p < NP; p++) begin
       rx[p]      = new(vif, report, sb, p);
       tx[p]      = new(vif, report, sb, p);
@@ -82,12 +84,33 @@ class sdr_tb_env;
       report.fail("the AXI4-Lite port transferred while the host domain was in reset");
     end
 
+    sample_ports();
     host.step(cycle);
     gm.step(cycle, vif.hold_req);
     for (int p = 0; p < NP; p++) begin
       rx[p].step(cycle, now_ps);
       tx[p].step(cycle, now_ps);
     end
+  endfunction
+
+  // the receive beats are still driven here, before the port models step
+  function void sample_ports();
+    for (int p = 0; p < NP - 1; p++) begin
+      if (vif.rx_exp_fire[p]) begin
+        cover_points.rx_beat(p, 0, vif.rx_exp[p].tdata, vif.rx_exp[p].tkeep, vif.rx_exp[p].tlast,
+                             vif.rx_exp[p].tuser.sof, vif.rx_exp[p].tuser.err);
+      end
+      if (vif.rx_pre_fire[p]) begin
+        cover_points.rx_beat(p, 1, vif.rx_pre[p].tdata, vif.rx_pre[p].tkeep, vif.rx_pre[p].tlast,
+                             vif.rx_pre[p].tuser.sof, vif.rx_pre[p].tuser.err);
+      end
+    end
+    if (vif.cpu_rx_fire) begin
+      cover_points.rx_beat(TB_CPU, 0, vif.cpu_rx.tdata, vif.cpu_rx.tkeep, vif.cpu_rx.tlast,
+                           vif.cpu_rx.tuser.sof, vif.cpu_rx.tuser.err);
+    end
+    cover_points.tx_ends(vif);
+    cover_points.fdb_poll(cycle, model, core_resets);
   endfunction
 
   task wait_cycles(int count);
@@ -138,6 +161,7 @@ class sdr_tb_env;
 
   task core_reset(int cycles);
     @(negedge vif.clk);
+    cover_points.reset_during_commit(1'b1, model.commit_open);
     vif.rst_core_n = 1'b0;
     wait_cycles(TB_RESET_ENTRY_EDGES);
     core_cut();
@@ -149,6 +173,7 @@ class sdr_tb_env;
 
   task host_reset(int cycles);
     @(negedge vif.clk);
+    cover_points.reset_during_commit(1'b0, model.commit_open);
     vif.rst_host_n = 1'b0;
     wait_cycles(TB_RESET_ENTRY_EDGES);
     host.host_reset();
@@ -348,6 +373,7 @@ class sdr_tb_env;
   endtask
 
   task commit_request();
+    cover_points.commit(sb.pending());
     write_reg(TB_REG_COMMIT_CTRL, 32'h1);
     sb.commit_request(cycle);
   endtask
@@ -465,6 +491,7 @@ class sdr_tb_env;
       foreach (ids[i]) begin
         read_counter(p, ids[i], value);
         seen[p][ids[i]] = value;
+        cover_points.counter(ids[i], value);
         if (value < model.cnt[p][ids[i]] ||
             value > model.cnt[p][ids[i]] + model.cnt_either[p][ids[i]]) begin
           report.error($sformatf(
@@ -504,6 +531,7 @@ class sdr_tb_env;
     sb.final_check();
     check_counters();
     check_idle_cells();
+    for (int p = 0; p < NP - 1; p++) cover_points.resumed(p, tx[p].preemptions);
     report.close();
   endtask
 

@@ -106,6 +106,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_gate_model.svh"
   `include "sdr_tb_stream_balance.svh"
   `include "sdr_tb_host.svh"
+  `include "sdr_tb_cover.svh"
   `include "sdr_tb_rx_port.svh"
   `include "sdr_tb_tx_port.svh"
   `include "sdr_tb_env.svh"
