@@ -15,10 +15,13 @@ TB_FILES  := $(shell cat dv/tb/sdr_tb.f 2>/dev/null)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_DIR
 OBJCACHE  := $(shell command -v ccache)
+# Code that runs once (initialization, coverage point setup) is compiled at
+# -O0, because the coverage setup of a top-level bench is one function with
+# tens of thousands of calls that takes gcc far longer than it ever runs.
 VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -j $(JOBS) \
-             -CFLAGS "$(COPT) -march=x86-64" --output-split 20000 \
-             -MAKEFLAGS "OBJCACHE=$(OBJCACHE)"
+             -CFLAGS "-march=x86-64" --output-split 20000 \
+             -MAKEFLAGS "OBJCACHE=$(OBJCACHE) OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT) OPT_SLOW=-O0"
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
