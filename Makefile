@@ -15,19 +15,21 @@ TB_FILES  := $(shell cat dv/tb/sdr_tb.f 2>/dev/null)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_DIR
 OBJCACHE  := $(shell command -v ccache)
+VFLAGS    := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -CFLAGS "-march=x86-64" \
+             --output-split 20000
 # Code that runs once (initialization, coverage point setup) is compiled at
 # -O0, because the coverage setup of a top-level bench is one function with
 # tens of thousands of calls that takes gcc far longer than it ever runs.
-VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -j $(JOBS) \
-             -CFLAGS "-march=x86-64" --output-split 20000 \
-             -MAKEFLAGS "OBJCACHE=$(OBJCACHE) OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT) OPT_SLOW=-O0"
+CXXFLAGS_MAKE := OBJCACHE=$(OBJCACHE) OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT) OPT_SLOW=-O0
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
 .PHONY: all lint test elab mutants model formal synth clean reconfig coverage
 
 all: lint test elab
+
+.DELETE_ON_ERROR:
 
 # ============================================================================
 # Lint
@@ -44,7 +46,9 @@ lint-%:
 # ============================================================================
 
 # Every bench is built once, with line, branch and covergroup coverage, and
-# both the test list and the coverage report use these binaries.
+# both the test list and the coverage report use these binaries. Each bench is
+# verilated into its own folder, and one make with JOBS slots compiles the C++
+# of all of them, so the long files of one bench overlap with the others.
 TB_VFLAGS := $(VFLAGS) --coverage-line --coverage-user dv/coverage.vlt
 
 BENCHES   := zone backbone buf sched egress gcl psfp cnt regs frer
@@ -54,54 +58,58 @@ TB_DEPS   := dv/coverage.vlt
 
 .PHONY: benches runs coverage
 
-benches: $(TEST_BINS)
+benches:
+	+$(MAKE) -j$(JOBS) $(TEST_BINS)
 
-$(BUILD)/tb_zone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
+$(TEST_BINS): %: %.mk
+	+$(MAKE) -C $(dir $@) -f $(notdir $@).mk $(CXXFLAGS_MAKE) $(notdir $@)
+
+$(BUILD)/tb_zone/Vsdr_tb_top.mk: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
 	  -f rtl/sdr_zone.f $(TB_FILES) -o Vsdr_tb_top
 
-$(BUILD)/tb_backbone/Vsdr_tb_top: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_backbone.f dv/tb/sdr_tb.f $(TB_DEPS)
+$(BUILD)/tb_backbone/Vsdr_tb_top.mk: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_backbone.f dv/tb/sdr_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) +define+SDR_TB_BACKBONE --Mdir $(BUILD)/tb_backbone \
 	  --top-module sdr_tb_top -f rtl/sdr_backbone.f $(TB_FILES) -o Vsdr_tb_top
 
-$(BUILD)/tb_buf/Vsdr_buf_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv $(TB_DEPS)
+$(BUILD)/tb_buf/Vsdr_buf_tb.mk: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/buf/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_buf --top-module sdr_buf_tb \
 	  -f rtl/sdr_buf.f dv/models/*.sv $(shell cat dv/buf/sdr_buf_tb.f 2>/dev/null) -o Vsdr_buf_tb
 
-$(BUILD)/tb_egress/Vsdr_egress_tb: rtl/*.sv dv/egress/*.sv $(TB_DEPS)
+$(BUILD)/tb_egress/Vsdr_egress_tb.mk: rtl/*.sv dv/egress/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_egress --top-module sdr_egress_tb \
 	  -f rtl/sdr_egress.f $(shell cat dv/egress/sdr_egress_tb.f 2>/dev/null) -o Vsdr_egress_tb
 
-$(BUILD)/tb_frer/Vsdr_frer_tb: rtl/*.sv dv/frer/*.sv $(TB_DEPS)
+$(BUILD)/tb_frer/Vsdr_frer_tb.mk: rtl/*.sv dv/frer/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_frer --top-module sdr_frer_tb \
 	  -f rtl/sdr_frer.f $(shell cat dv/frer/sdr_frer_tb.f 2>/dev/null) -o Vsdr_frer_tb
 
-$(BUILD)/tb_sched/Vsdr_sched_tb: rtl/*.sv dv/sched/*.sv $(TB_DEPS)
+$(BUILD)/tb_sched/Vsdr_sched_tb.mk: rtl/*.sv dv/sched/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_sched --top-module sdr_sched_tb \
 	  -f rtl/sdr_sched.f $(shell cat dv/sched/sdr_sched_tb.f 2>/dev/null) -o Vsdr_sched_tb
 
-$(BUILD)/tb_psfp/Vsdr_psfp_tb: rtl/*.sv rtl/macros/*.sv dv/psfp/*.sv dv/psfp/sdr_psfp_tb.f $(TB_DEPS)
+$(BUILD)/tb_psfp/Vsdr_psfp_tb.mk: rtl/*.sv rtl/macros/*.sv dv/psfp/*.sv dv/psfp/sdr_psfp_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_psfp --top-module sdr_psfp_tb \
 	  -f dv/psfp/sdr_psfp_tb.f -o Vsdr_psfp_tb
 
-$(BUILD)/tb_gcl/Vsdr_gcl_tb: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f $(TB_DEPS)
+$(BUILD)/tb_gcl/Vsdr_gcl_tb.mk: rtl/*.sv rtl/sdr_gcl.f dv/gcl/*.sv dv/gcl/*.svh dv/gcl/sdr_gcl_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_gcl --top-module sdr_gcl_tb \
 	  -f rtl/sdr_gcl.f $(shell cat dv/gcl/sdr_gcl_tb.f 2>/dev/null) -o Vsdr_gcl_tb
 
-$(BUILD)/tb_cnt/Vsdr_cnt_tb: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv $(TB_DEPS)
+$(BUILD)/tb_cnt/Vsdr_cnt_tb.mk: rtl/*.sv rtl/macros/*.sv dv/models/*.sv dv/cnt/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) +define+SDR_RAM_MACROS --Mdir $(BUILD)/tb_cnt --top-module sdr_cnt_tb \
 	  -f rtl/sdr_regs_cnt.f dv/models/*.sv $(shell cat dv/cnt/sdr_cnt_tb.f 2>/dev/null) -o Vsdr_cnt_tb
 
-$(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv $(TB_DEPS)
+$(BUILD)/tb_regs/Vsdr_regs_tb.mk: rtl/*.sv dv/regs/*.sv $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_regs --top-module sdr_regs_tb \
 	  -f rtl/sdr_regs.f $(shell cat dv/regs/sdr_regs_tb.f 2>/dev/null) -o Vsdr_regs_tb
@@ -112,7 +120,7 @@ $(BUILD)/tb_regs/Vsdr_regs_tb: rtl/*.sv dv/regs/*.sv $(TB_DEPS)
 
 # The list runs once per make call, so "make test coverage" reports both from
 # the same runs.
-runs: $(TEST_BINS)
+runs: benches
 	scripts/run_tests run $(BUILD) $(JOBS) dv/tests/list.txt
 
 test: runs
@@ -124,7 +132,8 @@ coverage: runs
 # 1,000 random commits under full traffic in each build, outside CI
 RECONFIG_COMMITS ?= 1000
 
-reconfig: $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
+reconfig:
+	+$(MAKE) -j$(JOBS) $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
 	mkdir -p $(BUILD)/logs
 	for build in $(BUILDS); do \
 	  $(BUILD)/tb_$$build/Vsdr_tb_top +test=reconfig +seed=1 +commits=$(RECONFIG_COMMITS) \
