@@ -21,7 +21,7 @@ VFLAGS    := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # Code that runs once (initialization, coverage point setup) is compiled at
 # -O0, because the coverage setup of a top-level bench is one function with
 # tens of thousands of calls that takes gcc far longer than it ever runs.
-CXXFLAGS_MAKE := OBJCACHE=$(OBJCACHE) OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT) OPT_SLOW=-O0
+CXXFLAGS_MAKE  = OBJCACHE=$(OBJCACHE) OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT) OPT_SLOW=-O0
 TOP_zone     := sdr_switch_zone
 TOP_backbone := sdr_switch_backbone
 
@@ -63,6 +63,10 @@ benches:
 
 $(TEST_BINS): %: %.mk
 	+$(MAKE) -C $(dir $@) -f $(notdir $@).mk $(CXXFLAGS_MAKE) $(notdir $@)
+
+# The sdr_sched bench evaluates all ports in one C++ function of about 5 MB,
+# which gcc takes minutes to optimize, while its tests run for seconds.
+$(call bench_exe,sched): COPT := -O0
 
 $(BUILD)/tb_zone/Vsdr_tb_top.mk: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
