@@ -44,7 +44,7 @@ table says.
        minus a cycle. Whether this run made such a step was not checked.
        Seeds 2 and 3 were not run again after the last fixes of the port
        and stream gate engines.
-   * - gate_change_lead (backbone, 1)
+   * - gate_change_lead (backbone, 1 and 2)
      - One hold_req_o error on port 1: low at schedule time 282,201 ns
        where the port gate model expects the hold raised. Every other gate
        check passes. The failure appears with the reworked receive
@@ -52,12 +52,15 @@ table says.
        a few cycles, while the port gate engine is the same as in a tree
        that passes. Whether the model misses an edge case of a commit near
        a set-and-hold entry or the engine misses a hold was not traced.
-   * - gate_express_window (zone, 1)
+       Seed 2 was added to the list and has not been run yet.
+   * - gate_express_window (zone, 1 and 2)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
-       openings, against 55 (the minimum fragment plus 16 cycles). The
-       close search of sdr_gcl reports a class close only about one
-       longest frame ahead, and the express guard of sdr_sched then waits
-       for the preemptable frame in flight. The backbone build passes.
+       openings, against 55 (the minimum fragment plus 16 cycles). With the
+       coverage binaries seed 1 fails on two openings (the first at 56
+       cycles) and seed 2 on one (59 cycles). The close search of sdr_gcl
+       reports a class close only about one longest frame ahead, and the
+       express guard of sdr_sched then waits for the preemptable frame in
+       flight. The backbone build passes.
 
 2 Targets and budgets missed
 ============================
@@ -192,12 +195,15 @@ The items below are specified or required but not complete.
    * - Item
      - State
    * - Coverage
-     - ``make coverage`` has not run to its end: its zone testbench build,
-       compiled with coverage, took longer than the time available. The unit
-       testbenches alone reach 91.0% of the lines and 95.6% of the branches
-       of the files they cover, and 13 files are reached only by the zone
-       testbench, so the 90% target of the requirements is not shown. The
-       target is not part of CI.
+     - ``make coverage`` is part of CI and reports from the runs of ``make
+       test``. The whole list has not been run with the coverage binaries on
+       this tree, because the development host was too loaded to finish it
+       in the time available (regression time in the test plan), so the
+       line and branch totals and the hits of the cover points over the
+       whole list are not known. The 90% target is therefore listed as
+       not shown, and so are the cover point bins that the partial run
+       below did not hit. scripts/coverage_report prints them as ``KNOWN
+       MISS`` and would print ``KNOWN MET`` once they are reached.
    * - Formal proofs
      - ``make formal`` proves sdr_fifo, sdr_stage_fifo and the cell
        allocator at small sizes. No proof covers the queue manager, the
@@ -257,7 +263,56 @@ The items below are specified or required but not complete.
        realignment, which 8.8 leaves free within 1,024 cycles, or where the
        unchanged engine would land a hold late.
 
-4 Weaknesses
+4 Regression time and CI
+========================
+
+The items below concern the time and the completeness of the CI run itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - CI within 30 minutes on 8 cores and well within 120 on 2
+     - Not shown. CI was not timed as a whole, and the figures of the
+       README (30 to 45 minutes on 8 cores, 100 to 150 on 2) are computed
+       from the CPU time of its parts, with most of the test list
+       estimated. Doubling the seeds of the random top-level tests and
+       running every test with coverage (about 1.8 times slower) take
+       most of what the shared mutant builds and the merged bench build
+       save.
+   * - Test list on this tree
+     - Not run in full with the coverage binaries. The runs made were zone
+       smoke (1, 7), learn (1, 2), static (1, 2) and gate_dense_list (1, 2),
+       which passed, gate_express_window (1, 2), which failed as listed,
+       and the 35 runs of the buf, egress and regs unit testbenches, which
+       passed. The environment samples the covergroups in every
+       top-level test, so the other top-level tests have not been run with
+       that change.
+   * - ``make mutants`` on this tree
+     - Not run in full with the shared copies. The ten sdr_buf rows were
+       run one after another in one copy against buf random, seed 1, and
+       all were killed. M27, a sdr_sched row that named zone smoke, was run
+       against sched one_at_a_time, seed 1, and killed. The five zone rows,
+       which now share one copy, and the rows of the other unit benches
+       were not run in the shared copies.
+   * - Tests that repeat
+     - None was shortened. The longest tests timed (zone reset_core, 102 s
+       of CPU, and lengths, 79 s) step through distinct cases rather than
+       repeating one, and the test classes were left as they are.
+   * - Proof time limits under load
+     - The time limits of the proofs are wall time. With the host's load
+       average near 40, the sdr_buf_alloc proof ran out of its 480 s and
+       ``make formal`` failed (TIMEOUT), so a loaded CI host can fail the
+       target without a fault in the design.
+   * - Compiler cache in mutant copies
+     - A mutant rebuilt in its bench's copy recompiled about half of the
+       bench's C++ (24 to 115 s of CPU against 133 s for the whole sdr_buf
+       bench), because a changed module moves code between the split
+       output files.
+
+5 Weaknesses
 ============
 
 The weaknesses below were found by probes of the units, by reviews

@@ -104,24 +104,46 @@ the units that miss the area budget or the clock.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab formal mutants
+make -k lint test elab formal mutants coverage
 ```
 
-It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, and
-the ASAP7 platform of OpenROAD-flow-scripts in `$FLOW_HOME` for the RAM macro
-views. The targets are:
+With `-k` every target runs to its end after another one fails, and the
+command still fails. It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys,
+ccache, and the ASAP7 platform of OpenROAD-flow-scripts in `$FLOW_HOME` for
+the RAM macro views. `JOBS` sets the parallel jobs and defaults to the number
+of cores. The targets are listed below.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
-| `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file), runs `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
+| `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file) once, with coverage, runs every seed of every line of `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes of sdr_fifo, sdr_stage_fifo and the cell allocator of sdr_buf (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
-| `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
-| `make coverage` | outside CI: line and branch coverage of the RTL from the zone and unit testbenches (see `doc/test_plan.rst`) |
+| `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources, one copy per testbench, and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
+| `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
 | `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement |
 
-A test line marked `known` in `dv/tests/list.txt` is a listed known issue: it
-runs and is reported, but does not fail the run.
+A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
+and each seed is one run. A line marked `known` is a listed known issue: it
+runs and is reported, but does not fail the run, and a run of it that passes
+is reported as `KNOWN PASSED` and counted in the summary. `make coverage`
+treats a coverage figure or a cover point listed in the known issues in the
+same way, and fails on any other miss.
+
+### CI time
+
+CI was not timed as a whole on this tree. The parts were timed one by one on
+the 8-core development host (test plan, section 7.3) while other jobs kept its
+load average between 13 and 46, which stretched every wall time several-fold,
+so the figures below are computed from the CPU time (user plus system) of the
+parts and are not measured. The test list is the least certain part: 25 of
+its 327 runs were timed, and the top-level runs are taken as 20 to 36 s of CPU
+each without coverage and 1.8 times that with it.
+
+| Figure | Value | Obtained by |
+|---|---|---|
+| CPU time of `make -k lint test elab formal mutants coverage` | 3.4 to 5.0 hours | sum of the parts of test plan 7.3, computed |
+| CI wall time, 8 cores | 30 to 45 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
+| CI wall time, 2 cores | 100 to 150 minutes, against a limit of 120 | CPU time over 2, computed |
