@@ -276,7 +276,7 @@ The items below concern the time and the completeness of the CI run itself.
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
      - Not shown. CI was not timed as a whole, and the figures of the
-       README (30 to 45 minutes on 8 cores, 100 to 150 on 2) are computed
+       README (25 to 36 minutes on 8 cores, 75 to 120 on 2) are computed
        from the CPU time of its parts, with most of the test list
        estimated. Doubling the seeds of the random top-level tests and
        running every test with coverage (about 1.8 times slower) take
@@ -284,12 +284,14 @@ The items below concern the time and the completeness of the CI run itself.
        save.
    * - Test list on this tree
      - Not run in full with the coverage binaries. The runs made were zone
-       smoke (1, 7), learn (1, 2), static (1, 2) and gate_dense_list (1, 2),
-       which passed, gate_express_window (1, 2), which failed as listed,
-       and the 35 runs of the buf, egress and regs unit testbenches, which
-       passed. The environment samples the covergroups in every
-       top-level test, so the other top-level tests have not been run with
-       that change.
+       smoke (1, 7), learn (1, 2), static (1, 2), gate_dense_list (1, 2),
+       commit_reset (1) and limits (1), which passed, gate_express_window
+       (1, 2), which failed as listed, and the runs of the buf, egress,
+       regs, sched and gcl unit testbenches (69 runs), which passed. The
+       environment samples the covergroups in every top-level test, so the
+       other top-level tests, the backbone build and the cnt, psfp and frer
+       unit testbenches have not been run with that change or with these
+       binaries.
    * - ``make mutants`` on this tree
      - Not run in full with the shared copies. The ten sdr_buf rows were
        run one after another in one copy against buf random, seed 1, and

@@ -617,27 +617,28 @@ The files below are left out of the figures.
 
 The whole list has not been run with the coverage binaries on this tree
 (section 7.3). The figures below come from ``scripts/coverage_report`` over
-the 45 runs that were made: zone smoke, learn, static, gate_dense_list and
-gate_express_window on two seeds each, and every line of the buf, egress and
-regs unit testbenches. They are not the figures of ``make coverage`` and do
-not show whether the 90% target is met.
+the 81 runs that were made: zone smoke, learn, static, gate_dense_list and
+gate_express_window on two seeds each, zone commit_reset and limits on seed
+1, and every line of the buf, egress, regs, sched and gcl unit testbenches.
+They are not the figures of ``make coverage`` and do not show whether the 90%
+target is met.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Figure, 45 runs
+   * - Figure, 81 runs
      - Hit
      - Points
      - Coverage
    * - Line
-     - 1,137
+     - 1,163
      - 1,458
-     - 77.98%
+     - 79.77%
    * - Branch
-     - 1,811
+     - 1,872
      - 2,182
-     - 83.00%
+     - 85.79%
 
 The files below 90% in those runs are listed below with the tests that were
 not run and would reach them.
@@ -652,33 +653,32 @@ not run and would reach them.
        sdr_frer_scan.sv, sdr_frer_stat.sv, sdr_frer_state.sv
      - the frer unit testbench, stream_frer, stream_recovery,
        stream_close_copies
-   * - sdr_gcl_change.sv, sdr_gcl_close.sv, sdr_gcl_gate.sv,
-       sdr_gcl_hold.sv, sdr_gcl_host.sv, sdr_gcl_port.sv, sdr_gcl_seek.sv,
-       sdr_gcl_walk.sv, sdr_gate_cc.sv
-     - the gcl unit testbench, gate_random, gate_pending, gate_step,
-       gate_cycle_ext, gate_change_lead, reconfig
    * - sdr_psfp.sv, sdr_psfp_gate.sv, sdr_psfp_gflags.sv,
        sdr_psfp_ghost.sv, sdr_psfp_gphase.sv, sdr_psfp_grefill.sv,
        sdr_psfp_gwalk.sv, sdr_psfp_meter.sv, sdr_psfp_mul.sv
      - the psfp unit testbench, stream_psfp, stream_meter, stream_drops,
        stream_gate_step, stream_gate_cancel
-   * - sdr_sched.sv, sdr_sched_cbs.sv, sdr_buf_port.sv
-     - the sched unit testbench, cbs_slope, preempt, throughput
-   * - sdr_regs_cnt.sv, sdr_regs_commit.sv, sdr_regs_file.sv,
-       sdr_stage_fifo.sv
-     - the cnt unit testbench, commit_reset, commit_drain, reset_core,
+   * - sdr_regs_cnt.sv, sdr_regs_commit.sv, sdr_regs_file.sv
+     - the cnt unit testbench, commit_drain, reset_core,
        reset_commit_access
    * - sdr_streamid.sv, sdr_streamid_cam.sv
      - stream_id, stream_id_spill
    * - sdr_time.sv
      - egress_ts, gate_step, stream_gate_step
+   * - sdr_gcl_host.sv (line 76.6%), sdr_gcl_close.sv (line 89.5%)
+     - not reached by the gcl unit tests, which all ran; gate_random,
+       gate_pending, gate_step and reconfig were not run
+   * - sdr_sched.sv (branch 87.5%), sdr_buf_port.sv (line 84.6%)
+     - not reached by the sched and buf unit tests, which all ran;
+       preempt, cbs_slope and throughput were not run
 
-In the same runs every bin of cg_tail_cell, cg_mcast_end and cg_fdb was hit,
-and commits were requested with frames in flight. No drop counter of
-cg_drop, no reset during a commit and no resumption on port 8 was seen,
-because the tests that make them (lengths, limits, runt_flood, commit_reset,
-preempt and the others of section 2) were not run. These bins and the
-backbone build are listed as known misses.
+In the same runs every bin of cg_tail_cell, cg_mcast_end, cg_fdb and
+cg_commit was hit, and the CUT, POOL and PORT_LIMIT drops were counted.
+MAC_ERR, RUNT, OVERSIZE, NO_CELL, CLASS_LIMIT and NO_QENTRY drops and a
+resumption on port 8 were not seen, because the tests that make them
+(lengths, runt_flood, preempt_rx_limit, mcast_threshold, preempt and the
+others of section 2) were not run. These bins and the backbone build are
+listed as known misses.
 
 7 Regression time
 =================
@@ -764,20 +764,22 @@ backbone benches without coverage and the unit benches with it.
      - ``make tb_<unit>/Vsdr_<unit>_tb``
      - 133, 274, 88, 154, 173, 42, 106, 58
      - 212, 320, 130, 377, 294, 92, 277, 160
-   * - All ten testbenches with coverage, one make
-     - ``make benches``
-     - BENCHES_CPU
-     - BENCHES_WALL
    * - Zone tests without coverage (smoke, static, burst, learn, cpu,
        lengths, reset_host, commit_reset, throughput, reset_core, seed 1)
      - ``Vsdr_tb_top +test=T +seed=1``
      - 9, 16, 20, 28, 28, 79, 24, 21, 31, 102
      - 55 to 597
    * - Zone tests with coverage (smoke 1 and 7, learn 1 and 2, static 1
-       and 2, gate_dense_list 1 and 2)
+       and 2, gate_dense_list 1 and 2, gate_express_window 1 and 2,
+       commit_reset 1, limits 1)
      - ``scripts/run_tests run``
-     - 15, 16, 50, 45, 30, 26, 101, 101
-     - 118 to 692
+     - 15, 16, 50, 45, 30, 26, 101, 101, 60, 65, 36, 14
+     - 77 to 692
+   * - Unit tests with coverage, buf, egress and regs (35 runs), sched at
+       ``-O0`` and gcl (34 runs)
+     - ``scripts/run_tests run``
+     - 71 and 219 in all
+     - 636 and 1,130 in all
    * - One zone mutant, whole copy at ``-O0`` (old scheme, M03)
      - ``scripts/run_mutants``
      - 226 build, 0.1 run
@@ -791,10 +793,14 @@ backbone benches without coverage and the unit benches with it.
      - 24 to 115 per build, mean 47, runs below 7
      - 208 to 296 per build
 
+The build of all ten benches with coverage by one make (``make benches``)
+did not finish within the time available under that load, so its CPU time is
+not given. The zone bench took about 35 minutes of wall time in it.
+
 The formal run above failed: the 480 s limit of the sdr_buf_alloc proof is
 wall time, and under this load the proof ran out of it.
 
-Coverage slows the top-level tests by a factor of 1.78 to 1.86 (smoke,
-learn and static on seed 1 above). The binaries are still built once with coverage, because the
+Coverage slows the top-level tests by a factor of 1.71 to 1.86 (smoke,
+learn, static and commit_reset on seed 1 above). The binaries are still built once with coverage, because the
 other way, a second build of each bench and a second run of every test for
 coverage, costs more than the slowdown.

@@ -138,12 +138,17 @@ CI was not timed as a whole on this tree. The parts were timed one by one on
 the 8-core development host (test plan, section 7.3) while other jobs kept its
 load average between 13 and 46, which stretched every wall time several-fold,
 so the figures below are computed from the CPU time (user plus system) of the
-parts and are not measured. The test list is the least certain part: 25 of
-its 327 runs were timed, and the top-level runs are taken as 20 to 36 s of CPU
-each without coverage and 1.8 times that with it.
+parts and are not measured. The test list is the least certain part. Twelve
+zone runs timed with coverage took 14 to 101 s of CPU, and the 102 zone runs
+are taken as 30 to 47 s each. No backbone run was timed on this tree, and the
+102 backbone runs are taken as a third of that. The 123 unit runs are taken
+as 510 s, of which 290 s were measured over 69 of them. Builds are taken as
+1,500 to 2,200 s and mutants as 2,200 to 4,800 s.
+
+The computed figures are listed below.
 
 | Figure | Value | Obtained by |
 |---|---|---|
-| CPU time of `make -k lint test elab formal mutants coverage` | 3.4 to 5.0 hours | sum of the parts of test plan 7.3, computed |
-| CI wall time, 8 cores | 30 to 45 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
-| CI wall time, 2 cores | 100 to 150 minutes, against a limit of 120 | CPU time over 2, computed |
+| CPU time of `make -k lint test elab formal mutants coverage` | 2.4 to 3.9 hours | sum of the parts above, computed |
+| CI wall time, 8 cores | 25 to 36 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
+| CI wall time, 2 cores | 75 to 120 minutes, against a limit of 120 | CPU time over 2, computed |
