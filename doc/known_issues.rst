@@ -19,7 +19,7 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - make reconfig (zone 1, backbone 1 and 2, 1,000 commits)
+   * - make reconfig (zone 1, backbone 1, 1,000 commits)
      - Zone seed 1 runs all 1,001 commits with 15,844 frames checked, no
        copy mixed between two sets, no number released twice and no port
        gate error in 7,976 frames, then fails the drain: 113 frames stay
@@ -28,22 +28,33 @@ table says.
        1,001 commits with 20,263 frames checked and no mixed copy, and
        fails on two gate_o errors of port 0 at cycle 602,159 (ff where the
        list gives 0a and 39) and one preemptable fragment on port 3 that
-       ends 159 ns past a close (cycle 777,087). Backbone seed 2 stops at
-       cycle 1,232,226 when a 68-byte frame from port 0 leaves port 2,
-       outside its destination set. None of these is traced. The stream
-       gate faults of the earlier runs (a_record_order, a_takeover_pending,
-       a frame passed by a closed stream gate) no longer occur.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
-       commits)
+       ends 159 ns past a close (cycle 777,087). These are not traced, and
+       neither run was repeated after the changes to the commits of stream
+       identification, the FDB and sdr_frer. Backbone seed 2 passes all
+       1,001 commits with those changes, with 20,404 frames checked and no
+       mixed copy. The stream gate faults of the earlier
+       runs (a_record_order, a_takeover_pending, a frame passed by a closed
+       stream gate) no longer occur.
+   * - reconfig with +fixed_stream_gates (backbone, seed 3, 1,000 commits)
      - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model and are fixed. Seed 1 now
-       passes all 1,001 commits, with 19,181 frames checked, 12,895 of
-       them against the port gate model, and no hold, gate change, overrun
-       or mixed copy error. The earlier run of seed 1 showed set-and-hold
-       entries raising no hold after a backward step to before the base
-       minus a cycle. Whether this run made such a step was not checked.
-       Seeds 2 and 3 were not run again after the last fixes of the port
-       and stream gate engines.
+       errors came from the reference model and are fixed. The last run of
+       seed 1, which was not repeated with the changes to stream
+       identification, the FDB and sdr_frer, passed all 1,001 commits, with
+       19,181 frames checked, 12,895 of them against the port gate model.
+       Seed 2 passes all 1,001 commits with 18,973 frames checked, 12,834
+       of them against the port gate model, and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
+       checked and no mixed copy, and fails on one hold_req_o error of port
+       0 at cycle 1,389,147, where the output rises at schedule time
+       5,002,485,541 ns and the port gate model finds no entry that
+       programs a hold. The list in force (base 5,002,401,716 ns, cycle
+       14,028 ns, entry 0 set-and-hold for 216 ns, hold advance 343 ns)
+       puts a hold exactly there, 343 ns before the start of its next
+       cycle, and a step of +11,099 ns was written in that cycle. The
+       model's handling of a step that meets a hold event is the likely
+       cause, which was not confirmed. The
+       earlier run of seed 1 showed set-and-hold entries raising no hold
+       after a backward step to before the base minus a cycle. Whether
+       these runs made such a step was not checked.
    * - gate_change_lead (backbone, 1 and 2)
      - One hold_req_o error on port 1: low at schedule time 282,201 ns
        where the port gate model expects the hold raised. Every other gate
@@ -86,10 +97,26 @@ architecture. Each names the make target that measured it.
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
        was not measured again. The total is 46 cycles in both builds
        against 64 (latency, ``make test``).
+   * - Commit hold of 64 cycles in the descriptor age budget
+     - sdr_fdb applies one staged entry every two cycles, because each
+       write reads its set on one-port way RAMs to remove dynamic copies of
+       its key. A full commit of 64 entries holds its lookup stage for 139
+       to 141 cycles in both builds, depending on the lookups in flight
+       and on host reads, each of which takes a read slot of the commit
+       (commit_hold, ``make test``), and the
+       fork in front of both branches stalls with it, so this hold takes
+       the place of the 64 cycles that the budget gives stream
+       identification, which now holds for 64. The age stays far below
+       4,096 cycles. One entry per cycle would need the target way written
+       in the cycle that reads the other three, with a second write only
+       when a dynamic copy is found, which still costs two cycles per entry
+       in the worst case, or two-port way RAMs, which ASAP7 offers only at
+       small sizes.
    * - Register read within 64 cycles
-     - List words of sdr_gcl wait for the 512-write clear after a core
-       reset, and sdr_frer and sdr_fdb hold host reads while a commit
-       applies its entries, so such reads can take longer.
+     - Stream filter and meter reads wait for a commit in sdr_psfp, up to
+       196 cycles for 64 staged meter entries, as section 11.1 of the
+       specification states. Other table reads stay within the bound while
+       a commit runs (commit_hold, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -205,11 +232,15 @@ The items below are specified or required but not complete.
        below did not hit. scripts/coverage_report prints them as ``KNOWN
        MISS`` and would print ``KNOWN MET`` once they are reached.
    * - Formal proofs
-     - ``make formal`` proves sdr_fifo, sdr_stage_fifo and the cell
-       allocator at small sizes. No proof covers the queue manager, the
-       frame order of a port or the recovery history, and the bound on a
-       commit of sdr_table_mode depends on its environment, so it is not
-       proved.
+     - ``make formal`` proves sdr_fifo, sdr_stage_fifo, the cell allocator,
+       the free queue entries, the queue manager, the reference count
+       engine, the recovery decision and the mode sequencer at small sizes
+       (test plan, section 5). The release of a multicast frame within a
+       bound of its last copy is not proved: its task did not finish within
+       900 s under abc pdr, and k-induction to depth 40 failed from an
+       unreachable state, so it is not in the target. The recovery proof holds the function state in its
+       harness, so the banks, the forwarding and the take-any flags of
+       sdr_frer_state are checked only in simulation.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -234,26 +265,19 @@ The items below are specified or required but not complete.
        entries carry no IPV.
    * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
-       proof of ``make formal``. The exactly-once rule and "no sequence
-       number passes recovery twice" are RTL assertions in sdr_buf and
-       sdr_frer (test plan, section 5) besides the scoreboard checks, but
-       neither is proved. Their per-frame and per-function parts compare
-       the units with models kept in simulation only. A copy that never
-       leaves its queue is not an assertion failure, and only the drain
-       check at the end of a test finds it. The drop events of ingress,
-       the stream filters and the join are not tied to their drops by
-       assertions in those units.
-   * - Mutant M30
-     - Not run. It turns a range guard on the source port number of
-       sdr_fdb (port below 11) into port at most 11. No build produces port
-       11, so no test can catch it, and it is equivalent only in context,
-       which an equivalence check of the module alone cannot show. The two
-       waivers that the mutant rules allow are taken by M08 and M14.
-   * - Mutants M32 and M39
-     - Not run: no test catches them and no equivalence proof was made. M32
-       (a read-ahead flag of the sdr_gcl walker set at a restart) is
-       equivalent, because a restart always enters the read state, which
-       clears the flag before the only state that reads it. M39 (the first
+       proof of ``make formal``. Free plus used queue entries, frame order
+       within a queue, the release of a multicast frame after its last copy
+       and "no sequence number passes recovery twice within its history"
+       are proved at small sizes for the units that hold them and are RTL
+       assertions besides the scoreboard checks. The exactly-once rule from
+       ingress to every destination port as a whole is not proved. Its
+       per-frame and per-function parts compare the units with models kept
+       in simulation only. A copy that never leaves its queue is not an
+       assertion failure, and only the drain check at the end of a test
+       finds it. The drop events of ingress, the stream filters and the
+       join are not tied to their drops by assertions in those units.
+   * - Mutant M39
+     - Not run: no test catches it and it has no proof. M39 (the first
        stage of sdr_gcl_due set whenever no event loads) changes only the
        pace check of the hold walker, whose input never loads. That check
        is then known one cycle sooner with the same value, as its registers
@@ -261,7 +285,12 @@ The items below are specified or required but not complete.
        sooner but never more than 8,192 ns ahead of it, and every hold still
        fires in its own cycle. Outputs can differ only in the end of a
        realignment, which 8.8 leaves free within 1,024 cycles, or where the
-       unchanged engine would land a hold late.
+       unchanged engine would land a hold late. It is not equivalent even in
+       sdr_gcl_due alone, where known_o rises one cycle sooner after
+       valid_i rises without load_i (found by reasoning), so neither eqy nor
+       a miter of the unit can prove it. The two waivers that the mutant
+       rules allow are taken by M08 and M14. M30 and M32 are proved
+       equivalent (test plan, section 5.2).
 
 4 Regression time and CI
 ========================
@@ -371,17 +400,14 @@ or by reasoning. None of them fails a test today.
        working on. The pipeline model leaves out the map, the generators,
        host reads and the event queue.
    * - sdr_streamid
-     - Each 71-bit way takes a whole 256-bit macro. A commit always passes
-       a drain state, so a full 64-entry commit holds descriptors for
-       about 69 cycles, a little over the 64 of the descriptor age budget.
+     - Each 71-bit way takes a whole 256-bit macro. A host read of the way
+       that a commit is writing goes first, so a full commit holds the
+       lookup stage for 64 cycles plus one for each such read.
    * - sdr_buf
      - Free queue entries come back at one every two cycles. The cell
        allocator takes its size from the package constant, not from the
        configuration. Address and write data fan out to 64 macros without
        buffering.
-   * - sdr_fdb
-     - A commit applies one staged entry every two cycles, so 64 entries
-       hold descriptors for about 136 cycles.
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the
@@ -422,7 +448,17 @@ or by reasoning. None of them fails a test today.
    * - Reference model
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
-       instead of modelling both orders.
+       instead of modelling both orders. The stream model of the random
+       commits keeps the list from before a stream gate takeover after a
+       time step when the gate has another bank pending, where the gate
+       realigns with its oper list (section 6.3 of the specification). In
+       backbone seed 2 of the tree before the commit hold changes, a step of
+       -38,011 ns put a frame's schedule time before such a takeover, and
+       the run stopped at cycle 1,232,226 on a frame that the switch passed
+       and the model expected dropped. With that rule dropped in a local
+       copy of the model, the same run passed all 1,001 commits with 20,456
+       frames checked. The model is not changed here. stream_gate_step_back
+       checks the switch in the same case against the stream model.
    * - Tests after a core reset
      - reset_core and reset_commit_access resume the ports one at a time or
        withdraw frames not yet started, because learning order between
@@ -430,3 +466,23 @@ or by reasoning. None of them fails a test today.
        mcast_pool reads the spare cells from FREE_CELLS and checks the pool
        rule to within two cells. speeds_full checks only loss and the drain
        bound in its multicast and preemption phases.
+   * - Formal proofs
+     - The proofs run far below the real sizes: 3 queue entries and one
+       port with two queues, so the queue proof has no multicast copies, a
+       free-entry cache of 2 and a return FIFO of 3 against 8 and 4, a done
+       FIFO of 1 and a release FIFO of 2 with at most 3 copies against 8, 4
+       and 11, and histories of 1 and 4. A queue manager of 4 entries with
+       its cache inside did not finish within 240 s, and a reference count
+       engine with a done FIFO of 2, a release FIFO of 3 and 4 copies not
+       within 400 s. The queue proof takes the behaviour of the free-entry
+       cache from the sdr_buf_qfree proof and replaces the cache by free
+       outputs. The mode sequencer proof rests on a model of its owner,
+       whose drain and commit times are assumed. Mutant M30 is proved by
+       the agreement of its line in every reachable state of an sdr_fdb
+       with 4 sets, not by a miter of two copies.
+   * - sdr_table_mode
+     - A token that arrives in drain or commit is ignored, so its commit
+       would be lost without a trace. The owners take tokens only in run
+       (sdr_fdb and sdr_streamid in their token terms, sdr_psfp and
+       sdr_frer through their input ready), which a_token_in_run now checks
+       in simulation. Found by reasoning.

@@ -40,9 +40,9 @@ module sdr_regs_cnt_bank
   localparam int unsigned AGE_W = $clog2(HOST_WAIT + 1);
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(HOST_WAIT);
 
-  // Banks up to 4,096 bits stay in flops with a read and a write port and
-  // take an event every cycle. Larger banks sit on one-port macros and
-  // alternate read and write cycles.
+  // Banks up to 4,096 bits sit on two-port register file macros (flops in
+  // simulation) and take an event every cycle. Larger banks sit on one-port
+  // macros and alternate read and write cycles.
   localparam bit DUAL = (ROWS * ROW_W <= 4096);
 
   // A macro is 256 rows deep, so a one-port bank asks for at least that many
@@ -79,21 +79,40 @@ module sdr_regs_cnt_bank
   logic [NSRC-1:0][FIFO_CNT_W-1:0] fifo_count;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_src
-    sdr_fifo #(
-        .T    (event_t),
-        .DEPTH(FIFO_DEPTH)
-    ) u_fifo (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush_i    (1'b0),
-        .in_valid_i (evt_valid_i[s]),
-        .in_ready_o (fifo_in_ready[s]),
-        .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
-        .out_valid_o(fifo_valid[s]),
-        .out_ready_i(fifo_take[s]),
-        .out_data_o (fifo_head[s]),
-        .count_o    (fifo_count[s])
-    );
+    // deep FIFOs sit on a register file macro
+    if (FIFO_DEPTH > 16) begin : g_ram
+      sdr_fifo_ram #(
+          .T    (event_t),
+          .DEPTH(FIFO_DEPTH)
+      ) u_fifo (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush_i    (1'b0),
+          .in_valid_i (evt_valid_i[s]),
+          .in_ready_o (fifo_in_ready[s]),
+          .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
+          .out_valid_o(fifo_valid[s]),
+          .out_ready_i(fifo_take[s]),
+          .out_data_o (fifo_head[s]),
+          .count_o    (fifo_count[s])
+      );
+    end else begin : g_flops
+      sdr_fifo #(
+          .T    (event_t),
+          .DEPTH(FIFO_DEPTH)
+      ) u_fifo (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush_i    (1'b0),
+          .in_valid_i (evt_valid_i[s]),
+          .in_ready_o (fifo_in_ready[s]),
+          .in_data_i  (pack_event(evt_row_i[s], evt_incr_i[s])),
+          .out_valid_o(fifo_valid[s]),
+          .out_ready_i(fifo_take[s]),
+          .out_data_o (fifo_head[s]),
+          .count_o    (fifo_count[s])
+      );
+    end
 
     assign evt_room_o[s] = (32'(fifo_count[s]) + 2 <= FIFO_DEPTH);
   end
@@ -299,8 +318,9 @@ module sdr_regs_cnt_bank
     assign write_row = fold(sweep_q ? sweep_row_q : c_row_q);
 
     sdr_ram_1r1w #(
-        .WIDTH(ROW_W),
-        .DEPTH(ROWS)
+        .WIDTH  (ROW_W),
+        .DEPTH  (ROWS),
+        .REGFILE(ROWS <= 64)
     ) u_ram (
         .clk    (clk),
         .we_i   (sweep_q || c_valid_q),

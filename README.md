@@ -139,11 +139,13 @@ the 8-core development host (test plan, section 7.3) while other jobs kept its
 load average between 13 and 46, which stretched every wall time several-fold,
 so the figures below are computed from the CPU time (user plus system) of the
 parts and are not measured. The test list is the least certain part. Twelve
-zone runs timed with coverage took 14 to 101 s of CPU, and the 102 zone runs
+zone runs timed with coverage took 14 to 101 s of CPU, and the 105 zone runs
 are taken as 30 to 47 s each. No backbone run was timed on this tree, and the
-102 backbone runs are taken as a third of that. The 123 unit runs are taken
+105 backbone runs are taken as a third of that. The 123 unit runs are taken
 as 510 s, of which 290 s were measured over 69 of them. Builds are taken as
-1,500 to 2,200 s and mutants as 2,200 to 4,800 s.
+1,500 to 2,200 s and mutants as 2,200 to 4,800 s. The proofs were timed at
+94 s when `make formal` ran five of them. It runs 13 now, JOBS at a time,
+and the time of the other eight is not included.
 
 The computed figures are listed below.
 
