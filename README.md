@@ -108,9 +108,9 @@ make -k lint test elab formal mutants coverage
 ```
 
 With `-k` every target runs to its end after another one fails, and the
-command still fails. It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys,
-ccache, and the ASAP7 platform of OpenROAD-flow-scripts in `$FLOW_HOME` for
-the RAM macro views. `JOBS` sets the parallel jobs and defaults to the number
+command still fails. It needs Verilator 5.052, slang, Yosys 0.69 with
+`read_slang`, SymbiYosys, ccache, and the ASAP7 platform of
+OpenROAD-flow-scripts in `$FLOW_HOME` for the RAM macro views. `JOBS` sets the parallel jobs and defaults to the number
 of cores. The targets are listed below.
 
 | Target | What it does |
@@ -118,7 +118,7 @@ of cores. The targets are listed below.
 | `make lint` | Verilator `-Wall` with the waivers of `lint/verilator.vlt`, and slang, on each build |
 | `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file) once, with coverage, runs every seed of every line of `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at small sizes of sdr_fifo, sdr_stage_fifo and the cell allocator of sdr_buf (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
+| `make formal` | SymbiYosys proofs at small sizes, JOBS at a time (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources, one copy per testbench, and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
 | `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
