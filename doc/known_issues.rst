@@ -315,12 +315,11 @@ The items below concern the time and the completeness of the CI run itself.
      - Not run in full with the coverage binaries. The runs made were zone
        smoke (1, 7), learn (1, 2), static (1, 2), gate_dense_list (1, 2),
        commit_reset (1) and limits (1), which passed, gate_express_window
-       (1, 2), which failed as listed, and the runs of the buf, egress,
-       regs, sched and gcl unit testbenches (69 runs), which passed. The
-       environment samples the covergroups in every top-level test, so the
-       other top-level tests, the backbone build and the cnt, psfp and frer
-       unit testbenches have not been run with that change or with these
-       binaries.
+       (1, 2), which failed as listed, and all 123 unit runs, which
+       passed (those of cnt, psfp and frer after the last merge, the others
+       before it). The environment samples the covergroups in every
+       top-level test, so the other top-level tests and the backbone build
+       have not been run with that change or with these binaries.
    * - ``make mutants`` on this tree
      - Not run in full with the shared copies. The ten sdr_buf rows were
        run one after another in one copy against buf random, seed 1, and

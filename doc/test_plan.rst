@@ -970,11 +970,11 @@ backbone benches without coverage and the unit benches with it.
      - ``scripts/run_tests run``
      - 15, 16, 50, 45, 30, 26, 101, 101, 60, 65, 36, 14
      - 77 to 692
-   * - Unit tests with coverage, buf, egress and regs (35 runs), sched at
-       ``-O0`` and gcl (34 runs)
+   * - Unit tests with coverage: buf, egress and regs (35 runs), sched at
+       ``-O0`` and gcl (34 runs), cnt (10 runs), psfp and frer (44 runs)
      - ``scripts/run_tests run``
-     - 71 and 219 in all
-     - 636 and 1,130 in all
+     - 71, 219, 13 and 58 in all
+     - 636, 1,130, 32 and 97 in all
    * - One zone mutant, whole copy at ``-O0`` (old scheme, M03)
      - ``scripts/run_mutants``
      - 226 build, 0.1 run

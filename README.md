@@ -141,8 +141,8 @@ so the figures below are computed from the CPU time (user plus system) of the
 parts and are not measured. The test list is the least certain part. Twelve
 zone runs timed with coverage took 14 to 101 s of CPU, and the 105 zone runs
 are taken as 30 to 47 s each. No backbone run was timed on this tree, and the
-105 backbone runs are taken as a third of that. The 123 unit runs are taken
-as 510 s, of which 290 s were measured over 69 of them. Builds are taken as
+105 backbone runs are taken as a third of that. The 123 unit runs took 361 s,
+measured. Builds are taken as
 1,500 to 2,200 s and mutants as 2,200 to 4,800 s. The proofs were timed at
 94 s when `make formal` ran five of them. It runs 13 now, JOBS at a time,
 and the time of the other eight is not included.
