@@ -63,7 +63,8 @@ table says.
        a few cycles, while the port gate engine is the same as in a tree
        that passes. Whether the model misses an edge case of a commit near
        a set-and-hold entry or the engine misses a hold was not traced.
-       Seed 2 was added to the list and has not been run yet.
+       With the coverage binaries seed 1 fails in the same way and seed 2
+       passes, so the line stays marked known.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
        openings, against 55 (the minimum fragment plus 16 cycles). With the
@@ -314,12 +315,14 @@ The items below concern the time and the completeness of the CI run itself.
    * - Test list on this tree
      - Not run in full with the coverage binaries. The runs made were zone
        smoke (1, 7), learn (1, 2), static (1, 2), gate_dense_list (1, 2),
-       commit_reset (1) and limits (1), which passed, gate_express_window
-       (1, 2), which failed as listed, and all 123 unit runs, which
+       commit_reset (1) and limits (1), backbone smoke (1, 7) and
+       gate_change_lead (2), which passed, zone gate_express_window (1, 2)
+       and backbone gate_change_lead (1), which failed as listed, and all
+       123 unit runs, which
        passed (those of cnt, psfp and frer after the last merge, the others
        before it). The environment samples the covergroups in every
-       top-level test, so the other top-level tests and the backbone build
-       have not been run with that change or with these binaries.
+       top-level test, so the other top-level tests have not been run with
+       that change or with these binaries.
    * - ``make mutants`` on this tree
      - Not run in full with the shared copies. The ten sdr_buf rows were
        run one after another in one copy against buf random, seed 1, and
