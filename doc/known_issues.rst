@@ -306,7 +306,7 @@ The items below concern the time and the completeness of the CI run itself.
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
      - Not shown. CI was not timed as a whole, and the figures of the
-       README (25 to 36 minutes on 8 cores, 75 to 120 on 2) are computed
+       README (26 to 38 minutes on 8 cores, 82 to 127 on 2) are computed
        from the CPU time of its parts, with most of the test list
        estimated. Doubling the seeds of the random top-level tests and
        running every test with coverage (about 1.8 times slower) take

@@ -988,9 +988,10 @@ backbone benches without coverage and the unit benches with it.
      - 24 to 115 per build, mean 47, runs below 7
      - 208 to 296 per build
 
-The build of all ten benches with coverage by one make (``make benches``)
-did not finish within the time available under that load, so its CPU time is
-not given. The zone bench took about 35 minutes of wall time in it.
+The build of all ten benches with coverage by one make (``make benches``),
+after the last merge and with a compiler cache that already held part of the
+objects, took 2,874 s of CPU and 1,461 s of wall time at ``JOBS=3``, with the
+load average near 30.
 
 The formal run above failed: the 480 s limit of the sdr_buf_alloc proof is
 wall time, and under this load the proof ran out of it.

@@ -142,8 +142,9 @@ parts and are not measured. The test list is the least certain part. Twelve
 zone runs timed with coverage took 14 to 101 s of CPU, and the 105 zone runs
 are taken as 30 to 47 s each. No backbone run was timed on this tree, and the
 105 backbone runs are taken as a third of that. The 123 unit runs took 361 s,
-measured. Builds are taken as
-1,500 to 2,200 s and mutants as 2,200 to 4,800 s. The proofs were timed at
+measured. The ten benches took
+2,874 s in one `make benches` with a partly filled compiler cache, and builds
+are taken as 2,900 to 3,300 s. Mutants are taken as 2,200 to 4,800 s. The proofs were timed at
 94 s when `make formal` ran five of them. It runs 13 now, JOBS at a time,
 and the time of the other eight is not included.
 
@@ -151,6 +152,6 @@ The computed figures are listed below.
 
 | Figure | Value | Obtained by |
 |---|---|---|
-| CPU time of `make -k lint test elab formal mutants coverage` | 2.4 to 3.9 hours | sum of the parts above, computed |
-| CI wall time, 8 cores | 25 to 36 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
-| CI wall time, 2 cores | 75 to 120 minutes, against a limit of 120 | CPU time over 2, computed |
+| CPU time of `make -k lint test elab formal mutants coverage` | 2.7 to 4.2 hours | sum of the parts above, computed |
+| CI wall time, 8 cores | 26 to 38 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
+| CI wall time, 2 cores | 82 to 127 minutes, against a limit of 120 | CPU time over 2, computed |
