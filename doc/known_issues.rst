@@ -308,7 +308,7 @@ The items below concern the time and the completeness of the CI run itself.
      - Not shown. CI was not timed as a whole, and the figures of the
        README (26 to 38 minutes on 8 cores, 82 to 127 on 2) are computed
        from the CPU time of its parts, with most of the test list
-       estimated. Doubling the seeds of the random top-level tests and
+       estimated, and the upper figure for 2 cores is above the limit. Doubling the seeds of the random top-level tests and
        running every test with coverage (about 1.8 times slower) take
        most of what the shared mutant builds and the merged bench build
        save.
@@ -322,7 +322,8 @@ The items below concern the time and the completeness of the CI run itself.
        passed (those of cnt, psfp and frer after the last merge, the others
        before it). The environment samples the covergroups in every
        top-level test, so the other top-level tests have not been run with
-       that change or with these binaries.
+       that change or with these binaries. After the last merge zone smoke
+       (1) and commit_hold (1) were run on the merged binaries and passed.
    * - ``make mutants`` on this tree
      - Not run in full with the shared copies. The ten sdr_buf rows were
        run one after another in one copy against buf random, seed 1, and
