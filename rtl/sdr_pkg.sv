@@ -527,12 +527,9 @@ package sdr_pkg;
     logic rtag_pop;
   } sdr_hoq_t;
 
-  // replay reads the copy parked on the queue's port again, whole, instead
-  // of taking the head of the queue
   typedef struct packed {
     logic [SDR_QUEUE_W-1:0] queue;
     logic [SDR_CTX_W-1:0]   ctx;
-    logic                   replay;
   } sdr_deq_t;
 
   // ===========================================================================

@@ -145,7 +145,6 @@ module sdr_sched
       deq_valid_o <= 1'b1;
       deq_o.queue <= sdr_queue_of(SDR_PORT_W'(arb_idx), req_class[arb_idx]);
       deq_o.ctx   <= sdr_ctx_of(SDR_PORT_W'(arb_idx), req_pre[arb_idx]);
-      deq_o.replay <= 1'b0;
       deq_port_q  <= arb_idx;
     end else if (deq_ready_i) begin
       deq_valid_o <= 1'b0;
