@@ -19,95 +19,46 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - make reconfig (zone 1, backbone 1, 1,000 commits)
-     - Zone seed 1 runs all 1,001 commits with 15,844 frames checked, no
-       copy mixed between two sets, no number released twice and no port
-       gate error in 7,976 frames, then fails the drain: 113 frames stay
-       queued behind port 8, whose MAC holds a preemptable frame cut at
-       536 bytes with hold_req high to the end. Backbone seed 1 runs all
-       1,001 commits with 20,263 frames checked and no mixed copy, and
-       fails on two gate_o errors of port 0 at cycle 602,159 (ff where the
-       list gives 0a and 39) and one preemptable fragment on port 3 that
-       ends 159 ns past a close (cycle 777,087). These are not traced, and
-       neither run was repeated after the changes to the commits of stream
-       identification, the FDB and sdr_frer. Backbone seed 2 passes all
-       1,001 commits with those changes, with 20,404 frames checked and no
-       mixed copy. The stream gate faults of the earlier
-       runs (a_record_order, a_takeover_pending, a frame passed by a closed
-       stream gate) no longer occur.
+   * - make reconfig (zone 1, 1,000 commits)
+     - Runs all 1,001 commits with 15,861 frames checked and drains, and
+       fails on one counter: SDR_DROP_GATE_REALIGN of port 8 reads 9 where
+       the model expects 10 (cycle 1,763,346). This stream gate count is
+       not traced. The run was made with the port gate engine one fix
+       before this tree (gcl hold_stretch) and without the stream gate
+       takeover unit of sdr_psfp, and was not repeated on this tree. The
+       earlier drain failure of port 8, a preemptable frame held to the end
+       of the test, came from a hold that a new list without set-and-release
+       entries kept after it took over, and is fixed (gcl hold_takeover).
+   * - make reconfig (backbone 1 and 2, 1,000 commits), not run on this
+       tree
+     - Seed 1 passes all 1,001 commits with 20,213 frames checked, 13,737
+       of them against the port gate model, on a tree with the port gate
+       fixes of this tree but not the commit changes of sdr_streamid, sdr_fdb
+       and sdr_frer. Its earlier gate_o errors (ff where the list gives 0a
+       and 39) were in the port gate model, which files the exemption of a
+       stretched boundary under the cycle in which the same schedule time
+       occurred before a backward step. That model fault is not fixed. The
+       earlier preemptable fragment 159 ns past a change time did not
+       repeat and was not traced, and the express check of sdr_sched is
+       the likely place. Seed 2 passes all 1,001 commits with 20,404 frames
+       checked on a tree with the commit changes but not the port gate
+       fixes. Its earlier failure, a 68-byte frame on port 2 outside its
+       destination set, came from the random-commit model: after a backward
+       step to before a stream gate's takeover, it used the list from
+       before the takeover for a gate with another bank pending, where 6.3
+       keeps the list in force (directed test stream_gate_step_back). The
+       model is fixed. No unit corrupted the destination set.
    * - reconfig with +fixed_stream_gates (backbone, seed 3, 1,000 commits)
-     - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model and are fixed. The last run of
-       seed 1, which was not repeated with the changes to stream
-       identification, the FDB and sdr_frer, passed all 1,001 commits, with
-       19,181 frames checked, 12,895 of them against the port gate model.
-       Seed 2 passes all 1,001 commits with 18,973 frames checked, 12,834
-       of them against the port gate model, and no mixed copy. Seed 3 runs all 1,001 commits with 18,519 frames
-       checked and no mixed copy, and fails on one hold_req_o error of port
-       0 at cycle 1,389,147, where the output rises at schedule time
-       5,002,485,541 ns and the port gate model finds no entry that
-       programs a hold. The list in force (base 5,002,401,716 ns, cycle
-       14,028 ns, entry 0 set-and-hold for 216 ns, hold advance 343 ns)
-       puts a hold exactly there, 343 ns before the start of its next
-       cycle, and a step of +11,099 ns was written in that cycle. The
-       model's handling of a step that meets a hold event is the likely
-       cause, which was not confirmed. The
-       earlier run of seed 1 showed set-and-hold entries raising no hold
-       after a backward step to before the base minus a cycle. Whether
-       these runs made such a step was not checked.
-   * - gate_change_lead (backbone, 1 and 2)
-     - One hold_req_o error on port 1: low at schedule time 282,201 ns
-       where the port gate model expects the hold raised. Every other gate
-       check passes. The failure appears with the reworked receive
-       context, which moves the frames of the test and so its commits by
-       a few cycles, while the port gate engine is the same as in a tree
-       that passes. Whether the model misses an edge case of a commit near
-       a set-and-hold entry or the engine misses a hold was not traced.
-   * - make reconfig (zone 1, backbone 2, 1,000 commits)
-     - Zone seed 1 runs all 1,001 commits with 15,861 frames checked and
-       drains, and fails on one counter: SDR_DROP_GATE_REALIGN of port 8
-       reads 9 where the model expects 10 (cycle 1,763,346). This stream
-       gate count is not traced. The run was made before the last fix of
-       the hold of sdr_gcl (gcl hold_stretch) and not repeated after it.
-       The earlier drain failure of port 8 came from a hold that a list
-       without set-and-release entries kept after it took over, and is
-       fixed (gcl hold_takeover). Backbone seed 1 now passes all 1,001
-       commits with 20,213 frames checked, 13,737 of them against the port
-       gate model. Its earlier failures were traced as follows. The two
-       gate_o errors of port 0 (ff where the list gives 0a and 39) are in
-       the port gate model: after a step of -34,267 ns the recomputed
-       change time lies 12,456 ns after the boundary at 5,001,347,023 ns,
-       within the extension of 13,232 ns, and the engine stretches the
-       entry in force over it, which 8.7 allows for a boundary reached
-       after the change time is known. The model exempts that boundary,
-       but files the exemption under the cycle in which the same schedule
-       time occurred before the backward step. The preemptable fragment on
-       port 3 that ended 159 ns past the change time of a commit (cycle
-       777,087) was of a class open in both lists around the change, so
-       its only close was the cap at Tc, and no time-to-close error was
-       reported, which points at the express check of sdr_sched. Neither
-       repeats once the hold fixes change the traffic of the run. Backbone
-       seed 2 stops at cycle 1,232,226 when a 68-byte frame from port 0
-       leaves port 2, outside its destination set, and is not traced.
-   * - reconfig with +fixed_stream_gates (backbone, seeds 2 and 3, 1,000
-       commits)
-     - The earlier close overruns, early first beats and time-to-close
-       errors came from the reference model and are fixed. Seed 1 now
-       passes all 1,001 commits, with 19,181 frames checked, 12,895 of
-       them against the port gate model, and no hold, gate change, overrun
-       or mixed copy error. The earlier run of seed 1 showed set-and-hold
-       entries raising no hold after a backward step to before the base
-       minus a cycle. Whether this run made such a step was not checked.
-       Seeds 2 and 3 were not run again after the last fixes of the port
-       and stream gate engines.
-   * - gate_change_lead (backbone, 1)
-     - One hold_req_o error on port 1: low at schedule time 282,201 ns
-       where the port gate model expects the hold raised. Every other gate
-       check passes. The failure appears with the reworked receive
-       context, which moves the frames of the test and so its commits by
-       a few cycles, while the port gate engine is the same as in a tree
-       that passes. Whether the model misses an edge case of a commit near
-       a set-and-hold entry or the engine misses a hold was not traced.
+     - Runs all 1,001 commits with 18,519 frames checked and no mixed copy,
+       and fails on one hold_req_o error of port 0 at cycle 1,389,147, where
+       the output rises at schedule time 5,002,485,541 ns and the port gate
+       model finds no entry that programs a hold. The list in force (base
+       5,002,401,716 ns, cycle 14,028 ns, entry 0 set-and-hold, hold
+       advance 343 ns) puts a hold exactly there, and a step of +11,099 ns
+       was written in that cycle, so the model's handling of a step that
+       meets a hold event is the likely cause. It was not confirmed, and
+       the run was made without the port gate fixes of this tree. Seed 2
+       passes all 1,001 commits with 18,973 frames checked.
    * - psfp mass_frames (1)
      - All 256 stream gates get 64-entry lists and are committed twice at
        one change time, with frames of gate 255 throughout. The test fails
@@ -116,21 +67,17 @@ table says.
        38,303 cycles after commit done. The frames of this run all match
        the model. A change time that late can enter a record after the
        record's next edge has passed, and frames in the gap that follows
-       are then dropped as GATE_REALIGN (section 4, sdr_psfp), which a run
-       of the test with other commit times showed. psfp mass, the same
-       test without the frames before each change and without this check,
-       passes.
-   * - gate_express_window (zone, 1)
-       With the coverage binaries seed 1 fails in the same way and seed 2
-       passes, so the line stays marked known.
+       are then dropped as GATE_REALIGN (section 5, sdr_psfp). psfp mass,
+       the same test without the frames before each change and without
+       this check, passes.
    * - gate_express_window (zone, 1 and 2)
-     - Port 9 takes 56 to 73 cycles to the first express beat in 5 of 10
-       openings, against 55 (the minimum fragment plus 16 cycles). With the
-       coverage binaries seed 1 fails on two openings (the first at 56
-       cycles) and seed 2 on one (59 cycles). The close search of sdr_gcl
-       reports a class close only about one longest frame ahead, and the
-       express guard of sdr_sched then waits for the preemptable frame in
-       flight. The backbone build passes.
+     - Port 9 takes up to 73 cycles to the first express beat, against 55
+       (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
+       (the first at 56 cycles) and seed 2 on one (59 cycles). The close
+       search of sdr_gcl reports a class close only about one longest frame
+       ahead, and the express guard of sdr_sched then waits for the
+       preemptable frame in flight. The backbone build passes. The overrun
+       hold that replaces the guard is not in this tree (section 3).
 
 2 Targets and budgets missed
 ============================
@@ -149,8 +96,10 @@ architecture. Each names the make target that measured it.
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration under full traffic, 1,000 commits
      - Not shown: the 1,000-commit run of ``make reconfig`` fails in the
-       zone build (section 1). The backbone run of seed 1 passes. The
-       short runs of ``make test`` (51 commits) pass in both builds.
+       zone build and was not repeated on this tree in either build
+       (section 1). It runs one seed per build, not the three asked for.
+       The short runs of ``make test`` (51 commits, two seeds) pass in both
+       builds.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -175,22 +124,21 @@ architecture. Each names the make target that measured it.
      - Stream filter and meter reads wait for a commit in sdr_psfp, up to
        196 cycles for 64 staged meter entries, as section 11.1 of the
        specification states. Other table reads stay within the bound while
-       a commit runs (commit_hold, ``make test``).
-     - List words of sdr_gcl wait for the 512-write clear after a core
-       reset, sdr_frer and sdr_fdb hold host reads while a commit applies
-       its entries, and a stream gate register read waits behind a list
-       word 0 write that waits for the copy of its admin list after a
-       takeover (up to 1,024 cycles, 8.7), so such reads can take longer.
+       a commit runs (commit_hold, ``make test``). A stream gate register
+       read also waits behind a list word 0 write that waits for the copy
+       of its admin list after a takeover, up to 542 cycles measured after
+       256 gates took over at once (psfp mass, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
-   * - Area: the zone build below 600,000 cells, sdr_ingress and sdr_egress
-       below 100,000, sdr_regs below 40,000
-     - Missed. The units alone add up to about 1.9 million standard cells.
-       sdr_gcl (48,946 cells per engine, ten engines), sdr_sched
-       (about 30,600 per MAC port, 11,703 of it the shapers) and
-       sdr_ingress (166,693) are the largest. In sdr_ingress a 1 GbE
+   * - Area: the unit budgets of the architecture (zone configuration)
+     - Missed by sdr_gcl (48,946 cells per engine against 15,000, ten
+       engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
+       it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
+       (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
+       whole zone build of the tree this session started from has
+       1,808,012 cells (section 2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
@@ -201,9 +149,11 @@ architecture. Each names the make target that measured it.
        walkers 11,663 and the hold events 5,398. Most of it is 64-bit
        times that could be offsets within the cycle.
    * - Clock of 575 MHz
-     - Not shown for the complete zone build, which has not been timed: a
-       run of an earlier tree was still in technology mapping after two
-       hours. Every unit synthesized alone meets it (table below).
+     - Not shown for the complete zone build. Its timing before placement
+       (section 2.1) is dominated by the unbuffered net from the core reset
+       synchronizer, which also reaches data pins, so its worst slack says
+       nothing about the clock. Every unit synthesized alone meets it (table
+       below), sdr_gcl_port since its outputs are registered.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -278,11 +228,105 @@ unit.
      - 441.6
      - rd_i (edit decode) to the beat slots of a 10 GbE context
    * - sdr_regs
-     - 111,604
-     - 9
+     - 79,082
+     - 16
      - 337.7
-     - psfp_stage_ready_i to fdb_stage_valid_o, run before the read
-       multiplexer of the register file was shared
+     - psfp_stage_ready_i to fdb_stage_valid_o. The counter banks of up to
+       64 rows and the recovery event FIFO sit on 64 x 64 register file
+       macros. The counters take 33,785 cells and the register file 29,598,
+       most of that its 5,111 flops of runtime configuration with their
+       enables and the read multiplexer over them.
+
+2.1 Whole zone build
+--------------------
+
+``make synth SYN_BUILD=zone`` was run once, on the tree this session started
+from (before the changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid,
+sdr_fdb, sdr_frer and sdr_regs). It used hierarchical synthesis
+(SYNTH_HIERARCHICAL = 1) and took 3 hours 22 minutes of wall time on 4 cores
+at a peak of 7.5 GB. The cells of each unit are listed below against the
+budgets of the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 10 18 24
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Budget
+     - State
+   * - sdr_buf (port, queues, admission, allocator, references, read)
+     - 197,683
+     - 96
+     - 200,000
+     - met
+   * - sdr_psfp
+     - 194,164
+     - 35
+     - 160,000
+     - missed
+   * - sdr_gcl (ten engines)
+     - 453,213
+     - 40
+     - 150,000
+     - missed
+   * - sdr_sched (eleven ports)
+     - 327,814
+     - 0
+     - 165,000
+     - missed
+   * - sdr_ingress
+     - 164,368
+     - 0
+     - 120,000
+     - missed
+   * - sdr_frer
+     - 138,228
+     - 7
+     - 140,000
+     - met
+   * - sdr_regs
+     - 110,373
+     - 9
+     - 60,000
+     - missed
+   * - sdr_egress
+     - 95,596
+     - 1
+     - 100,000
+     - met
+   * - sdr_streamid
+     - 71,997
+     - 4
+     - 80,000
+     - met
+   * - sdr_fdb
+     - 42,333
+     - 8
+     - 80,000
+     - met
+   * - sdr_time
+     - 9,101
+     - 0
+     - 15,000
+     - met
+   * - top level (sdr_switch)
+     - 2,942
+     - 0
+     -
+     -
+   * - complete zone build
+     - 1,807,812
+     - 200
+     - 1,300,000
+     - missed
+
+The worst setup slack before placement at the slow corner is -490,564.8 ps,
+on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
+data pins of the host logic of sdr_gcl, whose net is not buffered before
+placement. The paths behind it were not separated in this run, so the clock
+of the whole build is not known. The backbone build was not synthesized.
 
 3 Features and checks not complete
 ==================================
@@ -315,6 +359,26 @@ The items below are specified or required but not complete.
        unreachable state, so it is not in the target. The recovery proof holds the function state in its
        harness, so the banks, the forwarding and the take-any flags of
        sdr_frer_state are checked only in simulation.
+   * - Overrun hold, park and replay of preemptable frames
+     - Not in this tree. sdr_sched still holds an express frame back for the
+       close of the preemptable frame in flight (the express guard), so the
+       express wait target is missed (section 1), and a preemptable
+       remainder held by a list hold resumes at the release whatever its
+       class gate shows. A build of the overrun hold with park, abandon and
+       replay in sdr_sched, sdr_buf and sdr_egress, and of the ABORTED port
+       counter, passed its unit tests and the new preemption tests in the
+       backbone build, but was not taken: with it the top-level tests
+       egress_ts, reconfig and reconfig_streams (zone) abandoned frames
+       while the MAC model still had a fragment open, an express frame at
+       1 GbE waited 777 cycles behind a preemptable one, and
+       gate_shared_close (zone, 1) showed a fragment ending 32.5 ns past its
+       close under a close check with one cycle of slack.
+   * - Close checks of the top-level testbench
+     - A fragment may end up to 16 cycles plus 2 ns past its class close
+       before the gate checks report it, because 8.5 lets a frame within 16
+       cycles of the limit go either way, and fragments sent after a hold
+       are not judged. The express wait is judged against its bound only in
+       gate_express_window.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests

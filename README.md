@@ -91,11 +91,13 @@ The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
-recovery functions and port gate lists. The 1,000-commit runs of
-`make reconfig` complete every commit in both builds with no copy mixed
-between two sets, but fail on port gate and forwarding errors that are not
-traced yet (the known issues give the details). The express wait of the zone
-build misses in the test listed there.
+recovery functions and port gate lists. The 1,000-commit run of
+`make reconfig` in the zone build completes every commit and drains, and
+fails on one stream gate drop counter that is not traced yet. The backbone
+runs of seeds 1 and 2 passed all 1,001 commits on trees made just before this
+one, and none of these runs was repeated on this tree (the known issues give
+the details). The express wait of the zone build misses in the test listed
+there.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
