@@ -295,6 +295,15 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        with any PENDING read later than 1,024 cycles failing, a refused
        write while PENDING, list words read back, and frames of three gates
        across the change
+   * - commit_hold
+     - full 64-entry commits of stream identification and the FDB with the
+       hold of each lookup stage measured against the descriptor age budget,
+       and FDB, FRER map and stream identification reads while a commit
+       applies its entries, each against the register read bound
+   * - stream_gate_step_back
+     - a stream gate takes over a new list while another bank stays
+       pending, then a backward step to before the takeover, with frames
+       checked against the list in force
    * - preempt_rx_limit
      - a preemptable frame received in pieces between express frames and
        dropped at INGRESS_LIMIT, and one refused at a class limit filled by
