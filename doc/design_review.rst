@@ -316,3 +316,73 @@ their state.
      - low
      - The RAM table is corrected.
      - Not applicable.
+
+4 Faults found by the random-commit runs
+========================================
+
+The 1,000-commit runs of ``make reconfig`` and the bounds of the
+specification showed the faults below. Each was traced, fixed in the design
+or in the reference model, and given a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The old list of port 8 raised the hold for a set-and-hold entry, and
+       a new list with no set-and-release entry took over before the
+       release. Nothing lowered the hold again, so a preemptable frame stayed
+       cut at the MAC and 113 frames never left.
+     - high
+     - At a takeover, a hold raised by the old list falls unless the new
+       list has raised it before the change time (8.7).
+     - sdr_gcl unit test hold_takeover; make reconfig (zone, 1).
+   * - 2
+     - A config change truncated the running cycle while a hold event waited
+       for its time. The engine dropped the event and replayed from the
+       entry in force, and its skip flag also dropped the re-emitted hold,
+       so hold_req_o stayed low.
+     - high
+     - A waiting event that is still valid survives a truncation, and the
+       replay passes every event whose entry starts at or before the last
+       one taken.
+     - sdr_gcl unit tests hold_cut and hold_stretch (a hold kept over a
+       stretched cycle); top-level test gate_change_lead (backbone).
+   * - 3
+     - A 68-byte frame left port 2, outside the destination set the
+       random-commit model expected, after a backward step to before a
+       stream gate's takeover while another bank of the gate was pending.
+       The switch was right (6.3 keeps the list in force) and the model used
+       the list from before the takeover.
+     - high
+     - The model keeps the list in force after a backward step for every
+       gate, pending or not.
+     - Top-level test stream_gate_step_back (both builds); make reconfig
+       (backbone, 2).
+   * - 4
+     - All 256 stream gates with 64-entry lists changing at one change time.
+       Takeovers and admin refills ran one gate at a time at about four
+       cycles per entry, so most gates stayed PENDING far past the 1,024
+       cycles of 8.7.
+     - medium
+     - A takeover unit takes over every due gate at one gate per cycle
+       without moving data, admin reads come from the oper bank until a
+       background copy ends, and the first admin parameter write copies the
+       old values.
+     - sdr_psfp unit test mass; top-level test stream_gate_mass (both
+       builds).
+   * - 5
+     - A 64-entry commit of stream identification held descriptors for 67
+       to 69 cycles against the descriptor age budget of 64, and FDB and
+       FRER map reads waited up to 165 cycles during a commit.
+     - medium
+     - Commit writes of stream identification start when the token arrives,
+       without a drain step. FDB and FRER host reads are served in the
+       commit cycles that leave their RAMs free. The FDB hold of 139 to 141
+       cycles is listed in the known issues.
+     - Top-level test commit_hold (both builds).
