@@ -321,7 +321,8 @@ stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
 counters                       344,576 bits                     one event per bank every two cycles
-                                                                on macros, every cycle in flops
+                                                                on one-port macros, every cycle on
+                                                                64 x 64 register file macros
 =============================  ===============================  ======================================
 
 The counter RAMs hold 24 counter slots per port for its 22 port counters
@@ -369,7 +370,9 @@ zone build.
 
 A bank of more than 4,096 bits sits on one-port macros behind sdr_ram_sp. It
 alternates read and write cycles and takes one event every two cycles (0.5).
-A smaller bank uses sdr_ram_1r1w and takes one event per cycle (1.0), except
+A bank of up to 64 rows uses sdr_ram_1r1w, which maps it to 64 x 64
+two-port register file macros (flops in simulation), and takes one event per
+cycle (1.0), except
 that an event right behind another one of the same row waits one cycle. Every
 worst rate stays below the bank's capacity with room for host reads. After a
 commit hold the descriptor arbiter catches up at one descriptor every 4
@@ -381,7 +384,9 @@ wait in sdr_frer after the two commit holds. sdr_frer queues them in a
 statistics FIFO of 16 entries and sends at most one every two cycles, the
 bank's rate. Its scan pauses while more than eight events wait and sends the
 RESETS and LATENT_ERRORS of one visit as one event. The recovery FIFO of the
-bank keeps 64 entries for host-read stalls. Every FIFO asserts that it is
+bank keeps 64 entries for host-read stalls, on a register file macro behind
+sdr_fifo_ram, which keeps the head word in a register so that a pop and the
+read of the next word share one cycle. Every FIFO asserts that it is
 never full when an event arrives.
 
 The pipeline reads the row (stage 1), adds the low 32 bits of every counter
