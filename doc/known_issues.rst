@@ -340,15 +340,12 @@ The items below are specified or required but not complete.
    * - Item
      - State
    * - Coverage
-     - ``make coverage`` is part of CI and reports from the runs of ``make
-       test``. The whole list has not been run with the coverage binaries on
-       this tree, because the development host was too loaded to finish it
-       in the time available (regression time in the test plan), so the
-       line and branch totals and the hits of the cover points over the
-       whole list are not known. The 90% target is therefore listed as
-       not shown, and so are the cover point bins that the partial run
-       below did not hit. scripts/coverage_report prints them as ``KNOWN
-       MISS`` and would print ``KNOWN MET`` once they are reached.
+     - ``make coverage`` runs in CI over the 342 runs of the list that
+       write coverage data (a known failure stopped by an assertion writes
+       none). On this tree it reports 96.16% of the line points and 98.03%
+       of the branch points of rtl/, against 90%, and every cover point bin
+       of the test plan is hit except cg_drop NO_QENTRY in both builds, which
+       no test reaches (the 8,192 queue entries outlast the cells).
    * - Formal proofs
      - ``make formal`` proves sdr_fifo, sdr_stage_fifo, the cell allocator,
        the free queue entries, the queue manager, the reference count
@@ -442,32 +439,14 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Not shown. CI was not timed as a whole, and the figures of the
-       README (26 to 38 minutes on 8 cores, 82 to 127 on 2) are computed
-       from the CPU time of its parts, with most of the test list
-       estimated, and the upper figure for 2 cores is above the limit. Doubling the seeds of the random top-level tests and
-       running every test with coverage (about 1.8 times slower) take
-       most of what the shared mutant builds and the merged bench build
-       save.
-   * - Test list on this tree
-     - Not run in full with the coverage binaries. The runs made were zone
-       smoke (1, 7), learn (1, 2), static (1, 2), gate_dense_list (1, 2),
-       commit_reset (1) and limits (1), backbone smoke (1, 7) and
-       gate_change_lead (2), which passed, zone gate_express_window (1, 2)
-       and backbone gate_change_lead (1), which failed as listed, and all
-       123 unit runs, which
-       passed (those of cnt, psfp and frer after the last merge, the others
-       before it). The environment samples the covergroups in every
-       top-level test, so the other top-level tests have not been run with
-       that change or with these binaries. After the last merge zone smoke
-       (1) and commit_hold (1) were run on the merged binaries and passed.
-   * - ``make mutants`` on this tree
-     - Not run in full with the shared copies. The ten sdr_buf rows were
-       run one after another in one copy against buf random, seed 1, and
-       all were killed. M27, a sdr_sched row that named zone smoke, was run
-       against sched one_at_a_time, seed 1, and killed. The five zone rows,
-       which now share one copy, and the rows of the other unit benches
-       were not run in the shared copies.
+     - Missed. One run of .ci/run on a clean clone with an empty HOME took
+       58 minutes 48 seconds of wall time on the 8-core development host,
+       against 30, and used 17,945 s of CPU (user plus system), so a 2-core
+       machine needs at least about 150 minutes, above the limit of 120.
+       The builds of the ten benches take about 10 minutes, the 343 test
+       runs about 23, elaboration and the proofs about 5, and the mutants
+       about 20, whose long tail is the zone rows rebuilding the zone bench
+       one after another in one copy.
    * - Tests that repeat
      - None was shortened. The longest tests timed (zone reset_core, 102 s
        of CPU, and lengths, 79 s) step through distinct cases rather than

@@ -137,24 +137,11 @@ same way, and fails on any other miss.
 
 ### CI time
 
-CI was not timed as a whole on this tree. The parts were timed one by one on
-the 8-core development host (test plan, section 7.3) while other jobs kept its
-load average between 13 and 46, which stretched every wall time several-fold,
-so the figures below are computed from the CPU time (user plus system) of the
-parts and are not measured. The test list is the least certain part. Twelve
-zone runs timed with coverage took 14 to 101 s of CPU, and the 105 zone runs
-are taken as 30 to 47 s each. No backbone run was timed on this tree, and the
-105 backbone runs are taken as a third of that. The 123 unit runs took 361 s,
-measured. The ten benches took
-2,874 s in one `make benches` with a partly filled compiler cache, and builds
-are taken as 2,900 to 3,300 s. Mutants are taken as 2,200 to 4,800 s. The proofs were timed at
-94 s when `make formal` ran five of them. It runs 13 now, JOBS at a time,
-and the time of the other eight is not included.
-
-The computed figures are listed below.
-
-| Figure | Value | Obtained by |
-|---|---|---|
-| CPU time of `make -k lint test elab formal mutants coverage` | 2.7 to 4.2 hours | sum of the parts above, computed |
-| CI wall time, 8 cores | 26 to 38 minutes, against a target of 30 | CPU time over 8, plus about 6 minutes of single-threaded lint, elaboration, proofs and the last test, computed |
-| CI wall time, 2 cores | 82 to 127 minutes, against a limit of 120 | CPU time over 2, computed |
+One run of `.ci/run` on a clean clone with an empty HOME took 58 minutes 48
+seconds of wall time on the 8-core development host and 17,945 s of CPU time
+(user plus system). The targets are 30 minutes on 8 cores and a finish well
+within 120 minutes on 2 cores, where this CPU time alone needs about 150, so
+both are missed (see the known issues). In that run `make test` gave 340
+passed, 0 failed and 3 listed known failures, `make mutants` 34 killed, 2
+proved equivalent, 2 waived and 1 not run, and `make coverage` 96.16% of the
+line and 98.03% of the branch points of rtl/.
