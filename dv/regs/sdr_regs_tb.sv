@@ -901,6 +901,39 @@ module sdr_regs_tb;
     expect_eq("latch pulses", latch_pulses, 1);
   endtask
 
+  // commit done sets COMMIT_STATUS.DONE and IRQ_STATUS.COMMIT_DONE, each
+  // cleared on its own
+  task automatic test_commit_irq();
+    logic [31:0] data;
+
+    check_write(20'h00024, 32'h1, E_NONE);
+    check_read(20'h00020, E_NONE, data);
+    expect_eq("IRQ_STATUS before a commit", data, 0);
+    expect_eq("irq before a commit", irq, 0);
+
+    for (int n = 1; n <= 2; n++) begin
+      check_write(20'h10, 32'h1, E_NONE);
+      repeat (60) @(negedge clk);
+      expect_eq("done pulses", done_pulses, n);
+      check_read(20'h00014, E_NONE, data);
+      expect_eq("COMMIT_STATUS.DONE", data[1:0], 2'b01);
+      check_read(20'h00020, E_NONE, data);
+      expect_eq("IRQ_STATUS.COMMIT_DONE", data, 1);
+      expect_eq("irq on COMMIT_DONE", irq, 1);
+
+      check_write(20'h00020, 32'h1, E_NONE);
+      repeat (3) @(negedge clk);
+      check_read(20'h00020, E_NONE, data);
+      expect_eq("IRQ_STATUS after its clear", data, 0);
+      expect_eq("irq after the clear", irq, 0);
+      check_read(20'h00014, E_NONE, data);
+      expect_eq("COMMIT_STATUS.DONE kept", data[0], 1);
+      check_write(20'h00014, 32'h1, E_NONE);
+      check_read(20'h00014, E_NONE, data);
+      expect_eq("COMMIT_STATUS after its clear", data[1:0], 2'b00);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -953,6 +986,7 @@ module sdr_regs_tb;
       "host_reset": test_host_reset();
       "core_reset": test_core_reset();
       "host_commit": test_host_commit();
+      "commit_irq": test_commit_irq();
       "cnt_fence": test_cnt_fence();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
