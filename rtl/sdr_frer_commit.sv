@@ -284,6 +284,10 @@ module sdr_frer_commit
   a_pop_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop_o |-> active_i)
   else $error("sdr_frer_commit: staged entry applied outside a commit");
+  // assumed by the formal proof of mutant M43 in sdr_frer
+  a_write_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) func_write_o |-> active_i)
+  else $error("sdr_frer_commit: function word written outside a commit");
 `endif
 
 endmodule
