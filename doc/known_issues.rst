@@ -411,21 +411,30 @@ The items below are specified or required but not complete.
        assertion failure, and only the drain check at the end of a test
        finds it. The drop events of ingress, the stream filters and the
        join are not tied to their drops by assertions in those units.
-   * - Mutant M39
-     - Not run: no test catches it and it has no proof. M39 (the first
-       stage of sdr_gcl_due set whenever no event loads) changes only the
-       pace check of the hold walker, whose input never loads. That check
-       is then known one cycle sooner with the same value, as its registers
-       already hold the waiting event, so the walker takes an event a cycle
-       sooner but never more than 8,192 ns ahead of it, and every hold still
-       fires in its own cycle. Outputs can differ only in the end of a
-       realignment, which 8.8 leaves free within 1,024 cycles, or where the
-       unchanged engine would land a hold late. It is not equivalent even in
-       sdr_gcl_due alone, where known_o rises one cycle sooner after
-       valid_i rises without load_i (found by reasoning), so neither eqy nor
-       a miter of the unit can prove it. The two waivers that the mutant
-       rules allow are taken by M08 and M14. M30 and M32 are proved
-       equivalent (test plan, section 5.2).
+   * - Mutant waivers
+     - Two rows of the mutant table are waived, as many as the mutant rules
+       allow, each with its reason in the table. M14 sets the valid field
+       of the ingress event to 0, a field that sdr_ingress replaces with the
+       valid of its event merge, so it is never read. Its proof was tried
+       with eqy on sdr_ingress of the zone build and did not finish: with
+       the memories mapped to flip-flops the partition step ran past 15
+       minutes, and without, it stopped on FIFO bits that ``opt`` had merged
+       with the constant. M39 sets the first
+       stage of sdr_gcl_due whenever no event loads. It changes only the
+       pace check of the hold walker, because the gate and hold slots load
+       only when empty and become valid only after a load (found by
+       reasoning). The pace check is then known one cycle sooner with the
+       same value, as the walker holds its event, and every hold still
+       fires in its own cycle. The walker reports settled a cycle sooner,
+       so a realignment may end a cycle sooner, which 8.8 leaves free
+       within 1,024 cycles. It is not equivalent, so no proof can show it,
+       and no test taken from the specification can see it. Every gcl test
+       and seed of the list passed with it.
+   * - Whole mutant table
+     - Not run. Eleven rows were restored and two rows turned into proofs
+       after the last run of ``make mutants``, and each of them was run
+       alone (test plan, section 7.2). The whole table has not been run
+       since, so no count of a full run is given for it.
 
 4 Regression time and CI
 ========================
@@ -446,7 +455,9 @@ The items below concern the time and the completeness of the CI run itself.
        The builds of the ten benches take about 10 minutes, the 343 test
        runs about 23, elaboration and the proofs about 5, and the mutants
        about 20, whose long tail is the zone rows rebuilding the zone bench
-       one after another in one copy.
+       one after another in one copy. That run had six zone rows. The
+       restored rows add two (M05 and M33), and three proofs of about 1.5
+       minutes of CPU together, which were not in that run.
    * - Tests that repeat
      - None was shortened. The longest tests timed (zone reset_core, 102 s
        of CPU, and lengths, 79 s) step through distinct cases rather than
@@ -608,7 +619,11 @@ or by reasoning. None of them fails a test today.
        outputs. The mode sequencer proof rests on a model of its owner,
        whose drain and commit times are assumed. Mutant M30 is proved by
        the agreement of its line in every reachable state of an sdr_fdb
-       with 4 sets, not by a miter of two copies.
+       with 4 sets, not by a miter of two copies. The miter of M08 has two
+       read contexts against 21, and that of M43 four recovery functions
+       against 256. The M08 miter takes its input constraints from
+       assertions of sdr_buf_rd on its own inputs, as the link responses
+       are produced in sdr_buf_alloc, which does not track the contexts.
    * - sdr_table_mode
      - A token that arrives in drain or commit is ignored, so its commit
        would be lost without a trace. The owners take tokens only in run

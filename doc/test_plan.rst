@@ -158,7 +158,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        aborted by a core reset
    * - regs host_commit
      - a host reset in the cycle after a commit request, before its markers
-
+   * - regs commit_irq
+     - COMMIT_STATUS.DONE, IRQ_STATUS.COMMIT_DONE and the interrupt output
+       after each of two commits, each bit cleared on its own
    * - regs cnt_fence
      - a counter read cut by a core reset (SLVERR), a read cut by a host
        reset, and the high-word latch emptied by a core reset
@@ -736,48 +738,75 @@ cycle short failed sdr_table_mode.
 5.2 Mutant proofs
 -----------------
 
-Two rows of the mutant table are proved equivalent instead of run against a
+Four rows of the mutant table are proved equivalent instead of run against a
 test. ``make mutants`` runs their proofs, named in the bench column as
-``formal`` with the proof and its task, on the sources as they are. The M32
-proof builds the mutant from its row of dv/mutants/table.tsv, and the M30
-proof reads its row to check the line. Both fail when the row's old text is
-no longer in its file. M30 is not proved by a miter of two copies of
-sdr_fdb, which would need every register and RAM word of the two shown
-equal. Its proof shows instead that the original and the mutated line agree
-in every reachable state of the original, which is enough for the two
-modules to take the same steps from reset.
+``formal`` with the proof and its task, on the sources as they are. Every
+proof reads its row of dv/mutants/table.tsv and fails when the row's old text
+is no longer in its file. The miters of M08 and M43 build the mutated copy or
+connection from the row's new text. Registers without reset are assumed to
+power up alike in both copies of a miter, and every other assumption on an
+input is an assertion of the RTL that runs in every simulation of the unit.
+
+The proofs are listed in the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 24 56 10
+   :widths: 9 17 44 20 10
 
    * - Mutant
      - Proof
      - Argument
+     - Input constraint, asserted by
      - Result
+   * - M08
+     - sdr_buf_rd_m08 miter
+     - A miter of sdr_buf_rd, with two contexts, and the mutant, on the same
+       inputs. Every output and every register is equal in every cycle,
+       except the mutated flag of an idle context. A start, the only way out
+       of idle, sets the flag in both.
+     - A grant goes only to a requesting context and a successor link only
+       to a busy context that waits for one. a_gnt_requested and
+       a_rsp_expected of sdr_buf_rd check these nets in every sdr_buf and
+       top-level simulation.
+     - pass, k-induction depth 2
    * - M30
      - sdr_fdb_m30 zone
      - The original and the mutated line differ only for source port 11,
        and only where the compare is read (a descriptor that is no token,
        not CPU-directed and from a unicast source). The proof shows on
        sdr_fdb, with a small table, that such a descriptor never carries
-       port 11, under the assumption that every descriptor taken is a token
-       or comes from a port of the build. sdr_ing_arb asserts that
-       assumption where descriptors are produced (a_src_port). Without the
-       assumption the proof fails.
+       port 11. Without the assumption the proof fails.
+     - Every descriptor taken is a token or comes from a port of the build.
+       a_src_port of sdr_ing_arb, where descriptors are produced.
      - pass, pdr
    * - M32
      - sdr_gcl_walk_m32 miter
-     - A miter of sdr_gcl_walk and the mutant with the same inputs and the
-       same power-up values of the registers without reset. Every output
-       and every register is equal in every cycle, except the mutated flag,
-       which may differ only while the walker is idle. A restart, the only
-       way out of idle, clears it in both.
+     - A miter of sdr_gcl_walk and the mutant with the same inputs. Every
+       output and every register is equal in every cycle, except the mutated
+       flag, which may differ only while the walker is idle. A restart, the
+       only way out of idle, clears it in both.
+     - none
      - pass, k-induction depth 4
+   * - M43
+     - sdr_frer_scan_m43 miter
+     - A miter of two copies of sdr_frer_scan, whose init enables are the
+       original and the mutated connection of the row, driven by the sweep of
+       one sdr_table_mode, with four recovery functions and eight handles.
+       Every output and every register outside the scan RAM is equal in
+       every cycle. The original writes every RAM word in the first half of
+       the sweep and the mutant in the second, both with zeros, and the scan
+       stays idle until the sweep ends.
+     - A commit writes the scan RAM only in commit mode. a_write_in_commit
+       of sdr_frer_commit, where the write is produced.
+     - pass, k-induction depth 3
 
-Mutant M39 has no proof. It is not equivalent even in sdr_gcl_due alone,
-where the mutant raises known_o one cycle sooner after valid_i rises without
-load_i, so it stays in the known issues.
+M30 is not proved by a miter of two copies of sdr_fdb, which would need every
+register and RAM word of the two shown equal. Its proof shows instead that
+the original and the mutated line agree in every reachable state of the
+original, which is enough for the two modules to take the same steps from
+reset. Each miter was also run once on a copy with a fault that is not
+equivalent (the M04 fault for M08, and for M43 an init enable that skips
+half of the words), and its induction failed.
 
 6 Coverage
 ==========
@@ -929,18 +958,221 @@ bytes from the seed, so they run on one. Adding a test stays a one-line change.
 7.2 Mutants
 -----------
 
-``make mutants`` groups the rows of dv/mutants/table.tsv by their bench. The
-rows of one bench run one after another in a single copy of the sources, each
-restoring the file of the row before, and the copies of different benches run
-in parallel. The copies use the compiler cache of the main build, so a
-mutant recompiles the C++ files that its fault changes and takes the others
-from the cache. In the sdr_buf rows that was about half of the bench, because
-a changed module moves code between the split output files. Mutants of
-sdr_buf are caught by the sdr_buf testbench (buf random, seed 1) and M27 by
-the sdr_sched testbench (one_at_a_time, seed 1) where the earlier rows named
-a zone test, which saves a top-level build per row. The old and new text of
-every row are unchanged, and each changed row was run against its new test
-and killed.
+The mutant table, dv/mutants/table.tsv, holds 50 rows, M01 to M50. Each row
+gives the unit, file, line, old and new text of one fault, and then either
+the bench, test and seed that catch it, a proof (``formal``, section 5.2) or a
+waiver with its reason. scripts/draw_mutants drew the lines with shuf and
+picked each fault from the fixed operator list of scripts/mutate_line.py. A
+fault is applied by scripts/apply_mutant.py at the line nearest the row's line
+number that still holds exactly the old text.
+
+``make mutants`` groups the rows by their bench. The rows of one bench run one
+after another in a single copy of the sources, each restoring the file of the
+row before, and the copies of different benches run in parallel. The copies
+use the compiler cache of the main build, so a mutant recompiles the C++ files
+that its fault changes and takes the others from the cache. In the sdr_buf
+rows that was about half of the bench, because a changed module moves code
+between the split output files. A row is killed when its test reports a
+failure, an assertion fires or the cycle watchdog stops it. A build error or
+a wall-clock time-out is not a kill. The run prints one line per row and the
+counts of rows killed, proved equivalent, waived, not killed and not run, and
+fails on a row that is not killed or not run, or on more than two waivers.
+
+The table now gives 44 rows a catching test, four a proof (M08, M30, M32,
+M43) and two a waiver (M14 and M39, listed in the known issues).
+
+7.2.1 Restored rows
+~~~~~~~~~~~~~~~~~~~
+
+Eleven rows had left the table because their line was gone: M01, M02, M05,
+M06, M20, M25, M26, M28, M33, M43 and M44. They are back with the fault that
+was first drawn. Where the line had changed, the fault was put on the line
+that now does the same job in the same unit. M26, M28 and M33 could not keep
+their operator, because the compare or constant that the fault hit is gone
+from every line that does the job, and the table below gives the form that
+was taken instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 40 18
+
+   * - Row
+     - Drawn line and fault
+     - Line and fault now
+     - Caught by
+   * - M01
+     - sdr_egress_ctx, reset of hold_valid_q, the flag of the edited beat
+       held for the word output: 1'b0 to 1'b1
+     - sdr_egress_ctx, reset of active_q, the flag of the frame that the
+       word unpacker holds: 1'b0 to 1'b1
+     - egress edits 1
+   * - M02
+     - sdr_egress_ctx, ``emit = head_valid && can_out``: ``&&`` to ``||``
+     - sdr_egress_ctx, the word step of the unpacker, ``move = active_q &&
+       out_free && ...``: ``&&`` to ``||``
+     - egress edits 1
+   * - M05
+     - sdr_ing_ctx, ``rel_valid_o = end_ready && !end_good &&
+       (end_desc_q.ncells != '0)``: ``!=`` to ``==``
+     - the same expression on the done stage, ``rel_valid_o = done_ready &&
+       !done_good && (done.chain.ncells != '0)``: ``!=`` to ``==``
+     - zone lengths 1
+   * - M06
+     - sdr_egress_ctx, ``pop = head_valid && can_out``: ``&&`` to ``||``
+     - sdr_egress_ctx, the release of the slot of the beat read, ``free =
+       read && (...)``: ``&&`` to ``||``
+     - egress edits 1
+   * - M20
+     - sdr_regs_axil, ``d.read_only = (addr[5:2] == 4'hD)``: ``==`` to ``!=``
+     - the same line, indented deeper
+     - regs port_regs 1
+   * - M25
+     - sdr_sched_port, ``nowlat_q <= now_q + WIRE_W'(lat_q)``: ``+`` to ``-``
+     - the same line, aligned differently
+     - sched fit 1
+   * - M26
+     - sdr_regs_cnt, the read request of the bank of port p, ``rd_req_i &&
+       (rd_port_i == SDR_PORT_W'(p))``: ``==`` to ``!=``
+     - Banks now hold one kind of counter for every port, and the port picks
+       a bank only between the two admission banks, by its low bit:
+       ``port_bank(rd_id, rd_port[0])`` to ``port_bank(rd_id,
+       !rd_port[0])``, the one-bit form of ``==`` to ``!=``
+     - cnt random 1
+   * - M28
+     - sdr_regs_axil, ``irq_q[IRQ_DONE] <= 1'b1`` on a commit done: 1'b1 to
+       1'b0
+     - The bit is now set through a condition, ``irq_set[IRQ_DONE] =
+       core_done_i && !core_fence_i``, which the fault replaces by 1'b0, so
+       the bit is never set, as drawn
+     - regs commit_irq 1 (new test)
+   * - M33
+     - sdr_streamid, ``commit_start = (mode_q == MODE_RUN) && ...``:
+       ``==`` to ``!=``
+     - The mode compare moved into sdr_table_mode, which four units share,
+       so the fault stays on the commit line of sdr_streamid as the negated
+       run flag, ``commit_token = !mode_run && ...``, the one-bit form of
+       ``==`` to ``!=``
+     - zone stream_id 1
+   * - M43
+     - sdr_frer, ``scan_req = !init_index_q[HANDLE_W-1]`` in the init
+       sweep: ``!`` removed
+     - sdr_frer, the init enable of sdr_frer_scan, ``.init_i (sweep &&
+       !init_index[HANDLE_W-1])``: ``!`` removed
+     - proved equivalent (section 5.2)
+   * - M44
+     - sdr_frer, ``rcvy_use = (phase_q == PH_ISSUE) && ...``: ``==`` to
+       ``!=``
+     - The phase compare is now the stage compare of the cycle in which the
+       recovery state is used, ``.use_i (a_valid_q && (a_stage_q ==
+       AT_USE))``: ``==`` to ``!=``
+     - frer random 1
+
+7.2.2 Moved rows
+~~~~~~~~~~~~~~~~
+
+Eight rows were moved earlier to the place where their logic now stands, each
+with the fault exactly as drawn: the same operator on the same term. Only the
+file, the line number and the names around the fault changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Drawn in
+     - Now in
+   * - M09
+     - sdr_egress_ctx, ``if (rewrite_q && i >= tag_at + 4 ...)``
+     - sdr_egress_edit, ``if (rewrite && i >= rtag_at + 4 ...)``
+   * - M14
+     - sdr_ing_ctx, ``evt_in.valid = 1'b1``
+     - sdr_ing_ctx, ``evt_o.valid = 1'b1``
+   * - M17
+     - sdr_egress_ctx, ``+ (push_tag ? SDR_LEN_W'(SDR_RTAG_BYTES) : '0)``
+     - sdr_egress_edit, the same text
+   * - M35
+     - sdr_psfp_gwalk, line 381
+     - sdr_psfp_gwalk, line 258, the same text
+   * - M36
+     - sdr_psfp_gwalk, ``realign_any = 1'b0``
+     - sdr_psfp_gflags, ``rest_any = 1'b0``
+   * - M41
+     - sdr_psfp_gwalk, ``vis_high_eq_q <= now_i.sched[...] == ...``
+     - sdr_psfp_gstep, ``vis_high_eq_q <= sched_i[...] == ...``
+   * - M42
+     - sdr_psfp_gwalk, ``alu_b_q <= alu_sub ? ~alu_b : alu_b``
+     - sdr_psfp_galu, ``b_q <= sub_i ? ~b_i : b_i``
+   * - M45
+     - sdr_psfp_gwalk, ``(alu_sum_q[HALF_W-1:0] < param_q.ext)``
+     - sdr_psfp_gstep, ``(alu_sum_i[HALF_W-1:0] < param_q.ext)``
+
+The old text of M10, M11, M12, M19 and M38 occurs more than once in its file,
+and the fault lands on the occurrence nearest the row's line. The reset of
+the mode register that M11 was drawn on moved into sdr_table_mode, so M11 now
+inverts the reset of the descriptor input stage of sdr_fdb.
+
+Mutants of sdr_buf are caught by the sdr_buf testbench (buf random, seed 1)
+and M27 by the sdr_sched testbench (one_at_a_time, seed 1) where the earlier
+rows named a zone test, which saves a top-level build per row. The restored
+rows use a unit testbench wherever one catches them, and only M05 and M33,
+whose units have no testbench of their own, rebuild the zone bench.
+
+7.2.3 Runs of the restored rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole table was not run after the rows were restored. Each restored or
+changed row was run alone by ``scripts/run_mutants`` on a table of its own
+bench, at ``JOBS=2`` with the shared compiler cache, and gave the results
+below. CPU time is user plus system of the build and the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Row
+     - Bench, test, seed or proof
+     - Result
+     - CPU (s)
+   * - M01, M02, M06
+     - egress edits 1
+     - killed, M01 and M02 by a_last_bytes of sdr_egress_ctx
+     - 79, 76, 66
+   * - M20
+     - regs port_regs 1
+     - killed
+     - 79
+   * - M28
+     - regs host_commit 1, then regs commit_irq 1
+     - survived host_commit, killed by commit_irq
+     - 91, 100
+   * - M26
+     - cnt random 1
+     - killed
+     - 54
+   * - M44
+     - frer random 1
+     - killed
+     - 80
+   * - M43
+     - frer init 1, then sdr_frer_scan_m43 miter
+     - survived init, proved
+     - 80, 80
+   * - M25
+     - sched fit 1
+     - killed
+     - 88
+   * - M08
+     - sdr_buf_rd_m08 miter
+     - proved
+     - 2
+   * - M30, M32
+     - sdr_fdb_m30 zone, sdr_gcl_walk_m32 miter
+     - proved
+     - not timed
+   * - M05, M33
+     - zone lengths 1, zone stream_id 1
+     - not run
+     - \-
 
 7.3 Measured time
 -----------------

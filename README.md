@@ -122,7 +122,7 @@ of cores. The targets are listed below.
 | `make test` | builds the top-level testbench of each build and the unit testbenches (sdr_buf, sdr_sched, sdr_egress, sdr_gcl, sdr_psfp, sdr_frer, counter banks, register file) once, with coverage, runs every seed of every line of `dv/tests/list.txt` from random initial state with assertions on, and ends with the line `N passed, N failed` |
 | `make elab` | Yosys reads each whole build with `read_slang` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, JOBS at a time (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
-| `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources, one copy per testbench, and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
+| `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources, one copy per testbench, and runs the test that must catch it, or its equivalence proof; prints the rows killed, proved equivalent, waived, not killed and not run, and fails on a survivor, a row not run or more than two waivers; the rows are deliberate test bugs, never part of the product |
 | `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
@@ -143,5 +143,7 @@ seconds of wall time on the 8-core development host and 17,945 s of CPU time
 within 120 minutes on 2 cores, where this CPU time alone needs about 150, so
 both are missed (see the known issues). In that run `make test` gave 340
 passed, 0 failed and 3 listed known failures, `make mutants` 34 killed, 2
-proved equivalent, 2 waived and 1 not run, and `make coverage` 96.16% of the
-line and 98.03% of the branch points of rtl/.
+proved equivalent, 2 waived and 1 not run on the 39 rows that its table then
+held, and `make coverage` 96.16% of the line and 98.03% of the branch points
+of rtl/. The mutant table now holds 50 rows, and the whole of it has not been
+run since (see the known issues).
