@@ -774,8 +774,9 @@ The proofs are listed in the table below.
      - The original and the mutated line differ only for source port 11,
        and only where the compare is read (a descriptor that is no token,
        not CPU-directed and from a unicast source). The proof shows on
-       sdr_fdb, with a small table, that such a descriptor never carries
-       port 11. Without the assumption the proof fails.
+       sdr_fdb of the zone build, with a small table, that such a
+       descriptor never carries port 11. Without the assumption the proof
+       fails. The backbone build is not proved.
      - Every descriptor taken is a token or comes from a port of the build.
        a_src_port of sdr_ing_arb, where descriptors are produced.
      - pass, pdr

@@ -1,5 +1,5 @@
 # =============================================================================
-# sdr_fdb_m30.sby : mutant M30 of sdr_fdb is equivalent in both builds
+# sdr_fdb_m30.sby : mutant M30 of sdr_fdb is equivalent in the zone build
 # =============================================================================
 
 [tasks]
