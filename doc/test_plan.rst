@@ -1122,9 +1122,10 @@ whose units have no testbench of their own, rebuild the zone bench.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole table was not run after the rows were restored. Each restored or
-changed row was run alone by ``scripts/run_mutants`` on a table of its own
-bench, at ``JOBS=2`` with the shared compiler cache, and gave the results
-below. CPU time is user plus system of the build and the run.
+changed row was run by ``scripts/run_mutants`` on a table of its own bench,
+one row after another, at ``JOBS=2`` with the shared compiler cache, and gave
+the results below. M39 was applied to a copy by hand and run against every
+gcl test. CPU time is user plus system of the build and the run.
 
 .. list-table::
    :header-rows: 1
@@ -1169,6 +1170,11 @@ below. CPU time is user plus system of the build and the run.
    * - M30, M32
      - sdr_fdb_m30 zone, sdr_gcl_walk_m32 miter
      - proved
+     - not timed
+   * - M39
+     - every gcl test and seed of the list, 19 runs, on one copy built by
+       hand
+     - survived every run, waived
      - not timed
    * - M05, M33
      - zone lengths 1, zone stream_id 1
