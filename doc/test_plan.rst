@@ -1156,21 +1156,17 @@ gcl test. CPU time is user plus system of the build and the run.
      - killed
      - 80
    * - M43
-     - frer init 1, then sdr_frer_scan_m43 miter
-     - survived init, proved
-     - 80, 80
+     - frer init 1
+     - survived, then proved
+     - 80
    * - M25
      - sched fit 1
      - killed
      - 88
-   * - M08
-     - sdr_buf_rd_m08 miter
+   * - M08, M30, M32, M43
+     - the four proofs of section 5.2, in one run
      - proved
-     - 2
-   * - M30, M32
-     - sdr_fdb_m30 zone, sdr_gcl_walk_m32 miter
-     - proved
-     - not timed
+     - 2, 6, 12, 53
    * - M39
      - every gcl test and seed of the list, 19 runs, on one copy built by
        hand
