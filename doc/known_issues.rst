@@ -416,10 +416,10 @@ The items below are specified or required but not complete.
        allow, each with its reason in the table. M14 sets the valid field
        of the ingress event to 0, a field that sdr_ingress replaces with the
        valid of its event merge, so it is never read. Its proof was tried
-       with eqy on sdr_ingress of the zone build and did not finish: with
-       the memories mapped to flip-flops the partition step ran past 15
-       minutes, and without, it stopped on FIFO bits that ``opt`` had merged
-       with the constant. M39 sets the first
+       with eqy on sdr_ingress and did not finish: with the memories mapped
+       to flip-flops the partition step ran past 15 minutes in the zone
+       build and past 20 in the backbone build, and without, it stopped on
+       FIFO bits that ``opt`` had merged with the constant. M39 sets the first
        stage of sdr_gcl_due whenever no event loads. It changes only the
        pace check of the hold walker, because the gate and hold slots load
        only when empty and become valid only after a load (found by
