@@ -456,7 +456,9 @@ The items below concern the time and the completeness of the CI run itself.
        runs about 23, elaboration and the proofs about 5, and the mutants
        about 20, whose long tail is the zone rows rebuilding the zone bench
        one after another in one copy. That run had six zone rows. The
-       restored rows add two (M05 and M33), and the mutant proofs, four now
+       restored rows add two (M05 and M33), whose zone copy recompiled
+       almost the whole bench for each (708 and 796 s of CPU, run alone
+       under load), and the mutant proofs, four now
        against two then, take 73 s of CPU and 161 s of wall time one after
        another.
    * - Tests that repeat

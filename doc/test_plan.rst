@@ -1172,10 +1172,14 @@ gcl test. CPU time is user plus system of the build and the run.
        hand
      - survived every run, waived
      - not timed
-   * - M05, M33
-     - zone lengths 1, zone stream_id 1
-     - not run
-     - \-
+   * - M05
+     - zone lengths 1
+     - killed by the cycle watchdog
+     - 708 build, 111 run
+   * - M33
+     - zone stream_id 1
+     - killed, the commit did not complete
+     - 796 build, 18 run
 
 7.3 Measured time
 -----------------
