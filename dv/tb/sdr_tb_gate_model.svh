@@ -228,7 +228,7 @@ class sdr_tb_gate_model;
         last.commit_sched = 0;
         spans[p].push_back(last);
         retime(p, last, sched_of_cycle(write_cycle + STEP_LATE) + config_lead, step_decided,
-               step_known);
+               step_known, write_cycle + STEP_LATE);
         alt_change[p] = last.list.boundary_at_or_after(now + amount_ns + config_lead);
         if (alt_change[p] == last.start) alt_change[p] = -1;
       end
@@ -280,7 +280,7 @@ class sdr_tb_gate_model;
     span   = new(list, change);
     span.commit_sched = commit_time;
     close_old(port, change, commit_time,
-              commit_time + (CHANGE_KNOWN_CYCLES * INCR_FP >>> 32) + 1);
+              commit_time + (CHANGE_KNOWN_CYCLES * INCR_FP >>> 32) + 1, now_cycle);
     spans[port].push_back(span);
     return change;
   endfunction
@@ -289,7 +289,12 @@ class sdr_tb_gate_model;
   // reached before the change time is known is cut. Between the commit or
   // step and the latest time the change is known, the engine may do either,
   // so the gates of that stretch are not judged.
-  function void close_old(int port, longint change, longint decided, longint known);
+  //
+  // Schedule times are mapped to cycles from the landed cycle, which for a
+  // step is the write cycle plus STEP_LATE. From the write cycle itself a
+  // backward step maps the boundary to where that time passed before it.
+  function void close_old(int port, longint change, longint decided, longint known,
+                          longint landed_cycle);
     sdr_tb_gate_span old = spans[port][$];
     longint          boundary;
     old.stop         = change;
@@ -301,8 +306,8 @@ class sdr_tb_gate_model;
     if (change == boundary || change - boundary >= old.list.cycle_ext || boundary <= old.start)
       return;
     if (boundary <= known) begin
-      exempt_from.push_back(cycle_of_sched(boundary, now_cycle) - 4);
-      exempt_to.push_back(cycle_of_sched(change, now_cycle) + 4);
+      exempt_from.push_back(cycle_of_sched(boundary, landed_cycle) - 4);
+      exempt_to.push_back(cycle_of_sched(change, landed_cycle) + 4);
       return;
     end
     old.stretch_from  = boundary;
@@ -310,10 +315,10 @@ class sdr_tb_gate_model;
   endfunction
 
   function void retime(int port, sdr_tb_gate_span span, longint reference_time, longint decided,
-                       longint known);
+                       longint known, longint landed_cycle);
     span.start = span.list.boundary_at_or_after(reference_time);
     spans[port].pop_back();
-    close_old(port, span.start, decided, known);
+    close_old(port, span.start, decided, known, landed_cycle);
     spans[port].push_back(span);
   endfunction
 
@@ -334,7 +339,7 @@ class sdr_tb_gate_model;
       return 1'b1;
     end
     if (alt_change[port] < 0 || seen != alt_change[port]) return 1'b0;
-    retime(port, spans[port][$], seen, step_decided, step_known);
+    retime(port, spans[port][$], seen, step_decided, step_known, now_cycle);
     alt_change[port] = -1;
     return 1'b1;
   endfunction
