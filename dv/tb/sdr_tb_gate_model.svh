@@ -637,11 +637,15 @@ class sdr_tb_gate_model;
     longint times [$];
     bit     levels[$];
     for (int p = 0; p < NMAC; p++) begin
-      hold_events(p, sched_of_cycle(first), sched_of_cycle(last), times, levels);
+      // An edge in the last cycle of the range can belong to an event at
+      // exactly its schedule time, so the events reach a little past both
+      // ends and only those inside are checked for their level.
+      hold_events(p, sched_of_cycle(first) - 4, sched_of_cycle(last) + 4, times, levels);
       check_hold_edges(p, first, last, times, levels);
       foreach (times[i]) begin
         longint c = cycle_of_sched(times[i], first);
         bit     got;
+        if (c < first || c > last) continue;
         if (near_change(p, times[i]) || exempt_range(c - 4, c + 4)) continue;
         got = hold_at(p, c + 1);
         if (got != levels[i]) begin
