@@ -133,18 +133,26 @@ test: runs
 coverage: runs
 	scripts/coverage_report $(BUILD)
 
-# 1,000 random commits under full traffic in each build, outside CI
+# 1,000 random commits under full traffic, three seeds in each build, JOBS
+# runs at a time, outside CI
 RECONFIG_COMMITS ?= 1000
+RECONFIG_SEEDS   ?= 1 2 3
+RECONFIG_RUNS    := $(foreach build,$(BUILDS),$(addprefix $(build):,$(RECONFIG_SEEDS)))
 
 reconfig:
 	+$(MAKE) -j$(JOBS) $(BUILD)/tb_zone/Vsdr_tb_top $(BUILD)/tb_backbone/Vsdr_tb_top
 	mkdir -p $(BUILD)/logs
-	for build in $(BUILDS); do \
-	  $(BUILD)/tb_$$build/Vsdr_tb_top +test=reconfig +seed=1 +commits=$(RECONFIG_COMMITS) \
-	    +verilator+seed+1 +verilator+rand+reset+2 >$(BUILD)/logs/reconfig_$$build.log 2>&1; \
-	  grep -E '^(FIGURE|TEST|ERROR)' $(BUILD)/logs/reconfig_$$build.log; \
+	rm -f $(BUILD)/logs/reconfig_*.log
+	printf '%s\n' $(RECONFIG_RUNS) | xargs -P $(JOBS) -I{} sh -c ' \
+	  run={}; build=$${run%%:*}; seed=$${run#*:}; \
+	  $(BUILD)/tb_$$build/Vsdr_tb_top +test=reconfig +seed=$$seed +commits=$(RECONFIG_COMMITS) \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    >$(BUILD)/logs/reconfig_$${build}_$$seed.log 2>&1; true'
+	for run in $(RECONFIG_RUNS); do \
+	  log=$(BUILD)/logs/reconfig_$${run%%:*}_$${run#*:}.log; \
+	  grep -E '^(FIGURE reconfig_(commits|frames_checked|copies_checked)|TEST|ERROR)' $$log | head -n 12; \
 	done
-	! grep -L '^TEST PASSED' $(addprefix $(BUILD)/logs/reconfig_,$(addsuffix .log,$(BUILDS))) | grep .
+	! grep -L '^TEST PASSED' $(foreach run,$(RECONFIG_RUNS),$(BUILD)/logs/reconfig_$(subst :,_,$(run)).log) | grep .
 
 # ============================================================================
 # Elaboration
