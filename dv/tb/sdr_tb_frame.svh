@@ -38,6 +38,7 @@ class sdr_tb_frame;
   sdr_drop_e                              ingress_drop;
   bit                                     vlan_tagged;
   int                                     cls;
+  bit                                     cls_open;
   sdr_tb_outcome                          outcomes     [$];
   bit                 [SDR_MAX_PORTS-1:0] delivered;
   bit                 [SDR_MAX_PORTS-1:0] stored;

@@ -497,6 +497,10 @@ class sdr_tb_gate_model;
       sent_length[port].push_back(length);
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
+    if (frame.cls_open) begin
+      skipped++;
+      return;
+    end
     if (exempt_range(present - 2, first_seen + 2)) begin
       skipped++;
       return;

@@ -98,6 +98,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_frame.svh"
   `include "sdr_tb_stream_clock.svh"
   `include "sdr_tb_stream_model.svh"
+  `include "sdr_tb_stream_meters.svh"
   `include "sdr_tb_model.svh"
   `include "sdr_tb_reconf_hook.svh"
   `include "sdr_tb_scoreboard.svh"

@@ -5,15 +5,17 @@
 // Three kinds of stream run beside the bulk traffic. Filtered streams have
 // their filter, meters, stream gates, identification entry, split and pop
 // rewritten while their frames are in flight. Listener streams reach the
-// switch on two paths and their recovery functions and pop flags are
-// rewritten in flight. Talker streams are numbered by a generator whose
-// NEXT_SEQ is rewritten only while none of their frames is near the commit.
+// switch on two paths, and their recovery functions, the function each is
+// mapped to, MATCH and pop are rewritten in flight. Talker streams are
+// numbered by a generator whose NEXT_SEQ is rewritten only while none of
+// their frames is near the commit.
 //
-// Every rewrite in flight gives a verdict that needs no meter state of the
-// old or new set: a meter is open, all red or wide enough for any line rate.
-// Stream gates run lists of several states, and a frame meets the old or the
-// new list by its schedule time and the change time. The recovery result
-// comes from the model once, since no change in flight moves recovery state.
+// Meters run with rates and bursts near the stream rate, and their states
+// follow the colours the frames show (sdr_tb_stream_meters). Stream gates run
+// lists of several states with IPV, and a frame meets the old or the new list
+// by its schedule time and the change time. A listener frame may pass
+// recovery or be discarded as a duplicate, and the numbers released are
+// checked per stream at the end.
 
 // a stream gate list with its cycle-time extension
 class sdr_tb_reconf_gate extends sdr_tb_stream_gate;
@@ -36,6 +38,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   localparam int METER_OPEN = 0;
   localparam int METER_RED = 1;
   localparam int METER_WIDE = 2;
+  localparam int METER_EDGE = 3;
 
   localparam bit [19:0] REG_FILTER = 20'h4_8000;
   localparam bit [19:0] REG_METER = 20'h4_C000;
@@ -50,6 +53,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   localparam int METER_BASE = 256;
   localparam int RCVY_BASE = 200;
   localparam int GEN_BASE = 200;
+  localparam int RCVY_SPARE = 20;
   localparam int GATE_STATUS = 'h40;
 
   // descriptor age at the gate, and the window in which a step lands
@@ -116,15 +120,18 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // ===========================================================================
 
   filter_t                           filter_now[int];
-  int                                meter_now[int];
   int                                staged_filter      [$];
   filter_t                           staged_fcfg        [$];
   int                                staged_meter       [$];
-  int                                staged_mkind       [$];
+  bit            [            127:0] staged_mword       [$];
   int                                owned_filter       [$];
   filter_t                           owned_fcfg         [$];
   int                                owned_meter        [$];
-  int                                owned_mkind        [$];
+  bit            [            127:0] owned_mword        [$];
+  sdr_tb_stream_meters               meters;
+  bit            [              1:0] metered_old[int unsigned];
+  bit            [              1:0] metered_new[int unsigned];
+  bit                                overtaken[int unsigned];
   bit                                open;
   longint                            open_cycle;
 
@@ -155,6 +162,23 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   // outcome of a frame under the old set, as the model gave it first
   sdr_tb_outcome                     base[int unsigned];
 
+  // listener recovery: the function each stream is mapped to (-1 for none)
+  // and whether a function passes duplicates (MATCH), in operation and
+  // staged, and the cycles around commits in which a number may pass again
+  // (restart, loose) or be lost (switch to vector)
+  int                                rcvy_now[int];
+  int                                rcvy_staged[int];
+  bit                                match_now[int];
+  bit                                match_staged[int];
+  longint                            restart_from[int]              [$];
+  longint                            restart_to[int]                [$];
+  longint                            loose_from[int]                [$];
+  longint                            loose_to[int]                  [$];
+  longint                            switch_from[int]               [$];
+  longint                            switch_to[int]                 [$];
+  int                                remaps;
+  int                                match_writes;
+
   // figures
   int                                filter_writes;
   int                                meter_writes;
@@ -165,9 +189,11 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   int                                sid_writes;
   longint                            frames_in_flight;
   longint                            frames_split;
+  longint                            open_class_frames;
 
   function new(sdr_tb_env env);
     this.env = env;
+    meters   = new();
     for (int p = 0; p < TB_NPORTS; p++) if (TB_CFG.port_10g[p]) fast_ports[p] = 1'b1;
   endfunction
 
@@ -265,17 +291,31 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   endtask
 
   // Open is VALID = 0. All red has every rate and burst at zero. Wide has the
-  // largest rate and burst, and refills faster than any port can send.
+  // largest rate and burst, and refills faster than any port can send. An
+  // edge meter has rates and bursts about those of a filtered stream (60 to
+  // 420 bytes every 4.3 us), so its frames meet every colour.
   task stage_meter(int index, int meter_kind);
     bit [127:0] data = '0;
     if (meter_kind != METER_OPEN) data[31] = 1'b1;
-    if (meter_kind == METER_WIDE) begin
-      data[23:0]  = 24'hFF_FFFF;
-      data[87:64] = 24'hFF_FFFF;
-    end
+    case (meter_kind)
+      METER_WIDE: begin
+        data[23:0]  = 24'hFF_FFFF;
+        data[87:64] = 24'hFF_FFFF;
+      end
+      METER_EDGE: begin
+        data[23:0]   = 24'($urandom_range(600_000, 100_000));
+        data[24]     = $urandom_range(1, 0);
+        data[25]     = $urandom_range(1, 0);
+        data[26]     = $urandom_range(7, 0) == 0;
+        data[55:32]  = 24'($urandom_range(300_000, 0));
+        data[87:64]  = 24'($urandom_range(1_000, 100));
+        data[119:96] = 24'($urandom_range(1_000, 0));
+      end
+      default: ;
+    endcase
     write_entry(REG_METER, index, data);
     staged_meter.push_back(index);
-    staged_mkind.push_back(meter_kind);
+    staged_mword.push_back(data);
     meter_writes++;
   endtask
 
@@ -298,6 +338,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     if (kind[k] == KIND_LISTENER) begin
       map.rcvy_en = 1'b1;
       map.rcvy    = function_index[k];
+      rcvy_staged[k] = function_index[k];
     end
     if (kind[k] == KIND_TALKER) begin
       map.gen_en = 1'b1;
@@ -308,19 +349,37 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   endtask
 
   // History stays long enough for the path delay, so a rewrite never turns a
-  // late copy rogue, and match recovery is never chosen, since it passes a
-  // late copy again.
-  task stage_recovery(int k);
+  // late copy rogue. A listener has two functions, both always valid.
+  task stage_recovery(int k, int r, bit match);
     sdr_frer_tb_pkg::frer_rcvy_cfg_t cfg = '{default: 0};
     cfg.valid            = 1'b1;
+    cfg.match            = match;
     cfg.history          = $urandom_range(32, 12);
     cfg.paths            = 2;
     cfg.latent_en        = $urandom_range(1, 0);
     cfg.latent_period_ms = 1;
     cfg.latent_diff      = $urandom_range(1000, 0);
     cfg.reset_timeout_us = $urandom_range(1, 0) ? 0 : 5_000;
-    stage_frer(int'(SDR_TBL_RECOVERY), function_index[k], sdr_frer_tb_pkg::encode_rcvy(cfg));
+    stage_frer(int'(SDR_TBL_RECOVERY), r, sdr_frer_tb_pkg::encode_rcvy(cfg));
+    match_staged[r] = match;
     recovery_writes++;
+    if (match) match_writes++;
+  endtask
+
+  // The handle of a listener moves between its two functions or is left
+  // without recovery. A function that had no handle starts taking any number
+  // at the commit that maps it (10.3).
+  task stage_listener_map(int k, bit pop);
+    sdr_frer_tb_pkg::frer_map_t map = '{default: 0};
+    int                         choice = $urandom_range(5, 0);
+    map.pop = pop;
+    if (choice < 5) begin
+      map.rcvy_en = 1'b1;
+      map.rcvy    = function_index[k] + (choice % 2) * RCVY_SPARE;
+    end
+    rcvy_staged[k] = map.rcvy_en ? map.rcvy : -1;
+    stage_frer(int'(SDR_TBL_FRER_MAP), handle[k][0], sdr_frer_tb_pkg::encode_map(map));
+    map_writes++;
   endtask
 
   task stage_sid(int k, bit valid, int h);
@@ -359,9 +418,9 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     return cfg;
   endfunction
 
-  // A stream gate list of one to three intervals, each open or closed, or
-  // the bank disabled with a state of its own. The base is in the past, near
-  // now or up to 60 us ahead.
+  // A stream gate list of one to three intervals, each open or closed and
+  // half of them with an IPV, or the bank disabled with a state and IPV of
+  // its own. The base is in the past, near now or up to 60 us ahead.
   task stage_gate(int g, bit state, longint now_ns);
     bit                [19:0] regs = REG_GATE + 20'(g) * 20'h80;
     bit                [19:0] list = REG_GATE_LIST + 20'(g) * 20'h200;
@@ -373,11 +432,13 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     for (int i = 0; i < entries; i++) begin
       longint interval = longint'($urandom_range(30_000, 10_000));
       bit     entry_open = fixed_states ? state : $urandom_range(2, 0) != 0;
+      bit     ipv_valid = $urandom_range(1, 0);
+      bit [2:0] ipv = 3'($urandom_range(7, 0));
       env.write_reg(list + 20'(i) * 20'h8 + 20'h4, 32'(interval));
-      env.write_reg(list + 20'(i) * 20'h8, 32'(entry_open));
+      env.write_reg(list + 20'(i) * 20'h8, {24'h0, ipv, ipv_valid, 3'h0, entry_open});
       bank.entry_open.push_back(entry_open);
-      bank.entry_ipv_valid.push_back(1'b0);
-      bank.entry_ipv.push_back(3'd0);
+      bank.entry_ipv_valid.push_back(ipv_valid);
+      bank.entry_ipv.push_back(ipv);
       bank.entry_ns.push_back(interval);
       cycle += interval;
     end
@@ -392,8 +453,10 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     env.write_reg(regs + 'h04, 32'(entries));
     gate_cycle_ns[g] = cycle + longint'($urandom_range(1, 0)) * 10_000;
     gate_base_ns[g]  = base;
-    bank.enable   = enable;
-    bank.open     = state;
+    bank.enable    = enable;
+    bank.open      = state;
+    bank.ipv_valid = $urandom_range(1, 0);
+    bank.ipv       = 3'($urandom_range(7, 0));
     bank.base_ns  = base;
     bank.cycle_ns = gate_cycle_ns[g];
     bank.ext_ns   = $urandom_range(1, 0) ? 0 : 5_000;
@@ -402,7 +465,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     env.write_reg(regs + 'h10, 32'(base % 1_000_000_000));
     env.write_reg(regs + 'h14, 32'(base / 1_000_000_000));
     env.write_reg(regs + 'h18, 32'((base / 1_000_000_000) >> 32));
-    env.write_reg(regs + 'h00, {30'h0, state, enable});
+    env.write_reg(regs + 'h00, {24'h0, bank.ipv, bank.ipv_valid, 2'h0, state, enable});
     gate_written[g] = 1'b1;
     gate_next[g]    = bank;
     gate_writes++;
@@ -426,7 +489,10 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
         stage_meter(meter[k][i], METER_OPEN);
         gate_now[gate[k][i]] = new();
       end
-      if (kind[k] == KIND_LISTENER) stage_recovery(k);
+      if (kind[k] == KIND_LISTENER) begin
+        stage_recovery(k, function_index[k], 1'b0);
+        stage_recovery(k, function_index[k] + RCVY_SPARE, 1'b0);
+      end
       if (kind[k] == KIND_TALKER) begin
         stage_frer(int'(SDR_TBL_SEQGEN), generator[k], sdr_frer_tb_pkg::encode_gen(
                    16'(next_number[k])));
@@ -447,7 +513,8 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
           int h = handle[k][$urandom_range(1, 0)];
           if ($urandom_range(1, 0)) stage_filter(h, random_filter(k));
           if ($urandom_range(1, 0))
-            stage_meter(meter[k][$urandom_range(1, 0)], $urandom_range(METER_WIDE, METER_OPEN));
+            stage_meter(meter[k][$urandom_range(1, 0)], $urandom_range(5, 0) > METER_EDGE ?
+                        METER_EDGE : $urandom_range(METER_EDGE, METER_OPEN));
           if ($urandom_range(2, 0) == 0) stage_sid(k, $urandom_range(5, 0) != 0, h);
           if ($urandom_range(1, 0)) stage_map(k, h, $urandom_range(1, 0), $urandom_range(1, 0));
           for (int i = 0; i < 2; i++) begin
@@ -460,8 +527,11 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
           end
         end
         KIND_LISTENER: begin
-          if ($urandom_range(1, 0)) stage_recovery(k);
-          if ($urandom_range(1, 0)) stage_map(k, handle[k][0], $urandom_range(1, 0), 1'b0);
+          if ($urandom_range(1, 0)) begin
+            stage_recovery(k, function_index[k] + $urandom_range(1, 0) * RCVY_SPARE,
+                           $urandom_range(3, 0) == 0);
+          end
+          if ($urandom_range(1, 0)) stage_listener_map(k, $urandom_range(1, 0));
         end
         default: begin
           if ($urandom_range(1, 0)) stage_map(k, handle[k][0], 1'b0, $urandom_range(1, 0));
@@ -531,15 +601,21 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     end
   endfunction
 
+  function longint mono_of(longint cycle);
+    return env.gm.free_fp(cycle) >>> 32;
+  endfunction
+
   function void commit_request();
     owned_filter = staged_filter;
     owned_fcfg   = staged_fcfg;
     owned_meter  = staged_meter;
-    owned_mkind  = staged_mkind;
+    owned_mword  = staged_mword;
     staged_filter.delete();
     staged_fcfg.delete();
     staged_meter.delete();
-    staged_mkind.delete();
+    staged_mword.delete();
+    meters.commit_request(owned_meter, owned_mword, mono_of(env.cycle));
+    listeners_request(env.cycle);
     foreach (gate_written[g]) begin
       if (!gate_written[g]) continue;
       gate_written[g] = 1'b0;
@@ -555,12 +631,71 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   function void commit_done();
     foreach (owned_filter[i]) filter_now[owned_filter[i]] = owned_fcfg[i];
-    foreach (owned_meter[i]) meter_now[owned_meter[i]] = owned_mkind[i];
+    meters.commit_done(mono_of(env.cycle));
+    listeners_done(env.cycle);
     owned_filter.delete();
     owned_fcfg.delete();
     owned_meter.delete();
-    owned_mkind.delete();
+    owned_mword.delete();
     open = 1'b0;
+  endfunction
+
+  // A commit that moves a listener's handle restarts its recovery. While the
+  // handle has no function or one with MATCH, a late copy passes again, and
+  // a switch back to vector recovery marks every position seen, so a number
+  // whose copies all come late is lost (6.6).
+  function bit loose(int r);
+    if (r < 0) return 1'b1;
+    return match_now.exists(r) && match_now[r];
+  endfunction
+
+  function bit loose_after(int r);
+    if (r < 0) return 1'b1;
+    if (match_staged.exists(r)) return match_staged[r];
+    return loose(r);
+  endfunction
+
+  function void listeners_request(longint cycle);
+    for (int k = 0; k < kind.size(); k++) begin
+      int r_old;
+      int r_new;
+      if (kind[k] != KIND_LISTENER) continue;
+      r_old = rcvy_now.exists(k) ? rcvy_now[k] : -1;
+      r_new = rcvy_staged.exists(k) ? rcvy_staged[k] : r_old;
+      if (r_old != r_new) begin
+        restart_from[k].push_back(cycle);
+        restart_to[k].push_back(NEVER);
+        remaps++;
+      end
+      if (!loose(r_old) && loose_after(r_new)) begin
+        loose_from[k].push_back(cycle);
+        loose_to[k].push_back(NEVER);
+      end
+      if (r_old == r_new && loose(r_old) && !loose_after(r_new)) begin
+        switch_from[k].push_back(cycle);
+        switch_to[k].push_back(NEVER);
+      end
+    end
+  endfunction
+
+  function void listeners_done(longint cycle);
+    for (int k = 0; k < kind.size(); k++) begin
+      int r_old;
+      int r_new;
+      if (kind[k] != KIND_LISTENER) continue;
+      r_old = rcvy_now.exists(k) ? rcvy_now[k] : -1;
+      r_new = rcvy_staged.exists(k) ? rcvy_staged[k] : r_old;
+      if (loose(r_old) && !loose_after(r_new) && loose_to[k].size() > 0 &&
+          loose_to[k][$] == NEVER) begin
+        loose_to[k][$] = cycle;
+      end
+      if (restart_to[k].size() > 0 && restart_to[k][$] == NEVER) restart_to[k][$] = cycle;
+      if (switch_to[k].size() > 0 && switch_to[k][$] == NEVER) switch_to[k][$] = cycle;
+      rcvy_now[k] = r_new;
+    end
+    foreach (match_staged[r]) match_now[r] = match_staged[r];
+    rcvy_staged.delete();
+    match_staged.delete();
   endfunction
 
   // PENDING falls after the new list has taken over, so frames ending after
@@ -694,13 +829,6 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     return cfg;
   endfunction
 
-  function int meter_of(int set, int m);
-    int result = METER_OPEN;
-    if (meter_now.exists(m)) result = meter_now[m];
-    if (set == 1) foreach (owned_meter[i]) if (owned_meter[i] == m) result = owned_mkind[i];
-    return result;
-  endfunction
-
   function sdr_frer_tb_pkg::frer_map_t map_of(int set, int h);
     sdr_frer_tb_pkg::frer_map_t map = env.model.stream.frer.map[h];
     if (set == 0) return map;
@@ -723,32 +851,34 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   // States of an old list at t, which may be stretched when it ends at a
   // change time within its extension of a boundary. Which of the two a
-  // boundary near the commit gives is free, so both are taken.
-  function void old_states(sdr_tb_reconf_gate list, longint stop_ns, longint t, ref bit states[$]);
+  // boundary near the commit gives is free, so both are taken. A state is
+  // {OPEN, IPV_VALID, IPV}.
+  function void old_states(sdr_tb_reconf_gate list, longint stop_ns, longint t,
+                           ref bit [4:0] states[$]);
     bit       is_open;
     bit       has_ipv;
     bit [2:0] value;
     longint   boundary_time;
     list.state(t, is_open, has_ipv, value);
-    states.push_back(is_open);
+    states.push_back({is_open, has_ipv, value});
     if (!list.enable || list.entry_ns.size() == 0 || stop_ns == NEVER || list.ext_ns == 0) return;
     boundary_time = list.boundary_before(stop_ns);
     if (stop_ns == boundary_time || stop_ns - boundary_time >= list.ext_ns || t < boundary_time)
       return;
     list.state(boundary_time - 1, is_open, has_ipv, value);
-    states.push_back(is_open);
+    states.push_back({is_open, has_ipv, value});
   endfunction
 
-  function void new_state(sdr_tb_reconf_gate list, longint t, ref bit states[$]);
+  function void new_state(sdr_tb_reconf_gate list, longint t, ref bit [4:0] states[$]);
     bit       is_open;
     bit       has_ipv;
     bit [2:0] value;
     list.state(t, is_open, has_ipv, value);
-    states.push_back(is_open);
+    states.push_back({is_open, has_ipv, value});
   endfunction
 
   // states gate g may show at schedule time t for a frame ending at a cycle
-  function void gate_states(int g, longint t, longint cycle, ref bit states[$]);
+  function void gate_states(int g, longint t, longint cycle, ref bit [4:0] states[$]);
     sdr_tb_reconf_gate now = gate_now.exists(g) ? gate_now[g] : null;
     if (now == null) begin
       now          = new();
@@ -770,22 +900,32 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     end
   endfunction
 
-  // drop reasons a stream gate may give a frame ending at a cycle, at both
-  // ends of the schedule time the frame may have been stamped with
-  function void gate_results(int g, longint cycle, ref sdr_drop_e results[$]);
-    bit     states[$];
-    longint early;
-    longint late;
+  // Drop reasons a stream gate may give a frame ending at a cycle, at both
+  // ends of the schedule time the frame may have been stamped with, each
+  // with the class an IPV gives a passed frame, or -1.
+  function void gate_results(int g, longint cycle, ref sdr_drop_e results[$], ref int classes[$]);
+    bit     [4:0] states[$];
+    longint       early;
+    longint       late;
     env.sb.clock.bounds(cycle, early, late);
     gate_states(g, early - TOLERANCE_NS, cycle, states);
     gate_states(g, late + TOLERANCE_NS, cycle, states);
-    foreach (states[i]) results.push_back(states[i] ? SDR_DROP_NONE : SDR_DROP_GATE_CLOSED);
-    foreach (realign_from[i]) begin
-      if (cycle >= realign_from[i] && (realign_to[i] < 0 || cycle <= realign_to[i])) begin
-        results.push_back(SDR_DROP_GATE_REALIGN);
-        break;
-      end
+    foreach (states[i]) begin
+      results.push_back(states[i][4] ? SDR_DROP_NONE : SDR_DROP_GATE_CLOSED);
+      classes.push_back(states[i][4] && states[i][3] ? int'(states[i][2:0]) : -1);
     end
+    if (realigning(cycle)) begin
+      results.push_back(SDR_DROP_GATE_REALIGN);
+      classes.push_back(-1);
+    end
+  endfunction
+
+  // whether a frame ending at a cycle may meet a stale or realigned record
+  function bit realigning(longint cycle);
+    foreach (realign_from[i]) begin
+      if (cycle >= realign_from[i] && (realign_to[i] < 0 || cycle <= realign_to[i])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void add_unique(ref sdr_tb_outcome list[$], input sdr_tb_outcome outcome);
@@ -811,6 +951,53 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     return to;
   endfunction
 
+  // Meter verdicts of a frame, per table set: bit 0 when the meter may pass
+  // it, bit 1 when it may drop it. The states move once, when the frame is
+  // first classified, and once more when a commit request may overtake it.
+  function void meter_verdicts(sdr_tb_frame frame, bit was_classified, int meter_at[2],
+                               bit gate_pass[2], bit gate_drop[2], output bit [1:0] verdict[2]);
+    longint mono = mono_of(frame.last_cycle);
+    int     used[$];
+    verdict = '{2'b00, 2'b00};
+    for (int set = 0; set < 2; set++) begin
+      bit known = 1'b0;
+      if (meter_at[set] < 0) continue;
+      foreach (used[i]) known |= used[i] == meter_at[set];
+      if (!known) used.push_back(meter_at[set]);
+    end
+    if (!was_classified) begin
+      foreach (used[i]) begin
+        int       m = used[i];
+        bit       reach [2];
+        bit       skip  [2];
+        bit [1:0] result[2];
+        for (int set = 0; set < 2; set++) begin
+          bit possible = set == 0 || open;
+          reach[set] = possible && meter_at[set] == m && gate_pass[set];
+          skip[set]  = possible && (meter_at[set] != m || gate_drop[set]);
+        end
+        meters.update(m, frame, mono, reach, skip, result);
+        for (int set = 0; set < 2; set++) if (meter_at[set] == m) verdict[set] = result[set];
+      end
+      metered_old[frame.id] = verdict[0];
+      if (open) metered_new[frame.id] = verdict[1];
+      return;
+    end
+    if (metered_old.exists(frame.id)) verdict[0] = metered_old[frame.id];
+    if (metered_new.exists(frame.id)) begin
+      verdict[1] = metered_new[frame.id];
+    end else if (open && !overtaken.exists(frame.id)) begin
+      overtaken[frame.id] = 1'b1;
+      foreach (used[i]) begin
+        bit [1:0] result;
+        result = meters.overtaken(used[i], frame, mono, meter_at[1] == used[i] && gate_pass[1],
+                                  meter_at[1] != used[i] || gate_drop[1]);
+        if (meter_at[1] == used[i]) verdict[1] = result;
+      end
+      metered_new[frame.id] = verdict[1];
+    end
+  endfunction
+
   // The outcomes of each set, in order, appended to those the frame has.
   virtual function void classify(sdr_tb_frame frame);
     sdr_tb_outcome        result         [$];
@@ -821,6 +1008,17 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     int                   pcp;
     bit                   has_rtag;
     bit                   was_classified;
+    bit                   listener;
+    sdr_tb_outcome        plain          [2];
+    filter_t              cfg            [2];
+    sdr_drop_e            gated          [2]   [$];
+    int                   gate_class     [2]   [$];
+    int                   meter_at       [2] = '{-1, -1};
+    bit                   gate_pass      [2] = '{1'b0, 1'b0};
+    bit                   gate_drop      [2] = '{1'b0, 1'b0};
+    bit            [ 1:0] verdict        [2];
+    int                   delivered_class;
+    bit                   was_open;
     if (!stream_of_da.exists(frame.da()) || frame.ingress_drop != SDR_DROP_NONE) return;
     if (frame.outcomes.size() == 0) return;
     was_classified = base.exists(frame.id);
@@ -828,50 +1026,81 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     first = base[frame.id];
     env.model.parse(frame, has_tag, vid, pcp, ptp);
     has_rtag = env.model.rtag_offset(frame.data) >= 0;
+    listener = kind[stream_of_da[frame.da()]] == KIND_LISTENER;
+
+    // the stream the frame meets in each set: filter, gate and meter
+    for (int set = 0; set < (open ? 2 : 1); set++) begin
+      sdr_fdb_entry_t entry;
+      bit             hit;
+      hit = env.model.lookup(frame.da(), vid, set == 1, entry);
+      plain[set] = env.model.forward(frame, hit, entry, ptp, pcp);
+      plain[set].handle_valid =
+          env.model.stream.lookup(set == 1, frame.da(), frame.sa(), vid, plain[set].handle);
+      if (!plain[set].handle_valid) continue;
+      cfg[set] = filter_of(set, int'(plain[set].handle));
+      if (!cfg[set].valid) begin
+        gated[set].push_back(SDR_DROP_NONE);
+        gate_class[set].push_back(-1);
+      end else if (cfg[set].max_sdu != 0 && frame.len() > cfg[set].max_sdu) begin
+        gated[set].push_back(SDR_DROP_MAX_SDU);
+        gate_class[set].push_back(-1);
+      end else begin
+        if (cfg[set].gate_en) begin
+          gate_results(cfg[set].gate, frame.last_cycle, gated[set], gate_class[set]);
+        end else begin
+          gated[set].push_back(SDR_DROP_NONE);
+          gate_class[set].push_back(-1);
+        end
+        if (cfg[set].meter_en) meter_at[set] = cfg[set].meter;
+      end
+      foreach (gated[set][i]) begin
+        if (gated[set][i] == SDR_DROP_NONE) gate_pass[set] = 1'b1;
+        else gate_drop[set] = 1'b1;
+      end
+    end
+    meter_verdicts(frame, was_classified, meter_at, gate_pass, gate_drop, verdict);
 
     for (int set = 0; set < (open ? 2 : 1); set++) begin
-      sdr_fdb_entry_t             entry;
-      bit                         hit;
-      sdr_tb_outcome              plain;
-      filter_t                    cfg;
       sdr_drop_e                  reasons[$];
+      int                         classes[$];
       sdr_frer_tb_pkg::frer_map_t map;
-      int                         h;
-
-      hit = env.model.lookup(frame.da(), vid, set == 1, entry);
-      plain = env.model.forward(frame, hit, entry, ptp, pcp);
-      plain.handle_valid =
-          env.model.stream.lookup(set == 1, frame.da(), frame.sa(), vid, plain.handle);
-      if (!plain.handle_valid) begin
-        add_unique(result, plain);
+      if (!plain[set].handle_valid) begin
+        add_unique(result, plain[set]);
         continue;
       end
-      h   = int'(plain.handle);
-
-      // filter, gate and meter
-      cfg = filter_of(set, h);
-      if (!cfg.valid) begin
-        reasons.push_back(SDR_DROP_NONE);
-      end else if (cfg.max_sdu != 0 && frame.len() > cfg.max_sdu) begin
-        reasons.push_back(SDR_DROP_MAX_SDU);
-      end else begin
-        sdr_drop_e gated[$];
-        if (cfg.gate_en) gate_results(cfg.gate, frame.last_cycle, gated);
-        else gated.push_back(SDR_DROP_NONE);
-        foreach (gated[i]) begin
-          if (gated[i] != SDR_DROP_NONE) reasons.push_back(gated[i]);
-          else if (cfg.meter_en && meter_of(set, cfg.meter) == METER_RED)
-            reasons.push_back(SDR_DROP_METER);
-          else reasons.push_back(SDR_DROP_NONE);
+      foreach (gated[set][i]) begin
+        bit [1:0] colours = verdict[set] == 2'b00 ? 2'b11 : verdict[set];
+        if (gated[set][i] != SDR_DROP_NONE || meter_at[set] < 0) begin
+          reasons.push_back(gated[set][i]);
+          classes.push_back(gate_class[set][i]);
+          continue;
+        end
+        if (colours[0]) begin
+          reasons.push_back(SDR_DROP_NONE);
+          classes.push_back(gate_class[set][i]);
+        end
+        if (colours[1]) begin
+          reasons.push_back(SDR_DROP_METER);
+          classes.push_back(-1);
         end
       end
 
-      // recovery and numbering from the model, tag action and split by set
-      map = map_of(set, h);
+      // A listener frame may pass recovery or be a duplicate, whatever
+      // function it meets. Other streams take the recovery result and the
+      // number from the model, and the tag action and split by set.
+      map = map_of(set, int'(plain[set].handle));
+      if (listener) begin
+        int count = reasons.size();
+        for (int i = 0; i < count; i++) begin
+          if (reasons[i] != SDR_DROP_NONE) continue;
+          reasons.push_back(SDR_DROP_FRER_DUP);
+          classes.push_back(-1);
+        end
+      end
       foreach (reasons[i]) begin
-        sdr_tb_outcome outcome = copy_of(plain);
-        if (reasons[i] == SDR_DROP_NONE && (first.drop == SDR_DROP_FRER_DUP ||
-                                            first.drop == SDR_DROP_FRER_ROGUE)) begin
+        sdr_tb_outcome outcome = copy_of(plain[set]);
+        if (!listener && reasons[i] == SDR_DROP_NONE && (first.drop == SDR_DROP_FRER_DUP ||
+                                                         first.drop == SDR_DROP_FRER_ROGUE)) begin
           reasons[i] = first.drop;
         end
         if (reasons[i] != SDR_DROP_NONE) begin
@@ -879,6 +1108,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
           outcome.dest    = '0;
           outcome.deliver = '0;
         end else begin
+          if (classes[i] >= 0) outcome.cls = classes[i];
           outcome.rtag_push    = first.rtag_push;
           outcome.rtag_rewrite = first.rtag_rewrite;
           outcome.seq          = first.seq;
@@ -894,6 +1124,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
         add_unique(result, outcome);
       end
     end
+    if (listener) env.model.stream.pass_key.delete(frame.id);
 
     // outcomes already given keep their place, since copies may have used them
     if (!was_classified) begin
@@ -902,36 +1133,100 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       foreach (result[i]) add_unique(frame.outcomes, result[i]);
     end
     if (frame.outcomes.size() > 1) frames_in_flight++;
+
+    // an IPV near a gate edge or a change may leave the class open
+    was_open        = frame.cls_open;
+    delivered_class = -1;
+    frame.cls_open  = 1'b0;
+    foreach (frame.outcomes[i]) begin
+      if (frame.outcomes[i].deliver == '0) continue;
+      if (delivered_class >= 0 && frame.outcomes[i].cls != delivered_class) frame.cls_open = 1'b1;
+      if (delivered_class < 0) delivered_class = frame.outcomes[i].cls;
+    end
+    if (delivered_class >= 0) frame.cls = delivered_class;
+    if (frame.cls_open && !was_open) open_class_frames++;
   endfunction
 
   // ===========================================================================
   // End of test
   // ===========================================================================
 
+  // every stream frame that was not delivered, with the drops it was allowed
+  function void trace_drops();
+    foreach (base[id]) begin
+      sdr_tb_frame frame = env.sb.frames[id];
+      string       reasons = "";
+      if (frame.delivered != '0) continue;
+      foreach (frame.outcomes[i]) begin
+        reasons = {reasons, " ", frame.outcomes[i].drop.name()};
+      end
+      $display("TRACE %s last beat at cycle %0d dropped, allowed%s", frame.describe(),
+               frame.last_cycle, reasons);
+    end
+  endfunction
+
+  // A frame reaches recovery within the descriptor age of its last beat,
+  // and a commit acts between its request and done.
+  function bit may_straddle(longint first, longint second, longint from, longint to);
+    return first < to && second + GATE_AGE_CYCLES >= from;
+  endfunction
+
+  function bit may_meet(longint cycle, longint from, longint to);
+    return cycle <= to && cycle + GATE_AGE_CYCLES >= from;
+  endfunction
+
   // Each listener number leaves the sink once: its first copy passes and the
-  // other is a duplicate, whatever the commits rewrote in between.
+  // other is a duplicate. A number may pass again only across a commit that
+  // restarts the stream's recovery, or when a copy may have met it without
+  // a function or with MATCH. It may be lost only when its copies may have
+  // met a switch back to vector recovery.
   function void check_listeners(sdr_tb_report report, output int numbers, output int duplicates);
     numbers    = 0;
     duplicates = 0;
     foreach (listener_seen[k]) begin
-      int count[int];
+      longint passes[int] [$];
+      longint copies[int] [$];
       foreach (listener_seen[k][i]) begin
         sdr_tb_frame frame = listener_seen[k][i];
         int          number;
         if (frame.last_cycle == 0) continue;
         number = int'({frame.data[20], frame.data[21]});
-        if (!count.exists(number)) count[number] = 0;
-        if (frame.delivered != '0) count[number]++;
+        copies[number].push_back(frame.last_cycle);
+        if (frame.delivered != '0) passes[number].push_back(frame.last_cycle);
       end
-      foreach (count[number]) begin
+      foreach (copies[number]) begin
         numbers++;
-        if (count[number] > 1) begin
+        if (!passes.exists(number)) begin
+          bit excused = 1'b0;
+          foreach (copies[number][c]) begin
+            foreach (switch_from[k][w]) begin
+              excused |= may_meet(copies[number][c], switch_from[k][w],
+                                  switch_to[k][w] + LISTENER_DELAY);
+            end
+          end
+          if (!excused) report.error($sformatf("listener stream %0d never released number %0d", k, number));
+          continue;
+        end
+        passes[number].sort();
+        for (int i = 1; i < passes[number].size(); i++) begin
+          longint a = passes[number][i-1];
+          longint b = passes[number][i];
+          bit     excused = 1'b0;
           duplicates++;
-          report.error($sformatf(
-                       "listener stream %0d released number %0d %0d times", k, number, count[number]
-                       ));
-        end else if (count[number] == 0) begin
-          report.error($sformatf("listener stream %0d never released number %0d", k, number));
+          foreach (restart_from[k][w]) excused |= may_straddle(a, b, restart_from[k][w], restart_to[k][w]);
+          foreach (loose_from[k][w]) begin
+            excused |= may_meet(a, loose_from[k][w], loose_to[k][w]);
+            excused |= may_meet(b, loose_from[k][w], loose_to[k][w]);
+          end
+          if (!excused) begin
+            report.error($sformatf(
+                         "listener stream %0d released number %0d again, copies ending at cycles %0d and %0d",
+                         k,
+                         number,
+                         a,
+                         b
+                         ));
+          end
         end
       end
     end

@@ -197,6 +197,7 @@ class sdr_tb_scoreboard;
                              frame.describe(), port));
     end
     frame.fits &= fits;
+    if (frame.cls_open) resolve_class(frame, port, preemptable, fits);
 
     // egress side and CPU metadata
     if (port == TB_CPU) begin
@@ -226,13 +227,13 @@ class sdr_tb_scoreboard;
     // order within one receive context, egress port and class
     key_class   = frame.cls;
     key_context = 2 * frame.src_port + int'(frame.src_pre);
-    if (last_order[key_context][port][key_class] > frame.order) begin
+    if (!frame.cls_open && last_order[key_context][port][key_class] > frame.order) begin
       report.fail(
           $sformatf(
           "%s overtook a later frame of class %0d on port %0d", frame.describe(), key_class, port));
       return;
     end
-    last_order[key_context][port][key_class] = frame.order;
+    if (!frame.cls_open) last_order[key_context][port][key_class] = frame.order;
 
     if (frame.delivered == '0) begin
       string complaint = model.stream.recovery_delivered(frame.id);
@@ -244,6 +245,23 @@ class sdr_tb_scoreboard;
     if (latency_min < 0 || latency < latency_min) latency_min = latency;
     if (latency > latency_max) latency_max = latency;
     update(frame);
+  endfunction
+
+  // A stream gate IPV near an edge can leave the class open. The side the
+  // copy left on settles it when only one of the classes maps there.
+  function void resolve_class(sdr_tb_frame frame, int port, bit preemptable, bit [31:0] fits);
+    int found = -1;
+    bit several = 1'b0;
+    foreach (frame.outcomes[i]) begin
+      int cls = frame.outcomes[i].cls;
+      if (i >= 32 || !fits[i]) continue;
+      if (port != TB_CPU && !model.side_ok(port, cls, preemptable)) continue;
+      if (found >= 0 && cls != found) several = 1'b1;
+      if (found < 0) found = cls;
+    end
+    if (found < 0) return;
+    frame.cls      = found;
+    frame.cls_open = several;
   endfunction
 
   // The time base starts at 0 when the core domain leaves reset, 3 edges

@@ -504,6 +504,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.wait_drain();
     if (port_gates) finish_gate_checks();
     streams.check_listeners(env.report, numbers, duplicates);
+    if (trace) streams.trace_drops();
 
     env.report.figure("reconfig_commits", real'(commits));
     env.report.figure("reconfig_frames_checked", real'(env.sb.rx_frames));
@@ -525,7 +526,14 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.report.figure("reconfig_port_gate_future_bases", real'(future_bases));
     env.report.figure("reconfig_port_gate_hold_lists", real'(hold_lists));
     env.report.figure("reconfig_listener_numbers", real'(numbers));
-    env.report.figure("reconfig_listener_duplicates", real'(duplicates));
+    env.report.figure("reconfig_listener_passed_again", real'(duplicates));
+    env.report.figure("reconfig_listener_remaps", real'(streams.remaps));
+    env.report.figure("reconfig_match_writes", real'(streams.match_writes));
+    env.report.figure("reconfig_metered_frames", real'(streams.meters.frames_metered));
+    env.report.figure("reconfig_meter_splits", real'(streams.meters.frames_split));
+    env.report.figure("reconfig_meter_branches_pruned", real'(streams.meters.branches_pruned));
+    env.report.figure("reconfig_meters_lost", real'(streams.meters.meters_lost));
+    env.report.figure("reconfig_open_class_frames", real'(streams.open_class_frames));
     env.report.figure("reconfig_servo_adjusts", real'(servo.adjusts));
     env.report.figure("reconfig_servo_steps", real'(servo.steps));
   endtask
