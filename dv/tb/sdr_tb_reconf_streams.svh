@@ -884,9 +884,12 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       now          = new();
       gate_now[g] = now;
     end
+    // A frame of a step window may meet the record that the realignment
+    // builds from the oper list, which runs the new list before its change
+    // time too (6.3).
     if (gate_prev.exists(g) && t < gate_prev_until[g] && cycle <= gate_prev_cycle[g]) begin
       old_states(gate_prev[g], gate_prev_until[g], t, states);
-      if (!gate_prev_loose[g]) return;
+      if (!gate_prev_loose[g] && !realigning(cycle)) return;
     end
     if (!gate_pending.exists(g) || !gate_pending[g] || cycle < gate_from[g]) begin
       new_state(now, t, states);
