@@ -662,6 +662,10 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       if (kind[k] != KIND_LISTENER) continue;
       r_old = rcvy_now.exists(k) ? rcvy_now[k] : -1;
       r_new = rcvy_staged.exists(k) ? rcvy_staged[k] : r_old;
+      if (trace) begin
+        $display("TRACE cycle %0d listener %0d recovery function %0d (match %0b) to %0d (match %0b)",
+                 cycle, k, r_old, loose(r_old), r_new, loose_after(r_new));
+      end
       if (r_old != r_new) begin
         restart_from[k].push_back(cycle);
         restart_to[k].push_back(NEVER);
@@ -1128,6 +1132,10 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       end
     end
     if (listener) env.model.stream.pass_key.delete(frame.id);
+    if (listener && trace && !was_classified) begin
+      $display("TRACE %s number %0d, model recovery verdict %s", frame.describe(),
+               {frame.data[20], frame.data[21]}, first.drop.name());
+    end
 
     // outcomes already given keep their place, since copies may have used them
     if (!was_classified) begin
