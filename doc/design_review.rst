@@ -386,3 +386,29 @@ or in the reference model, and given a directed test.
        commit cycles that leave their RAMs free. The FDB hold of 139 to 141
        cycles is listed in the known issues.
      - Top-level test commit_hold (both builds).
+   * - 6
+     - The port gate model filed the exemption of an old cycle cut at a
+       change time that a step recomputed under the cycle in which the same
+       schedule time passed before a backward step, so gate_o was judged
+       against the stretched list where the engine cut it (ff where the
+       list gives 0a and 39, backbone, seed 1).
+     - medium
+     - The model maps the boundary and the change time from the cycle at
+       which the step has landed (the write plus STEP_LATE). The switch was
+       right.
+     - Top-level tests gate_step and gate_random (both builds); make
+       reconfig (both builds).
+   * - 7
+     - The hold check of the port gate model took the programmed hold and
+       release times of a check range as half open at its end, while it
+       judged every edge up to and including the last cycle, so an edge in
+       that cycle at exactly its programmed time found no entry. This was
+       found by reasoning and is the likely cause of a failure of the
+       backbone run with fixed stream gates (seed 3), where hold_req_o rose
+       at exactly the time a set-and-hold entry programs, at a step, which
+       ends a check range. That run was not repeated on its tree.
+     - low
+     - The model gathers the programmed times a little past both ends of
+       the range. The switch was right.
+     - Top-level test reconfig with +fixed_stream_gates (backbone, seed
+       3, 1,000 commits).

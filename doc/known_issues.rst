@@ -19,46 +19,46 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - make reconfig (zone 1, 1,000 commits)
-     - Runs all 1,001 commits with 15,861 frames checked and drains, and
-       fails on one counter: SDR_DROP_GATE_REALIGN of port 8 reads 9 where
-       the model expects 10 (cycle 1,763,346). This stream gate count is
-       not traced. The run was made with the port gate engine one fix
-       before this tree (gcl hold_stretch) and without the stream gate
-       takeover unit of sdr_psfp, and was not repeated on this tree. The
-       earlier drain failure of port 8, a preemptable frame held to the end
-       of the test, came from a hold that a new list without set-and-release
-       entries kept after it took over, and is fixed (gcl hold_takeover).
-   * - make reconfig (backbone 1 and 2, 1,000 commits), not run on this
-       tree
-     - Seed 1 passes all 1,001 commits with 20,213 frames checked, 13,737
-       of them against the port gate model, on a tree with the port gate
-       fixes of this tree but not the commit changes of sdr_streamid, sdr_fdb
-       and sdr_frer. Its earlier gate_o errors (ff where the list gives 0a
-       and 39) were in the port gate model, which files the exemption of a
-       stretched boundary under the cycle in which the same schedule time
-       occurred before a backward step. That model fault is not fixed. The
-       earlier preemptable fragment 159 ns past a change time did not
-       repeat and was not traced, and the express check of sdr_sched is
-       the likely place. Seed 2 passes all 1,001 commits with 20,404 frames
-       checked on a tree with the commit changes but not the port gate
-       fixes. Its earlier failure, a 68-byte frame on port 2 outside its
-       destination set, came from the random-commit model: after a backward
-       step to before a stream gate's takeover, it used the list from
-       before the takeover for a gate with another bank pending, where 6.3
-       keeps the list in force (directed test stream_gate_step_back). The
-       model is fixed. No unit corrupted the destination set.
-   * - reconfig with +fixed_stream_gates (backbone, seed 3, 1,000 commits)
-     - Runs all 1,001 commits with 18,519 frames checked and no mixed copy,
-       and fails on one hold_req_o error of port 0 at cycle 1,389,147, where
-       the output rises at schedule time 5,002,485,541 ns and the port gate
-       model finds no entry that programs a hold. The list in force (base
-       5,002,401,716 ns, cycle 14,028 ns, entry 0 set-and-hold, hold
-       advance 343 ns) puts a hold exactly there, and a step of +11,099 ns
-       was written in that cycle, so the model's handling of a step that
-       meets a hold event is the likely cause. It was not confirmed, and
-       the run was made without the port gate fixes of this tree. Seed 2
-       passes all 1,001 commits with 18,973 frames checked.
+   * - reconfig (zone, 1)
+     - Listener stream 4 loses numbers 65,478 to 65,482: from the frame
+       whose last beat is at cycle 100,117, after commit 47, every copy of
+       the stream is dropped as FRER_ROGUE to the end of traffic, so
+       DROP_FRER_ROGUE reads 5 on port 8 and 6 on port 9. With its history
+       of at least 12 and copies at most about 3 numbers apart, no frame
+       of this stream can be rogue under 6.6 and 10.3. The commits move the
+       stream's one handle between two vector functions, leave it without
+       recovery, and switch MATCH. The likely cause is in sdr_frer: a
+       function that lost its handle in one commit and regains it in a
+       later one keeps its old RECOV_SEQ, where 10.3 gives it TAKE_ANY. The
+       commit content was not traced. commit_remap repeats that case. Only
+       stream 4 shows it, never stream 5, which the test drives by the same
+       rules, so a fault of the test is not excluded.
+   * - commit_remap (zone and backbone, 1 and 2)
+     - New directed test of the case above. It was written after the
+       random run failed and was not built or run, because no build slot
+       for the top-level bench came free before the end of this work.
+   * - make reconfig (zone, 1 to 3, 1,000 commits)
+     - Each run completes all 1,001 commits and drains, with 15,525 to
+       15,743 frames checked, and fails on listener stream 4: 20 or 21
+       numbers are never released (from numbers 51, 276 and 87), every copy
+       dropped as FRER_ROGUE, which is the case of reconfig (zone, 1)
+       above. Seed 2 also shows an express frame of class 6 (456 bytes) on
+       1 GbE port 5 ending 96.3 ns past its class close, against the
+       29.8 ns the close check allows (cycle 1,504,683). Which close it
+       was, and whether a preemptable frame was in flight, was not traced.
+   * - make reconfig (backbone, 1 to 3, 1,000 commits)
+     - Seed 1 completes all 1,001 commits (20,504 frames checked) and fails
+       on listener stream 4 as the zone runs do (21 numbers never released,
+       from number 123). Seed 3 completes all 1,001 commits (20,347 frames
+       checked), loses 19 numbers of stream 4 the same way, and shows a
+       preemptable fragment 2 (the rest after a preemption) of a 1,415-byte
+       class 7 frame on port 2 ending 239 ns past its class close (cycle
+       860,648), in the express check with a preemptable frame in flight
+       that the overrun hold rework replaces (section 3). Seed 2 stops at
+       cycle 1,241,638: a 327-byte frame of a filtered stream, which the
+       model gives class 2 by the IPV of its stream gate, left port 3 on
+       the preemptable side. Whether the model or sdr_psfp took the wrong
+       IPV was not traced.
    * - psfp mass_frames (1)
      - All 256 stream gates get 64-entry lists and are committed twice at
        one change time, with frames of gate 255 throughout. The test fails
@@ -95,11 +95,9 @@ architecture. Each names the make target that measured it.
      - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 45 cycles.
    * - Reconfiguration under full traffic, 1,000 commits
-     - Not shown: the 1,000-commit run of ``make reconfig`` fails in the
-       zone build and was not repeated on this tree in either build
-       (section 1). It runs one seed per build, not the three asked for.
-       The short runs of ``make test`` (51 commits, two seeds) pass in both
-       builds.
+     - Missed in both builds: every seed of ``make reconfig`` fails
+       (section 1). The short runs of ``make test`` pass in the backbone
+       build and on zone seed 2.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -386,18 +384,30 @@ The items below are specified or required but not complete.
        exactly one passes is checked.
    * - Random commits under full traffic
      - Every kind of configuration is committed. Stream gate lists hold
-       several states per cycle, and port gate entries close any class and
-       use set-and-hold. Three limits are kept. Meters are open, all red or
-       wide enough for any port, because a frame within 16 ns of a meter
-       edge may take either colour and so branches the bucket state of
-       every later frame, which the model does not follow. Recovery remaps
-       and match recovery are not changed while frames are in flight,
-       because the model gives each frame one recovery result in its own
-       order. Only the last port gate entry releases the hold, with no
-       release advance, because a preempted frame resumes at the release
-       whatever its class gate shows, so an earlier release overruns a
-       close by the configuration and not by the core. Random stream gate
-       entries carry no IPV.
+       several states per cycle with IPV, port gate entries close any class
+       and use set-and-hold, meters run near the stream rate, and listener
+       handles move between recovery functions, lose them, and switch
+       between vector and match recovery while their frames are in flight.
+       One limit is kept: only the last port gate entry releases the hold,
+       with no release advance, because a preempted frame resumes at the
+       release whatever its class gate then shows, so an earlier release
+       overruns a close by the configuration and not by the core. The
+       checks are weaker in three places. A frame whose IPV class is left
+       open, by a gate edge within its time band or by a list change, is
+       not checked for order or against the port gates unless the side it
+       leaves on settles the class (figure reconfig_open_class_frames). The
+       meter model learns the fate of a frame that may pass or be dropped
+       from its copies, and takes a frame unsent 30,000 cycles after its
+       last beat as dropped. It does not read the YELLOW counters, so a
+       frame that may be green or yellow keeps both states until they
+       refill to the same one, and a meter with more than 32 states gives
+       either verdict until a commit makes it valid from invalid again
+       (figure reconfig_meters_lost). A listener frame may pass or be a
+       duplicate, so the exactly-once rule is checked per number at the end
+       of the test, and a second pass is accepted when a commit that moves
+       the handle lies between the two copies or either copy may have met
+       the function with MATCH or without a function, within the descriptor
+       age of 4,096 cycles.
    * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. Free plus used queue entries, frame order
@@ -578,16 +588,16 @@ or by reasoning. None of them fails a test today.
      - Learning order between ports whose frames finish together is free by
        the specification, so tests keep such races out of the stimulus
        instead of modelling both orders. The stream model of the random
-       commits keeps the list from before a stream gate takeover after a
-       time step when the gate has another bank pending, where the gate
-       realigns with its oper list (section 6.3 of the specification). In
-       backbone seed 2 of the tree before the commit hold changes, a step of
-       -38,011 ns put a frame's schedule time before such a takeover, and
-       the run stopped at cycle 1,232,226 on a frame that the switch passed
-       and the model expected dropped. With that rule dropped in a local
-       copy of the model, the same run passed all 1,001 commits with 20,456
-       frames checked. The model is not changed here. stream_gate_step_back
-       checks the switch in the same case against the stream model.
+       commits takes a frame that ends inside a step window and has a
+       schedule time before a stream gate's takeover as meeting either the
+       list before the takeover or the realigned oper list (6.3), because
+       its descriptor may reach the gate before or after the gate
+       realigns. Before this rule the model allowed only the old list and
+       GATE_REALIGN there, and a GATE_CLOSED drop by the new list would have
+       been settled against the GATE_REALIGN count (found by reasoning; the
+       zone failure of seed 1 with 10 GATE_REALIGN drops expected and 9
+       counted, on a tree before the stream gate takeover unit, fits it but
+       was not repeated on that tree).
    * - Tests after a core reset
      - reset_core and reset_commit_access resume the ports one at a time or
        withdraw frames not yet started, because learning order between

@@ -204,13 +204,18 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - reconfig
      - random commits of every kind of configuration under full traffic
        (port gate lists with set-and-hold entries and bases in the past, on
-       the commit and ahead, stream gate lists, meters, identification
-       entries, FRER maps, functions and generators, static FDB entries and
-       class maps) while a servo steps and steers the time base; no loss,
-       duplicate, corruption, reorder or mixed set, gate_o, hold and every
-       dispatch against the port gate model, CHANGE_TIME after each step,
-       and the fall of stream gate PENDING by the change time a step
-       recomputes or the end of the stream gate realignment
+       the commit and ahead, stream gate lists with IPV, meters with rates
+       and bursts near the stream rate, identification entries, FRER maps,
+       recovery functions moved between handles and switched between
+       vector and match recovery in flight, generators, static FDB entries
+       and class maps) while a servo steps and steers the time base; no
+       loss, duplicate, corruption, reorder or mixed set, every listener
+       number released once except where a restart or match recovery
+       allows another pass, gate_o, hold and every dispatch against the
+       port gate model, CHANGE_TIME after each step, and the fall of stream
+       gate PENDING by the change time a step recomputes or the end of the
+       stream gate realignment; ``make reconfig`` runs 1,000 commits on
+       three seeds in each build
    * - mcast_threshold
      - multicast to express and preemptable ports with the buffer at its
        thresholds
@@ -250,6 +255,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        in flight
    * - reconfig_streams
      - the random-commit test with the port gate engines disabled
+   * - commit_remap
+     - one listener handle moved between two vector recovery functions
+       and back, and left without recovery for one commit, with runs of
+       numbers 3,000 apart, so the function it lands on must take any
+       number at each move (10.3)
    * - runt_flood
      - one-beat runts on every port through a core reset, with every drop
        counted

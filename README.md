@@ -85,19 +85,33 @@ that measured them.
 | Stream gate realignment, 256 gates of 64 entries | 22,715 to 23,436 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 267 to 274 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
-| Random commits under full traffic, short run | 51 commits, 921 frames, passes | 51 commits, 1,181 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
+| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 1,018 and 943 frames, seed 1 fails (known issues) | 51 commits each, 1,122 and 1,149 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
-recovery functions and port gate lists. The 1,000-commit run of
-`make reconfig` in the zone build completes every commit and drains, and
-fails on one stream gate drop counter that is not traced yet. The backbone
-runs of seeds 1 and 2 passed all 1,001 commits on trees made just before this
-one, and none of these runs was repeated on this tree (the known issues give
-the details). The express wait of the zone build misses in the test listed
-there.
+recovery functions and port gate lists. The express wait of the zone build
+misses in the test listed in the known issues.
+
+`make reconfig` runs the random-commit test with 1,000 commits on seeds 1
+to 3 in each build. Each run commits 1,001 times (the first configuration
+and the 1,000 random commits). The commits and the frames and copies
+checked by the scoreboard in each run are listed below.
+
+| Build | Seed | Commits | Frames checked | Copies checked | Result |
+|---|---|---|---|---|---|
+| zone | 1 | 1,001 | 15,550 | 15,085 | fails |
+| zone | 2 | 1,001 | 15,743 | 14,992 | fails |
+| zone | 3 | 1,001 | 15,525 | 15,003 | fails |
+| backbone | 1 | 1,001 | 20,504 | 21,275 | fails |
+| backbone | 2 | stopped at cycle 1,241,638 | | | fails |
+| backbone | 3 | 1,001 | 20,347 | 21,229 | fails |
+
+Every run fails. All but backbone seed 2 lose numbers of one listener
+stream to rogue drops. Zone seed 2 and backbone seed 3 also show a frame
+past its class close, and backbone seed 2 stops on a frame sent on the
+wrong side. The known issues give the cases.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
@@ -124,7 +138,7 @@ of cores. The targets are listed below.
 | `make formal` | SymbiYosys proofs at small sizes, JOBS at a time (listed in `doc/test_plan.rst`); an undecided or timed-out proof fails |
 | `make mutants` | builds each mutant of `dv/mutants/table.tsv` on a copy of the sources, one copy per testbench, and runs the test that must catch it; the rows are deliberate test bugs, never part of the product |
 | `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
-| `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
+| `make reconfig` | outside CI: 1,000 random commits under full traffic on seeds 1 to 3 in each build, JOBS runs at a time |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
 | `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement |
 
