@@ -215,8 +215,15 @@ ORFS      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config
              BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
              NUM_CORES=$(SYN_CORES)
 
+.PHONY: synth-timing
+
 synth:
 	$(ORFS) synth
+	+$(MAKE) synth-timing
+
+# The timing report alone, on the 1_synth.odb of an earlier synth run with
+# the same SYN_BUILD, SYN_TOP and BUILD
+synth-timing:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	scripts/syn_report $(SYN_WORK) $(SYN_TOP)
 
