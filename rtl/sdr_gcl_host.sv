@@ -146,13 +146,6 @@ module sdr_gcl_host
               end else begin
                 host_q <= HOST_RAM;
                 host_we_q <= host_write_i;
-                host_word_q <= host_off_i[2];
-                host_addr_q <= {oper_list ? oper_bank_i : !oper_bank_i, list_idx};
-                host_entry_q <= '{
-                    op: host_wdata_i[9:8],
-                    gates: host_wdata_i[7:0],
-                    interval: host_interval_i
-                };
               end
             end else if (admin_reg) begin
               if (!host_write_i) begin
@@ -211,6 +204,21 @@ module sdr_gcl_host
           host_done_q <= 1'b1;
         end
       endcase
+    end
+  end
+
+  // List access operands, read only in HOST_RAM and HOST_DATA. They stay out
+  // of the process with the asynchronous reset, where a flop without a reset
+  // value holds through the reset and so takes the reset into its enable.
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      host_word_q <= host_off_i[2];
+      host_addr_q <= {oper_list ? oper_bank_i : !oper_bank_i, list_idx};
+      host_entry_q <= '{
+          op: host_wdata_i[9:8],
+          gates: host_wdata_i[7:0],
+          interval: host_interval_i
+      };
     end
   end
 
