@@ -137,8 +137,8 @@ architecture. Each names the make target that measured it.
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
        it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
        (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
-       whole zone build of the tree this session started from has
-       1,808,012 cells (section 2.1). In sdr_ingress a 1 GbE
+       whole zone build of an earlier tree has 1,808,012 cells (section
+       2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
@@ -150,10 +150,12 @@ architecture. Each names the make target that measured it.
        times that could be offsets within the cycle.
    * - Clock of 575 MHz
      - Not shown for the complete zone build. Its timing before placement
-       (section 2.1) is dominated by the unbuffered net from the core reset
-       synchronizer, which also reaches data pins, so its worst slack says
-       nothing about the clock. Every unit synthesized alone meets it (table
-       below), sdr_gcl_port since its outputs are registered.
+       (section 2.1) was dominated by the unbuffered net from the core reset
+       synchronizer, which also reached data pins of sdr_gcl_host, so its
+       worst slack said nothing about the clock. The report now gives the
+       slack with the reset distribution excluded, but no whole build has
+       been reported that way yet. Every unit synthesized alone meets it
+       (table below), sdr_gcl_port since its outputs are registered.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -240,8 +242,7 @@ unit.
 2.1 Whole zone build
 --------------------
 
-``make synth SYN_BUILD=zone`` was run once, on the tree this session started
-from (before the changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid,
+``make synth SYN_BUILD=zone`` was run once, on an earlier tree (before the changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid,
 sdr_fdb, sdr_frer and sdr_regs). It used hierarchical synthesis
 (SYNTH_HIERARCHICAL = 1) and took 3 hours 22 minutes of wall time on 4 cores
 at a peak of 7.5 GB. The cells of each unit are listed below against the
@@ -322,11 +323,32 @@ budgets of the architecture.
      - 1,300,000
      - missed
 
-The worst setup slack before placement at the slow corner is -490,564.8 ps,
-on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
+The worst setup slack before placement at the slow corner was -490,564.8
+ps, on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
 data pins of the host logic of sdr_gcl, whose net is not buffered before
-placement. The paths behind it were not separated in this run, so the clock
+placement. The paths behind it were not separated in that run, so the clock
 of the whole build is not known. The backbone build was not synthesized.
+
+The reset reached those data pins through a fault of sdr_gcl_host. Its list
+access registers (word select, list address and entry) were written in the
+process with the asynchronous reset but had no reset value, so each held its
+value through a reset and synthesis put the reset into its enable, 52 data
+pins per gate engine. They are now loaded in a process without reset. A
+synthesis of sdr_rst_ctrl, sdr_time and sdr_gcl_host under one test top,
+made outside the repository, gave 52 data pins reached from the reset
+synchronizer before the change and none after it.
+
+``make synth`` now prints, beside the full report, the flops of the reset
+distribution, the data pins they reach, and the slow corner setup slack
+overall and by unit with the paths from those flops excluded. The flops are
+found from the netlist as those whose outputs reach asynchronous reset or
+set pins through logic only, which are the flops of sdr_rst_ctrl and of any
+reset synchronizer. The exclusion is made in syn/timing.tcl for that report
+alone, not in the constraints, because the reset nets stay unbuffered until
+the reset tree is built and a delay through them has no meaning before
+placement. ``make synth-timing`` repeats the report on the netlist of an
+earlier ``make synth`` with the same SYN_BUILD, SYN_TOP and BUILD, without
+synthesizing again.
 
 3 Features and checks not complete
 ==================================

@@ -126,7 +126,8 @@ of cores. The targets are listed below.
 | `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic in each build |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
-| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement |
+| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement, given in full and by unit without the paths from the reset distribution, whose nets are unbuffered before placement |
+| `make synth-timing` | outside CI: the timing report alone, on the netlist of an earlier `make synth` with the same settings |
 
 A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
 and each seed is one run. A line marked `known` is a listed known issue: it
