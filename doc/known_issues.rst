@@ -152,10 +152,11 @@ architecture. Each names the make target that measured it.
      - Not shown for the complete zone build. Its timing before placement
        (section 2.1) was dominated by the unbuffered net from the core reset
        synchronizer, which also reached data pins of sdr_gcl_host, so its
-       worst slack said nothing about the clock. The report now gives the
-       slack with the reset distribution excluded, but no whole build has
-       been reported that way yet. Every unit synthesized alone meets it
-       (table below), sdr_gcl_port since its outputs are registered.
+       worst slack said nothing about the clock. With the reset
+       distribution excluded, the backbone build misses it by 111.5 ps
+       before placement in sdr_gcl (section 2.2). Every unit synthesized
+       alone meets it (table below), sdr_gcl_port since its outputs are
+       registered.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -327,7 +328,7 @@ The worst setup slack before placement at the slow corner was -490,564.8
 ps, on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
 data pins of the host logic of sdr_gcl, whose net is not buffered before
 placement. The paths behind it were not separated in that run, so the clock
-of the whole build is not known. The backbone build was not synthesized.
+of the whole build is not known.
 
 The reset reached those data pins through a fault of sdr_gcl_host. Its list
 access registers (word select, list address and entry) were written in the
@@ -349,6 +350,86 @@ the reset tree is built and a delay through them has no meaning before
 placement. ``make synth-timing`` repeats the report on the netlist of an
 earlier ``make synth`` with the same SYN_BUILD, SYN_TOP and BUILD, without
 synthesizing again.
+
+2.2 Whole backbone build
+------------------------
+
+``make synth SYN_BUILD=backbone SYN_CORES=2`` was run once, on the tree
+before the change to sdr_gcl_host, with the report above. Yosys took 1 hour
+21 minutes at a peak of 3.9 GB and the timing report 6 minutes. The build
+has 1,178,152 standard cells and 184 macros. The reset distribution is the
+power-on synchronizer and the two domain reset flops of sdr_rst_ctrl, and
+the data pins it reaches are exactly the 208 list access register pins of
+the four sdr_gcl_host instances, which the change removes.
+
+With all paths the worst setup slack at the slow corner is -253,598.7 ps,
+on those reset paths. With the reset distribution excluded it is -111.5 ps
+(TNS -79.0 ns), so the backbone build misses 575 MHz before placement by a
+path of sdr_gcl. That path starts at the time of day of sdr_time, whose net
+reaches every engine unbuffered, so its delay before placement is also
+pessimistic. The worst slack of each unit is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Unit
+     - WNS (ps)
+     - Worst path
+   * - sdr_gcl (four engines)
+     - -111.5
+     - now_o of sdr_time to the change-time capture of sdr_gcl_change (engine 0)
+   * - sdr_psfp
+     - 22.4
+     - realign phase state to the address of the oper list macro
+   * - sdr_ingress
+     - 80.8
+     - beat FIFO read pointer of a context to the sub-beat register of its port
+   * - sdr_frer
+     - 167.8
+     - sequence map macro read data to the expiry flags of sdr_frer_state
+   * - sdr_buf queue manager
+     - 263.5
+     - frame stage valid to the metadata macro address
+   * - sdr_buf admission
+     - 431.4
+     - -
+   * - sdr_sched (per port)
+     - 449.7 to 543.4
+     - elapsed time to the CBS quiet flags
+   * - sdr_fdb
+     - 493.0
+     - host fence of sdr_rst_ctrl to the staging FIFO
+   * - sdr_streamid
+     - 531.5
+     - host fence of sdr_rst_ctrl to the staging FIFO
+   * - sdr_time
+     - 598.5
+     - -
+   * - outputs
+     - 688.4
+     - -
+   * - sdr_regs
+     - 805.9
+     - -
+   * - sdr_buf read
+     - 818.2
+     - -
+   * - sdr_egress
+     - 829.0
+     - -
+   * - sdr_buf allocator
+     - 890.5
+     - -
+   * - sdr_buf port
+     - 907.5
+     - -
+   * - sdr_buf reference count
+     - 978.9
+     - -
+   * - sdr_switch local logic
+     - 1,104.7
+     - -
 
 3 Features and checks not complete
 ==================================
