@@ -64,10 +64,6 @@ benches:
 $(TEST_BINS): %: %.mk
 	+$(MAKE) -C $(dir $@) -f $(notdir $@).mk $(CXXFLAGS_MAKE) $(notdir $@)
 
-# The sdr_sched bench evaluates all ports in one C++ function of about 5 MB,
-# which gcc takes minutes to optimize, while its tests run for seconds.
-$(call bench_exe,sched): COPT := -O0
-
 $(BUILD)/tb_zone/Vsdr_tb_top.mk: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
