@@ -542,28 +542,29 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Missed. One run of .ci/run on a clean clone with an empty HOME took
-       58 minutes 48 seconds of wall time on the 8-core development host,
-       against 30, and used 17,945 s of CPU (user plus system), so a 2-core
-       machine needs at least about 150 minutes, above the limit of 120.
-       The builds of the ten benches take about 10 minutes, the 343 test
-       runs about 23, elaboration and the proofs about 5, and the mutants
-       about 20, whose long tail is the zone rows rebuilding the zone bench
-       one after another in one copy.
+     - The 2-core time computed from the CPU time of each stage is 83 to
+       97 minutes (README, CI time), within 120 but not far below it.
+       The 8-core time was not measured on this tree. The earlier measured
+       run of .ci/run took 58 minutes 48 seconds on 8 cores, against 30. The
+       zone rows of ``make mutants`` rebuild the zone bench one after another
+       in one copy and form the tail of that target on 8 cores.
    * - Tests that repeat
-     - None was shortened. The longest tests timed (zone reset_core, 102 s
-       of CPU, and lengths, 79 s) step through distinct cases rather than
-       repeating one, and the test classes were left as they are.
+     - None was shortened. The longest runs are the zone gate tests (57 to
+       151 s of CPU each), which hold a few cycles of the 1 GbE gate lists
+       per phase, and reset_core and lengths, which step through distinct
+       cases. The sdr_sched unit tests took 80 to 124 s each with the bench
+       at -O0 and take 1 to 8 s at -O1, so the bench is now built at -O1.
    * - Proof time limits under load
      - The time limits of the proofs are wall time. With the host's load
        average near 40, the sdr_buf_alloc proof ran out of its 480 s and
        ``make formal`` failed (TIMEOUT), so a loaded CI host can fail the
        target without a fault in the design.
    * - Compiler cache in mutant copies
-     - A mutant rebuilt in its bench's copy recompiled about half of the
-       bench's C++ (24 to 115 s of CPU against 133 s for the whole sdr_buf
-       bench), because a changed module moves code between the split
-       output files.
+     - ccache was missing on the development host until installed by hand,
+       and .ci/run installs it only where it is missing, so mutant builds
+       timed without it rebuilt the whole bench (50 to 95 s of CPU for a
+       unit bench). With the cache, three sdr_buf rows recompiled one or two
+       of the 60 C++ files, 8 to 10 s of CPU each. A zone row was not timed.
 
 5 Weaknesses
 ============

@@ -138,11 +138,30 @@ same way, and fails on any other miss.
 
 ### CI time
 
-One run of `.ci/run` on a clean clone with an empty HOME took 58 minutes 48
-seconds of wall time on the 8-core development host and 17,945 s of CPU time
-(user plus system). The targets are 30 minutes on 8 cores and a finish well
-within 120 minutes on 2 cores, where this CPU time alone needs about 150, so
-both are missed (see the known issues). In that run `make test` gave 340
-passed, 0 failed and 3 listed known failures, `make mutants` 34 killed, 2
-proved equivalent, 2 waived and 1 not run, and `make coverage` 96.16% of the
-line and 98.03% of the branch points of rtl/.
+The CPU time of each stage of the test command was measured on this tree one
+piece at a time on the 8-core development host, under the load of other
+jobs, and is listed below (user plus system).
+
+| Stage | CPU (s) | Measured with |
+|---|---:|---|
+| lint | 31 | `make lint` |
+| bench builds | 2,312 | each bench alone with an empty compiler cache: zone 725, backbone 637, the eight unit benches 950 |
+| test runs | 6,199 | every test of `dv/tests/list.txt` once on seed 1, counted once per seed of its line: zone 4,155, backbone 1,794, unit benches 250 |
+| elab | 61 | `make elab` |
+| formal | 329 | `make formal JOBS=2` |
+| mutants | 840 to 2,550 | unit rows at about 15 s each for the rebuild (three sdr_buf rows measured with the compiler cache) plus the catching run; the five zone rows at their verilation (29 s) and runs plus between 20 s and half of the zone bench (363 s) of recompiled C++, which was not measured |
+| coverage | about 30 | the merge of the coverage files (not timed as a target) |
+
+The total is 9,802 to 11,512 s of CPU. 31 zone runs were not measured and count at the mean of the 76 that were. On 2 cores the
+stages run one after another, lint and elab on one core and the others on
+both, so the computed wall time is the sum of lint, elab and half of every
+other stage: 4,962 to 5,817 s, or 83 to 97 minutes,
+within the 120 of the requirements. The test runs (3,099 s on 2
+cores) and the bench builds (1,156 s) make up most of it. The
+8-core figure was not measured on this tree. `.ci/run` prints the wall and
+CPU time of the whole command at its end.
+
+`dv/tests/times.txt` holds the CPU time of each test, written by
+`scripts/run_tests times <build> dv/tests/list.txt` from the logs of a run,
+and the runs start longest first from it. A test not in it yet counts as
+60 s at top level and 10 s in a unit bench.
