@@ -911,10 +911,12 @@ and ``-k`` lets every target run to its end after a failure of another. The
 testbenches are verilated one by one and their C++ is compiled by one make
 with ``JOBS`` slots, so the long files of one bench overlap with the others.
 Code that runs once, such as the setup of the coverage points, is compiled at
-``-O0`` and the rest at ``-O1``, except the sdr_sched bench, which is compiled
-at ``-O0`` because one C++ function of about 5 MB takes most of the 274 s of
-CPU that the bench needs at ``-O1`` (78 s at ``-O0``). Every bench is built once, with coverage, and
-``make test`` and ``make coverage`` report from the same runs.
+``-O0`` and the rest at ``-O1``. The sdr_sched bench was compiled at ``-O0``
+before, which saved about 100 s of CPU in its build (187 s at ``-O1``) but
+made each of its tests take 80 to 124 s instead of 1 to 8 s. Every bench is
+built once, with coverage, and ``make test`` and ``make coverage`` report
+from the same runs. The runs start longest first, in the order of the
+measured times in dv/tests/times.txt.
 
 7.1 Seeds
 ---------
