@@ -149,14 +149,15 @@ architecture. Each names the make target that measured it.
        walkers 11,663 and the hold events 5,398. Most of it is 64-bit
        times that could be offsets within the cycle.
    * - Clock of 575 MHz
-     - Not shown for the complete zone build. Its timing before placement
-       (section 2.1) was dominated by the unbuffered net from the core reset
+     - Missed before placement. The first zone synthesis (section 2.1)
+       was dominated by the unbuffered net from the core reset
        synchronizer, which also reached data pins of sdr_gcl_host, so its
        worst slack said nothing about the clock. With the reset
-       distribution excluded, the backbone build misses it by 111.5 ps
-       before placement in sdr_gcl (section 2.2). Every unit synthesized
-       alone meets it (table below), sdr_gcl_port since its outputs are
-       registered.
+       distribution excluded, the zone build misses it by 2,170.8 ps in
+       sdr_gcl_host (section 2.1) and the backbone build by 111.5 ps in
+       sdr_gcl (section 2.2), both synthesized before the change to
+       sdr_gcl_host. Every unit synthesized alone meets it (table below),
+       sdr_gcl_port since its outputs are registered.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -351,6 +352,22 @@ placement. ``make synth-timing`` repeats the report on the netlist of an
 earlier ``make synth`` with the same SYN_BUILD, SYN_TOP and BUILD, without
 synthesizing again.
 
+The zone build was synthesized again on the tree before the change to
+sdr_gcl_host, with this report (``make synth SYN_BUILD=zone SYN_CORES=3``).
+Yosys took 2 hours at a peak of 6.1 GB and the timing report 6 minutes, for
+1,806,903 standard cells and 207 macros. The reset distribution reaches 520
+data pins, the list access registers of the ten sdr_gcl_host instances and
+no other. With all paths the worst setup slack is -493,979.9 ps. With the
+reset distribution excluded it is -2,170.8 ps (TNS -13,399 ns), on a path
+from the register access address of sdr_regs through the decode of
+sdr_gcl_host to the enable of the same list entry registers, with a buffer
+stage of 3,170 ps in it whose cause was not traced. That enable is the one
+the change replaces, so the figure needs a synthesis of this tree. The next
+worst units are sdr_time (-87.8 ps, the time of day into its delayed copy)
+and sdr_ingress (-44.7 ps, the beat FIFO read pointer of context 16 to the
+sub-beat register of port 8). Every other unit meets the clock, sdr_psfp by
+100.4 ps, the sdr_sched ports by 108.0 ps and sdr_frer by 168.8 ps.
+
 2.2 Whole backbone build
 ------------------------
 
@@ -542,8 +559,8 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - The 2-core time computed from the CPU time of each stage is 83 to
-       97 minutes (README, CI time), within 120 but not far below it.
+     - The 2-core time computed from the CPU time of each stage is 90 to
+       105 minutes (README, CI time), within 120 but not far below it.
        The 8-core time was not measured on this tree. The earlier measured
        run of .ci/run took 58 minutes 48 seconds on 8 cores, against 30. The
        zone rows of ``make mutants`` rebuild the zone bench one after another

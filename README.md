@@ -146,17 +146,20 @@ jobs, and is listed below (user plus system).
 |---|---:|---|
 | lint | 31 | `make lint` |
 | bench builds | 2,312 | each bench alone with an empty compiler cache: zone 725, backbone 637, the eight unit benches 950 |
-| test runs | 6,199 | every test of `dv/tests/list.txt` once on seed 1, counted once per seed of its line: zone 4,155, backbone 1,794, unit benches 250 |
+| test runs | 7,109 | every test of `dv/tests/list.txt` once on seed 1, counted once per seed of its line: zone 5,065, backbone 1,794, unit benches 250 |
 | elab | 61 | `make elab` |
 | formal | 329 | `make formal JOBS=2` |
 | mutants | 840 to 2,550 | unit rows at about 15 s each for the rebuild (three sdr_buf rows measured with the compiler cache) plus the catching run; the five zone rows at their verilation (29 s) and runs plus between 20 s and half of the zone bench (363 s) of recompiled C++, which was not measured |
 | coverage | about 30 | the merge of the coverage files (not timed as a target) |
 
-The total is 9,802 to 11,512 s of CPU. 31 zone runs were not measured and count at the mean of the 76 that were. On 2 cores the
+The total is 10,712 to 12,422 s of CPU. The first 31 zone and all backbone
+tests were timed on benches built from this tree's parent with other
+testbench changes (mostly to the reconfiguration tests), the rest and the
+zone gate tests (both seeds) on this tree's. On 2 cores the
 stages run one after another, lint and elab on one core and the others on
 both, so the computed wall time is the sum of lint, elab and half of every
-other stage: 4,962 to 5,817 s, or 83 to 97 minutes,
-within the 120 of the requirements. The test runs (3,099 s on 2
+other stage: 5,417 to 6,272 s, or 90 to 105 minutes,
+within the 120 of the requirements. The test runs (3,554 s on 2
 cores) and the bench builds (1,156 s) make up most of it. The
 8-core figure was not measured on this tree. `.ci/run` prints the wall and
 CPU time of the whole command at its end.
