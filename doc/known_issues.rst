@@ -244,8 +244,9 @@ unit.
 2.1 Whole zone build
 --------------------
 
-``make synth SYN_BUILD=zone`` was run once, on an earlier tree (before the changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid,
-sdr_fdb, sdr_frer and sdr_regs). It used hierarchical synthesis
+``make synth SYN_BUILD=zone`` was first run on an earlier tree (before the
+changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid, sdr_fdb, sdr_frer
+and sdr_regs). It used hierarchical synthesis
 (SYNTH_HIERARCHICAL = 1) and took 3 hours 22 minutes of wall time on 4 cores
 at a peak of 7.5 GB. The cells of each unit are listed below against the
 budgets of the architecture.
