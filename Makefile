@@ -64,10 +64,6 @@ benches:
 $(TEST_BINS): %: %.mk
 	+$(MAKE) -C $(dir $@) -f $(notdir $@).mk $(CXXFLAGS_MAKE) $(notdir $@)
 
-# The sdr_sched bench evaluates all ports in one C++ function of about 5 MB,
-# which gcc takes minutes to optimize, while its tests run for seconds.
-$(call bench_exe,sched): COPT := -O0
-
 $(BUILD)/tb_zone/Vsdr_tb_top.mk: rtl/*.sv rtl/macros/*.sv dv/tb/*.sv dv/tb/*.svh dv/frer/*_pkg.sv rtl/sdr_zone.f dv/tb/sdr_tb.f $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(BUILD)/tb_zone --top-module sdr_tb_top \
@@ -223,8 +219,15 @@ ORFS      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config
              BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
              NUM_CORES=$(SYN_CORES)
 
+.PHONY: synth-timing
+
 synth:
 	$(ORFS) synth
+	+$(MAKE) synth-timing
+
+# The timing report alone, on the 1_synth.odb of an earlier synth run with
+# the same SYN_BUILD, SYN_TOP and BUILD
+synth-timing:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	scripts/syn_report $(SYN_WORK) $(SYN_TOP)
 

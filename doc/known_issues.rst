@@ -135,8 +135,8 @@ architecture. Each names the make target that measured it.
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
        it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
        (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
-       whole zone build of the tree this session started from has
-       1,808,012 cells (section 2.1). In sdr_ingress a 1 GbE
+       whole zone build of an earlier tree has 1,808,012 cells (section
+       2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
        10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
        enable, which maps to an AND2 and an AO21 beside the flop. The
@@ -147,11 +147,15 @@ architecture. Each names the make target that measured it.
        walkers 11,663 and the hold events 5,398. Most of it is 64-bit
        times that could be offsets within the cycle.
    * - Clock of 575 MHz
-     - Not shown for the complete zone build. Its timing before placement
-       (section 2.1) is dominated by the unbuffered net from the core reset
-       synchronizer, which also reaches data pins, so its worst slack says
-       nothing about the clock. Every unit synthesized alone meets it (table
-       below), sdr_gcl_port since its outputs are registered.
+     - Missed before placement. The first zone synthesis (section 2.1)
+       was dominated by the unbuffered net from the core reset
+       synchronizer, which also reached data pins of sdr_gcl_host, so its
+       worst slack said nothing about the clock. With the reset
+       distribution excluded, the zone build misses it by 2,170.8 ps in
+       sdr_gcl_host (section 2.1) and the backbone build by 111.5 ps in
+       sdr_gcl (section 2.2), both synthesized before the change to
+       sdr_gcl_host. Every unit synthesized alone meets it (table below),
+       sdr_gcl_port since its outputs are registered.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -238,9 +242,9 @@ unit.
 2.1 Whole zone build
 --------------------
 
-``make synth SYN_BUILD=zone`` was run once, on the tree this session started
-from (before the changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid,
-sdr_fdb, sdr_frer and sdr_regs). It used hierarchical synthesis
+``make synth SYN_BUILD=zone`` was first run on an earlier tree (before the
+changes of this tree to sdr_gcl, sdr_psfp, sdr_streamid, sdr_fdb, sdr_frer
+and sdr_regs). It used hierarchical synthesis
 (SYNTH_HIERARCHICAL = 1) and took 3 hours 22 minutes of wall time on 4 cores
 at a peak of 7.5 GB. The cells of each unit are listed below against the
 budgets of the architecture.
@@ -320,11 +324,128 @@ budgets of the architecture.
      - 1,300,000
      - missed
 
-The worst setup slack before placement at the slow corner is -490,564.8 ps,
-on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
+The worst setup slack before placement at the slow corner was -490,564.8
+ps, on paths from the output of the core reset synchronizer (sdr_rst_ctrl) to
 data pins of the host logic of sdr_gcl, whose net is not buffered before
-placement. The paths behind it were not separated in this run, so the clock
-of the whole build is not known. The backbone build was not synthesized.
+placement. The paths behind it were not separated in that run, so the clock
+of the whole build is not known.
+
+The reset reached those data pins through a fault of sdr_gcl_host. Its list
+access registers (word select, list address and entry) were written in the
+process with the asynchronous reset but had no reset value, so each held its
+value through a reset and synthesis put the reset into its enable, 52 data
+pins per gate engine. They are now loaded in a process without reset. A
+synthesis of sdr_rst_ctrl, sdr_time and sdr_gcl_host under one test top,
+made outside the repository, gave 52 data pins reached from the reset
+synchronizer before the change and none after it.
+
+``make synth`` now prints, beside the full report, the flops of the reset
+distribution, the data pins they reach, and the slow corner setup slack
+overall and by unit with the paths from those flops excluded. The flops are
+found from the netlist as those whose outputs reach asynchronous reset or
+set pins through logic only, which are the flops of sdr_rst_ctrl and of any
+reset synchronizer. The exclusion is made in syn/timing.tcl for that report
+alone, not in the constraints, because the reset nets stay unbuffered until
+the reset tree is built and a delay through them has no meaning before
+placement. ``make synth-timing`` repeats the report on the netlist of an
+earlier ``make synth`` with the same SYN_BUILD, SYN_TOP and BUILD, without
+synthesizing again.
+
+The zone build was synthesized again on the tree before the change to
+sdr_gcl_host, with this report (``make synth SYN_BUILD=zone SYN_CORES=3``).
+Yosys took 2 hours at a peak of 6.1 GB and the timing report 6 minutes, for
+1,806,903 standard cells and 207 macros. The reset distribution reaches 520
+data pins, the list access registers of the ten sdr_gcl_host instances and
+no other. With all paths the worst setup slack is -493,979.9 ps. With the
+reset distribution excluded it is -2,170.8 ps (TNS -13,399 ns), on a path
+from the register access address of sdr_regs through the decode of
+sdr_gcl_host to the enable of the same list entry registers, with a buffer
+stage of 3,170 ps in it whose cause was not traced. That enable is the one
+the change replaces, so the figure needs a synthesis of this tree. The next
+worst units are sdr_time (-87.8 ps, the time of day into its delayed copy)
+and sdr_ingress (-44.7 ps, the beat FIFO read pointer of context 16 to the
+sub-beat register of port 8). Every other unit meets the clock, sdr_psfp by
+100.4 ps, the sdr_sched ports by 108.0 ps and sdr_frer by 168.8 ps.
+
+2.2 Whole backbone build
+------------------------
+
+``make synth SYN_BUILD=backbone SYN_CORES=2`` was run once, on the tree
+before the change to sdr_gcl_host, with the report above. Yosys took 1 hour
+21 minutes at a peak of 3.9 GB and the timing report 6 minutes. The build
+has 1,178,152 standard cells and 184 macros. The reset distribution is the
+power-on synchronizer and the two domain reset flops of sdr_rst_ctrl, and
+the data pins it reaches are exactly the 208 list access register pins of
+the four sdr_gcl_host instances, which the change removes.
+
+With all paths the worst setup slack at the slow corner is -253,598.7 ps,
+on those reset paths. With the reset distribution excluded it is -111.5 ps
+(TNS -79.0 ns), so the backbone build misses 575 MHz before placement by a
+path of sdr_gcl. That path starts at the time of day of sdr_time, whose net
+reaches every engine unbuffered, so its delay before placement is also
+pessimistic. The worst slack of each unit is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Unit
+     - WNS (ps)
+     - Worst path
+   * - sdr_gcl (four engines)
+     - -111.5
+     - now_o of sdr_time to the change-time capture of sdr_gcl_change (engine 0)
+   * - sdr_psfp
+     - 22.4
+     - realign phase state to the address of the oper list macro
+   * - sdr_ingress
+     - 80.8
+     - beat FIFO read pointer of a context to the sub-beat register of its port
+   * - sdr_frer
+     - 167.8
+     - sequence map macro read data to the expiry flags of sdr_frer_state
+   * - sdr_buf queue manager
+     - 263.5
+     - frame stage valid to the metadata macro address
+   * - sdr_buf admission
+     - 431.4
+     - -
+   * - sdr_sched (per port)
+     - 449.7 to 543.4
+     - elapsed time to the CBS quiet flags
+   * - sdr_fdb
+     - 493.0
+     - host fence of sdr_rst_ctrl to the staging FIFO
+   * - sdr_streamid
+     - 531.5
+     - host fence of sdr_rst_ctrl to the staging FIFO
+   * - sdr_time
+     - 598.5
+     - -
+   * - outputs
+     - 688.4
+     - -
+   * - sdr_regs
+     - 805.9
+     - -
+   * - sdr_buf read
+     - 818.2
+     - -
+   * - sdr_egress
+     - 829.0
+     - -
+   * - sdr_buf allocator
+     - 890.5
+     - -
+   * - sdr_buf port
+     - 907.5
+     - -
+   * - sdr_buf reference count
+     - 978.9
+     - -
+   * - sdr_switch local logic
+     - 1,104.7
+     - -
 
 3 Features and checks not complete
 ==================================
@@ -458,33 +579,33 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Missed. One run of .ci/run on a clean clone with an empty HOME took
-       58 minutes 48 seconds of wall time on the 8-core development host,
-       against 30, and used 17,945 s of CPU (user plus system), so a 2-core
-       machine needs at least about 150 minutes, above the limit of 120.
-       The builds of the ten benches take about 10 minutes, the 343 test
-       runs about 23, elaboration and the proofs about 5, and the mutants
-       about 20, whose long tail is the zone rows rebuilding the zone bench
-       one after another in one copy. That run had six zone rows. The
-       restored rows add two (M05 and M33), whose zone copy recompiled
-       almost the whole bench for each (708 and 796 s of CPU, run alone
-       under load), and the mutant proofs, four now
-       against two then, take 73 s of CPU and 161 s of wall time one after
-       another.
+     - The 2-core time computed from the CPU time of each stage is 90 to
+       105 minutes (README, CI time), within 120 but not far below it.
+       The 8-core time was not measured on this tree. The earlier measured
+       run of .ci/run took 58 minutes 48 seconds on 8 cores, against 30. The
+       zone rows of ``make mutants`` rebuild the zone bench one after another
+       in one copy and form the tail of that target on 8 cores.
+       That run had six zone rows. The restored rows add two (M05 and M33),
+       whose zone copy recompiled almost the whole bench for each (708 and
+       796 s of CPU, run alone under load), and the four mutant proofs take
+       73 s of CPU and 161 s of wall time one after another.
    * - Tests that repeat
-     - None was shortened. The longest tests timed (zone reset_core, 102 s
-       of CPU, and lengths, 79 s) step through distinct cases rather than
-       repeating one, and the test classes were left as they are.
+     - None was shortened. The longest runs are the zone gate tests (57 to
+       151 s of CPU each), which hold a few cycles of the 1 GbE gate lists
+       per phase, and reset_core and lengths, which step through distinct
+       cases. The sdr_sched unit tests took 80 to 124 s each with the bench
+       at -O0 and take 1 to 8 s at -O1, so the bench is now built at -O1.
    * - Proof time limits under load
      - The time limits of the proofs are wall time. With the host's load
        average near 40, the sdr_buf_alloc proof ran out of its 480 s and
        ``make formal`` failed (TIMEOUT), so a loaded CI host can fail the
        target without a fault in the design.
    * - Compiler cache in mutant copies
-     - A mutant rebuilt in its bench's copy recompiled about half of the
-       bench's C++ (24 to 115 s of CPU against 133 s for the whole sdr_buf
-       bench), because a changed module moves code between the split
-       output files.
+     - ccache was missing on the development host until installed by hand,
+       and .ci/run installs it only where it is missing, so mutant builds
+       timed without it rebuilt the whole bench (50 to 95 s of CPU for a
+       unit bench). With the cache, three sdr_buf rows recompiled one or two
+       of the 60 C++ files, 8 to 10 s of CPU each. A zone row was not timed.
 
 5 Weaknesses
 ============
