@@ -278,10 +278,14 @@ descriptors behind it, applies its entries up to the marker at one per cycle
 and passes the token on, so every frame sees the whole old or the whole new
 configuration. When the token leaves the join the version increments and
 the commit is done. Each latched gate bank then starts a config change at the
-first boundary at or after the commit time plus the config-change lead, found
-by a sequential shift-subtract unit started when the base and cycle time are
-written. Until the new list's first events are known, the time to close on a
-changing port is capped at the change time.
+first boundary at or after the commit time plus the config-change lead. A
+port gate engine finds it with a sequential shift-subtract unit of its own.
+The 256 stream gates share one change time unit, which forms R - B in
+carry-save form and the remainder (R - B) mod C two bits a cycle in six
+lanes, starting a gate every six cycles, so a commit of every stream gate
+has all change times about 1,600 cycles after it is done. Until the new
+list's first events are known, the time to close on a changing port is
+capped at the change time.
 
 One commit runs at a time. A requested commit belongs to the core domain,
 which completes it or, on a core reset, aborts it whole.
@@ -479,5 +483,6 @@ about 1.5 ns, against 1.739 ns. These paths are pipelined by design: the
 the CAM compare and priority encode, the 4-way FDB and stream compares with
 the learning way choice, the meter multiply, the transmission-time multiply
 (made when a queue head changes), the buffer port arbiter over up to 42
-requestors and the descriptor arbiter. No divide operator is used on signals,
-and the config change uses a shift-subtract unit.
+requestors and the descriptor arbiter. No divide operator is used on signals.
+A change time is a remainder formed by shift and subtract, one bit a cycle
+for a port gate and two bits a cycle in each lane for stream gates.

@@ -59,17 +59,6 @@ table says.
        meets a hold event is the likely cause. It was not confirmed, and
        the run was made without the port gate fixes of this tree. Seed 2
        passes all 1,001 commits with 18,973 frames checked.
-   * - psfp mass_frames (1)
-     - All 256 stream gates get 64-entry lists and are committed twice at
-       one change time, with frames of gate 255 throughout. The test fails
-       its check of the 2,048 cycles of 8.7 on the change times: the shared
-       change-time unit gives the last of the 256 gates its change time
-       38,303 cycles after commit done. The frames of this run all match
-       the model. A change time that late can enter a record after the
-       record's next edge has passed, and frames in the gap that follows
-       are then dropped as GATE_REALIGN (section 5, sdr_psfp). psfp mass,
-       the same test without the frames before each change and without
-       this check, passes.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 73 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -126,8 +115,8 @@ architecture. Each names the make target that measured it.
        specification states. Other table reads stay within the bound while
        a commit runs (commit_hold, ``make test``). A stream gate register
        read also waits behind a list word 0 write that waits for the copy
-       of its admin list after a takeover, up to 542 cycles measured after
-       256 gates took over at once (psfp mass, ``make test``).
+       of its admin list after a takeover, up to 539 cycles measured after
+       256 gates took over at once (psfp mass_frames, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -502,20 +491,22 @@ or by reasoning. None of them fails a test today.
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
-       dropped as GATE_REALIGN). One shared change-time unit serves all
-       stream gates at about 132 cycles each, so 256 gates committed
-       together know their change times 35,603 to 38,303 cycles after
-       commit done (psfp mass and mass_frames), against the 2,048 cycles
-       of 8.7. A change time that enters a record after the record's next
-       edge has passed cuts the record back to that edge until the advance
-       that follows, about 25 cycles, and frames in the gap are dropped as
-       GATE_REALIGN. The takeover unit reads one change time per cycle in
-       the cycles the walker and the host leave the change time RAM free,
+       dropped as GATE_REALIGN). The change time unit keeps the reference
+       of the jobs in flight and takes a new one only when they have ended,
+       so a gate of an earlier commit that has not started when a later
+       commit is done takes the later reference, one cycle of its list
+       later than 8.7 gives if the two boundaries differ. Only commits done
+       less than about 1,600 cycles apart can meet this (found by
+       reasoning, not simulated). A step or a cancel drops every change
+       time in flight, and those gates start again. The takeover unit
+       reads one change time per cycle in the cycles that the host, the
+       change time unit and the walker leave the change time RAM free,
        so a round over 256 pending gates takes at least 256 cycles, and it
        takes over only gates whose change the walker has placed in the
        record. The background copy of the admin lists after a takeover
        takes about 260 cycles per 64-entry list, so a list word 0 write
-       right after a mass takeover waited 542 cycles (psfp mass), and a
+       right after a mass takeover waited up to 539 cycles (psfp
+       mass_frames), and a
        stream gate register read behind it takes longer than the 64
        cycles of 11.1. The change was not put through a design review.
        A host filter read holds the descriptor input for one cycle.

@@ -264,7 +264,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        after the takeover timed and checked, and frames of one gate under
        the new lists; mass_frames also sends frames before and across each
        change and holds the time to the last change time known to 2,048
-       cycles
+       cycles. Every change time that the stream gate change time unit
+       writes is checked against a divide in simulation (a_change_exact in
+       every psfp run and every top-level run)
    * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
        scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
      - the cases of the recovery models, reset values, a reset in mid

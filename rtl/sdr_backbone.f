@@ -28,6 +28,8 @@ rtl/sdr_psfp_galu.sv
 rtl/sdr_psfp_gtime.sv
 rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gphase.sv
+rtl/sdr_psfp_glane.sv
+rtl/sdr_psfp_gchange.sv
 rtl/sdr_psfp_grealign.sv
 rtl/sdr_psfp_gflags.sv
 rtl/sdr_psfp_grefill.sv

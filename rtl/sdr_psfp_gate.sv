@@ -145,9 +145,14 @@ module sdr_psfp_gate
   logic wk_lr_req;
   logic [LIST_W-1:0] wk_lr_addr;
   logic wk_tc_req;
-  logic wk_tc_we;
   logic [GATE_W-1:0] wk_tc_addr;
-  logic [SDR_TIME_W-1:0] wk_tc_wdata;
+  logic cc_ap_req;
+  logic [GATE_W-1:0] cc_ap_addr;
+  logic cc_ap_gnt;
+  logic cc_tc_req;
+  logic [GATE_W-1:0] cc_tc_addr;
+  logic [SDR_TIME_W-1:0] cc_tc_wdata;
+  logic cc_tc_gnt;
   logic wk_rec_req;
   logic wk_rec_we;
   logic [GATE_W-1:0] wk_rec_addr;
@@ -189,16 +194,17 @@ module sdr_psfp_gate
   gparam_t h_ap_wdata;
   gentry_t h_lr_wdata;
 
-  // the host comes first, the walker waits for its grant, and the list copy
-  // and the takeover unit take what both leave
+  // The host comes first and the change time unit second, and the walker
+  // waits for its grant. The list copy and the takeover unit take what the
+  // others leave.
   logic init_q;
   logic [GATE_W:0] init_bank_q;
   logic rec_init_done;
 
   always_comb begin
-    ap_req   = h_ap_req || wk_ap_req;
+    ap_req   = h_ap_req || cc_ap_req || wk_ap_req;
     ap_we    = h_ap_req && h_ap_we;
-    ap_addr  = h_ap_req ? h_gate : wk_ap_addr;
+    ap_addr  = h_ap_req ? h_gate : cc_ap_req ? cc_ap_addr : wk_ap_addr;
     ap_wdata = h_ap_wdata;
     op_req   = h_op_req || wk_op_req;
     op_we    = h_op_req && h_op_we;
@@ -208,10 +214,10 @@ module sdr_psfp_gate
     lr_we    = h_lr_req ? h_lr_we : !wk_lr_req && cp_we;
     lr_addr  = h_lr_req ? h_lr_addr : wk_lr_req ? wk_lr_addr : cp_addr;
     lr_wdata = h_lr_req ? h_lr_wdata : cp_wdata;
-    tc_req   = h_tc_req || wk_tc_req || tk_tc_req;
-    tc_we    = !h_tc_req && wk_tc_req && wk_tc_we;
-    tc_addr  = h_tc_req ? h_gate : wk_tc_req ? wk_tc_addr : tk_tc_addr;
-    tc_wdata = wk_tc_wdata;
+    tc_req   = h_tc_req || cc_tc_req || wk_tc_req || tk_tc_req;
+    tc_we    = !h_tc_req && cc_tc_req;
+    tc_addr  = h_tc_req ? h_gate : cc_tc_req ? cc_tc_addr : wk_tc_req ? wk_tc_addr : tk_tc_addr;
+    tc_wdata = cc_tc_wdata;
     if (init_q) begin
       ap_req   = 1'b1;
       ap_we    = 1'b1;
@@ -372,13 +378,15 @@ module sdr_psfp_gate
   // ===========================================================================
 
 
-  assign wk_ap_gnt  = !h_ap_req && !init_q;
+  assign cc_ap_gnt  = !h_ap_req && !init_q;
+  assign cc_tc_gnt  = !h_tc_req && !init_q;
+  assign wk_ap_gnt  = !h_ap_req && !cc_ap_req && !init_q;
   assign wk_op_gnt  = !h_op_req && !init_q;
   assign wk_lr_gnt  = !h_lr_req && !init_q;
-  assign wk_tc_gnt  = !h_tc_req && !init_q;
+  assign wk_tc_gnt  = !h_tc_req && !cc_tc_req && !init_q;
   assign wk_rec_gnt = !h_rec_req && !lk_slot_i && rec_init_done;
   assign cp_gnt     = !h_lr_req && !wk_lr_req && !init_q;
-  assign tk_tc_gnt  = !h_tc_req && !wk_tc_req && !init_q;
+  assign tk_tc_gnt  = !h_tc_req && !cc_tc_req && !wk_tc_req && !init_q;
 
   sdr_psfp_gwalk #(
       .CFG(CFG)
@@ -414,11 +422,16 @@ module sdr_psfp_gate
       .lr_gnt_i      (wk_lr_gnt),
       .lr_rdata_i    (lr_rdata),
       .tc_req_o      (wk_tc_req),
-      .tc_we_o       (wk_tc_we),
       .tc_addr_o     (wk_tc_addr),
-      .tc_wdata_o    (wk_tc_wdata),
       .tc_gnt_i      (wk_tc_gnt),
       .tc_rdata_i    (tc_rdata),
+      .cc_ap_req_o   (cc_ap_req),
+      .cc_ap_addr_o  (cc_ap_addr),
+      .cc_ap_gnt_i   (cc_ap_gnt),
+      .cc_tc_req_o   (cc_tc_req),
+      .cc_tc_addr_o  (cc_tc_addr),
+      .cc_tc_wdata_o (cc_tc_wdata),
+      .cc_tc_gnt_i   (cc_tc_gnt),
       .rec_req_o     (wk_rec_req),
       .rec_we_o      (wk_rec_we),
       .rec_addr_o    (wk_rec_addr),

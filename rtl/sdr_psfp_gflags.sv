@@ -23,6 +23,11 @@ module sdr_psfp_gflags
     input  logic [ GATES-1:0] recalc_clr_i,
     input  logic [ GATES-1:0] take_i,
     input  logic [ GATES-1:0] bulk_take_i,
+    // change times in flight
+    input  logic              cc_issue_i,
+    input  logic              cc_finish_i,
+    input  logic [GATE_W-1:0] cc_finish_gate_i,
+    input  logic              cc_flush_i,
     // list positions the walk writes
     input  logic              front_we_i,
     input  logic [GATE_W-1:0] front_gate_i,
@@ -113,20 +118,63 @@ module sdr_psfp_gflags
   assign take_ready_o = tc_valid_q & ~recalc_q & ~tc_new_q & cut_q & ~stale_i & ~taken_q;
 
   // ===========================================================================
-  // Lowest gate wanting a change time or a realignment
+  // Gate choices
+  // ===========================================================================
+
+  typedef struct packed {
+    logic any;
+    logic [GATE_W-1:0] gate;
+  } pick_t;
+
+  function automatic pick_t lowest(input logic [GATES-1:0] set);
+    pick_t pick;
+    pick = '0;
+    for (int g = GATES - 1; g >= 0; g--) begin
+      if (set[g]) begin
+        pick.any  = 1'b1;
+        pick.gate = GATE_W'(g);
+      end
+    end
+    return pick;
+  endfunction
+
+  // ===========================================================================
+  // Lowest gate wanting a change time
+  // ===========================================================================
+
+  logic [GATES-1:0] cc_busy_q;
+  logic [GATES-1:0] cc_want;
+  pick_t cc_pick;
+
+  assign cc_want = (change_i | recalc_q) & ~cc_busy_q;
+  assign cc_pick = lowest(cc_want);
+  assign cc_any_o  = cc_pick.any;
+  assign cc_pick_o = cc_pick.gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_busy_q <= '0;
+    end else if (cc_flush_i) begin
+      cc_busy_q <= '0;
+    end else begin
+      if (cc_issue_i) begin
+        cc_busy_q[cc_pick.gate] <= 1'b1;
+      end
+      if (cc_finish_i) begin
+        cc_busy_q[cc_finish_gate_i] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lowest gate wanting a realignment
   // ===========================================================================
 
   // Gates with a change pending are realigned first, so a change time that
   // a step brought near is not passed while the gate still waits.
-  logic [GATES-1:0] cc_want;
   logic [GATES-1:0] realign_want;
-  logic [GATES-1:0] realign_first;
-  logic first_any;
-  logic [GATE_W-1:0] first_pick;
-  logic rest_any;
-  logic [GATE_W-1:0] rest_pick;
-
-  assign cc_want = change_i | recalc_q;
+  pick_t realign_first;
+  pick_t realign_rest;
 
   always_comb begin
     for (int g = 0; g < GATES; g++) begin
@@ -135,33 +183,10 @@ module sdr_psfp_gflags
     end
   end
 
-  assign realign_first = realign_want & (tc_valid_q | recalc_q | change_i);
-
-  always_comb begin
-    cc_any_o   = 1'b0;
-    cc_pick_o  = '0;
-    first_any  = 1'b0;
-    first_pick = '0;
-    rest_any   = 1'b0;
-    rest_pick  = '0;
-    for (int g = GATES - 1; g >= 0; g--) begin
-      if (cc_want[g]) begin
-        cc_any_o  = 1'b1;
-        cc_pick_o = GATE_W'(g);
-      end
-      if (realign_first[g]) begin
-        first_any  = 1'b1;
-        first_pick = GATE_W'(g);
-      end
-      if (realign_want[g]) begin
-        rest_any  = 1'b1;
-        rest_pick = GATE_W'(g);
-      end
-    end
-  end
-
-  assign realign_any_o  = rest_any;
-  assign realign_pick_o = first_any ? first_pick : rest_pick;
+  assign realign_first  = lowest(realign_want & (tc_valid_q | recalc_q | change_i));
+  assign realign_rest   = lowest(realign_want);
+  assign realign_any_o  = realign_rest.any;
+  assign realign_pick_o = realign_first.any ? realign_first.gate : realign_rest.gate;
 
   // ===========================================================================
   // Gates near their takeover, in turn
@@ -171,27 +196,18 @@ module sdr_psfp_gflags
   logic watch_any_q;
   logic [GATE_W-1:0] watch_pick_q;
   logic [GATE_W-1:0] watch_last_q;
-  logic watch_first_any;
-  logic [GATE_W-1:0] watch_first;
-  logic watch_later_any;
-  logic [GATE_W-1:0] watch_later;
+  logic [GATES-1:0] watch_after;
+  pick_t watch_first;
+  pick_t watch_later;
 
   always_comb begin
-    watch_first_any = 1'b0;
-    watch_first = '0;
-    watch_later_any = 1'b0;
-    watch_later = '0;
-    for (int g = GATES - 1; g >= 0; g--) begin
-      if (watch_q[g]) begin
-        watch_first_any = 1'b1;
-        watch_first = GATE_W'(g);
-      end
-      if (watch_q[g] && GATE_W'(g) > watch_last_q) begin
-        watch_later_any = 1'b1;
-        watch_later = GATE_W'(g);
-      end
+    for (int g = 0; g < GATES; g++) begin
+      watch_after[g] = GATE_W'(g) > watch_last_q;
     end
   end
+
+  assign watch_first = lowest(watch_q);
+  assign watch_later = lowest(watch_q & watch_after);
 
   // The choice is registered, so it may name a gate that left the set a
   // cycle ago. A visit of that gate is harmless.
@@ -203,8 +219,8 @@ module sdr_psfp_gflags
       watch_last_q <= '0;
     end else begin
       watch_q <= step_i ? '0 : (watch_q | watch_set_i) & ~watch_clr_i & ~cancel_i & ~take_i;
-      watch_any_q <= watch_first_any && !step_i;
-      watch_pick_q <= watch_later_any ? watch_later : watch_first;
+      watch_any_q <= watch_first.any && !step_i;
+      watch_pick_q <= watch_later.any ? watch_later.gate : watch_first.gate;
       if (watch_take_i) begin
         watch_last_q <= watch_pick_q;
       end
@@ -239,6 +255,11 @@ module sdr_psfp_gflags
   a_recalc_known :
   assert property (@(posedge clk) disable iff (!rst_n) (recalc_q & ~tc_valid_q) == '0)
   else $error("sdr_psfp_gflags: change time recomputed for a gate with none");
+
+  a_cc_finish_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cc_finish_i && !cc_flush_i |-> cc_busy_q[cc_finish_gate_i])
+  else $error("sdr_psfp_gflags: change time finished for a gate not in flight");
 
   a_take_watched :
   assert property (@(posedge clk) disable iff (!rst_n) watch_take_i |-> watch_any_q)

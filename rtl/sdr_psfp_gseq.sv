@@ -14,15 +14,10 @@ module sdr_psfp_gseq
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             run_i,
-    // the step flag of the schedule time only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  sdr_now_t                         now_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output walk_e                            state_o,
     output logic            [    GATE_W-1:0] gate_o,
     output logic                             tc_known_o,
     // gate flags and choices
-    input  logic            [     GATES-1:0] change_i,
     input  logic            [     GATES-1:0] stale_i,
     input  logic            [     GATES-1:0] oper_bank_i,
     input  logic            [     GATES-1:0] param_share_i,
@@ -30,24 +25,15 @@ module sdr_psfp_gseq
     input  logic            [     GATES-1:0] tc_new_i,
     input  logic            [     GATES-1:0] recalc_i,
     input  logic            [     GATES-1:0] taken_i,
-    input  logic                             cc_any_i,
-    input  logic            [    GATE_W-1:0] cc_pick_i,
     input  logic                             watch_any_i,
     input  logic            [    GATE_W-1:0] watch_pick_i,
-    output logic            [     GATES-1:0] tc_valid_set_o,
     output logic            [     GATES-1:0] tc_new_set_o,
     output logic            [     GATES-1:0] tc_new_clr_o,
-    output logic            [     GATES-1:0] recalc_clr_o,
     output logic            [     GATES-1:0] walk_take_o,
     output logic            [     GATES-1:0] realigned_o,
-    output logic            [     GATES-1:0] change_taken_o,
     output logic            [     GATES-1:0] watch_set_o,
     output logic            [     GATES-1:0] watch_clr_o,
     output logic                             watch_take_o,
-    // change time unit
-    input  logic                             cc_busy_i,
-    input  logic                             cc_done_i,
-    input  logic            [SDR_TIME_W-1:0] cc_change_i,
     // realignment jobs
     input  logic                             ph_valid_i,
     input  logic            [    GATE_W-1:0] ph_gate_i,
@@ -93,9 +79,7 @@ module sdr_psfp_gseq
     output logic            [    LIST_W-1:0] lr_addr_o,
     input  logic                             lr_gnt_i,
     output logic                             tc_req_o,
-    output logic                             tc_we_o,
     output logic            [    GATE_W-1:0] tc_addr_o,
-    output logic            [SDR_TIME_W-1:0] tc_wdata_o,
     input  logic                             tc_gnt_i,
     output logic                             rec_req_o,
     output logic                             rec_we_o,
@@ -122,35 +106,16 @@ module sdr_psfp_gseq
   logic [1:0] turn_q;
   logic watch_turn_q;
   logic watch_go;
-  logic cc_go;
-  logic cc_pend_q;
-  logic cc_res_q;
-  logic cc_stepped_q;
-  logic [GATE_W-1:0] cc_gate_q;
-  logic tc_known;
+  logic tc_known_q;
+  logic place_q;
   logic fsm_lr;
-  logic cc_store;
 
   assign watch_go   = watch_any_i && !watch_turn_q;
   assign state_o    = state_q;
   assign gate_o     = gate_q;
-  assign tc_known_o = tc_known;
-
-  // A change time starts ahead of realignment jobs and visits, because the
-  // unit then runs beside them and a step must not delay a takeover.
-  assign cc_go = !cc_pend_q && cc_any_i;
-  assign watch_take_o = (state_q == W_IDLE) && run_i && !cc_res_q && watch_go;
-
-  // a result is kept only if no step came and the gate still wants it
-  assign cc_store = (change_i[gate_q] || recalc_i[gate_q]) && !cc_stepped_q;
-
-  // A change time that a step made stale is not cut into the record. The
-  // recomputed one enters through the new change path, and a fresh front
-  // written from the stale one would hide the takeover for good.
-  assign tc_known = tc_valid_i[gate_q] && !recalc_i[gate_q];
-
-  assign ph_take_o = (state_q == W_IDLE) && run_i && !cc_res_q && !watch_go && !cc_go && ph_valid_i &&
-      (turn_q == '0);
+  assign tc_known_o = tc_known_q;
+  assign watch_take_o = (state_q == W_IDLE) && run_i && watch_go;
+  assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && ph_valid_i && (turn_q == '0);
 
   // ===========================================================================
   // RAM requests
@@ -164,9 +129,7 @@ module sdr_psfp_gseq
     fsm_lr = 1'b0;
     lr_addr_o = {list_admin_i ? !oper_bank_i[gate_q] : oper_bank_i[gate_q], gate_q, front_i.entry};
     tc_req_o = 1'b0;
-    tc_we_o = 1'b0;
     tc_addr_o = gate_q;
-    tc_wdata_o = cc_change_i;
     rec_req_o = 1'b0;
     rec_we_o = 1'b0;
     rec_addr_o = gate_q;
@@ -185,7 +148,7 @@ module sdr_psfp_gseq
       end
       W_A_ENTRD:                                fsm_lr = !front_i.still;
       W_A_TCRD, W_T_READ:                       tc_req_o = 1'b1;
-      W_A_NEWP, W_T_APRD, W_CC_PARAM:           ap_req_o = 1'b1;
+      W_A_NEWP, W_T_APRD:                       ap_req_o = 1'b1;
       W_A_WRITE, W_T_WRITE, W_R_WRITE: begin
         rec_req_o = !(state_q == W_R_WRITE && job_i.stepped);
         rec_we_o  = 1'b1;
@@ -201,10 +164,6 @@ module sdr_psfp_gseq
           fr_wdata_o.n_entry     = front_new_i.entry;
           fr_wdata_o.n_cycle_end = front_new_i.cycle_end;
         end
-      end
-      W_CC_STORE: begin
-        tc_req_o = cc_store;
-        tc_we_o  = 1'b1;
       end
       W_R_WALK: begin
         fsm_lr    = rl_lr_req_i;
@@ -236,13 +195,10 @@ module sdr_psfp_gseq
   // ===========================================================================
 
   always_comb begin
-    tc_valid_set_o   = '0;
-    tc_new_set_o     = '0;
-    tc_new_clr_o     = '0;
-    recalc_clr_o     = '0;
-    walk_take_o      = '0;
-    realigned_o    = '0;
-    change_taken_o = '0;
+    tc_new_set_o = '0;
+    tc_new_clr_o = '0;
+    walk_take_o  = '0;
+    realigned_o  = '0;
     watch_set_o      = '0;
     watch_clr_o      = '0;
     if (state_q == W_V_CMP) begin
@@ -255,14 +211,8 @@ module sdr_psfp_gseq
         begin
       walk_take_o[gate_q] = 1'b1;
     end
-    if (state_q == W_T_WRITE && rec_gnt_i) begin
+    if ((state_q == W_T_WRITE || (state_q == W_A_WRITE && place_q)) && rec_gnt_i) begin
       tc_new_clr_o[gate_q] = 1'b1;
-    end
-    if (state_q == W_CC_STORE && cc_store && tc_gnt_i) begin
-      tc_valid_set_o[gate_q]   = 1'b1;
-      tc_new_set_o[gate_q]     = 1'b1;
-      recalc_clr_o[gate_q]     = 1'b1;
-      change_taken_o[gate_q] = change_i[gate_q];
     end
     if (state_q == W_R_WRITE && rec_gnt_i && !job_i.stepped) begin
       realigned_o[gate_q] = 1'b1;
@@ -276,40 +226,29 @@ module sdr_psfp_gseq
       ret_q        <= W_IDLE;
       visit_q      <= '0;
       gate_q       <= '0;
-      cc_pend_q    <= 1'b0;
-      cc_res_q     <= 1'b0;
-      cc_stepped_q <= 1'b0;
-      cc_gate_q    <= '0;
+      tc_known_q   <= 1'b0;
+      place_q      <= 1'b0;
       turn_q       <= '0;
       watch_turn_q <= 1'b0;
     end else begin
-      if (now_i.step) begin
-        cc_stepped_q <= 1'b1;
-      end
-      if (cc_done_i) begin
-        cc_res_q <= 1'b1;
+      // A change time that a step made stale is not cut into the record. The
+      // recomputed one enters through the new change path, and a fresh front
+      // written from the stale one would hide the takeover for good. The
+      // flag is taken once per visit, because the change time unit may
+      // store the gate's change time while the visit runs.
+      if (state_q == W_V_CAP) begin
+        tc_known_q <= tc_valid_i[gate_q] && !recalc_i[gate_q];
+        place_q    <= 1'b0;
       end
       begin
         unique case (state_q)
           W_IDLE: begin
             if (!run_i) begin
               state_q <= W_IDLE;
-            end else if (cc_res_q) begin
-              cc_res_q  <= 1'b0;
-              cc_pend_q <= 1'b0;
-              gate_q    <= cc_gate_q;
-              state_q   <= W_CC_STORE;
             end else if (watch_go) begin
               watch_turn_q <= 1'b1;
               gate_q       <= watch_pick_i;
               state_q      <= W_V_READ;
-            end else if (cc_go) begin
-              watch_turn_q <= 1'b0;
-              cc_gate_q    <= cc_pick_i;
-              gate_q       <= cc_pick_i;
-              // a step in this cycle reaches the reference only later
-              cc_stepped_q <= now_i.step;
-              state_q      <= W_CC_PARAM;
             end else if (ph_valid_i && turn_q == '0) begin
               watch_turn_q <= 1'b0;
               turn_q       <= VISITS_PER_TURN;
@@ -336,7 +275,7 @@ module sdr_psfp_gseq
             end
           end
           W_V_CAP: begin
-            if (stale_i[gate_q] || (cc_pend_q && cc_gate_q == gate_q)) begin
+            if (stale_i[gate_q]) begin
               state_q <= W_IDLE;
             end else begin
               state_q <= W_V_CMP;
@@ -350,7 +289,7 @@ module sdr_psfp_gseq
           // a change committed after that takeover never meets it, and a
           // change time that a step made stale waits for its recomputation.
           W_V_CMP: begin
-            if (tc_new_i[gate_q] && tc_known && !taken_i[gate_q]) begin
+            if (tc_new_i[gate_q] && tc_known_q && !taken_i[gate_q]) begin
               state_q <= W_T_READ;
             end else if (advance_i) begin
               state_q <= W_A_PARAM;
@@ -379,7 +318,7 @@ module sdr_psfp_gseq
           end
           W_A_CALC: begin
             if (front_i.still) begin
-              state_q <= (tc_known && !front_i.fresh) ? W_A_NEWP : W_A_WRITE;
+              state_q <= (tc_known_q && !front_i.fresh) ? W_A_NEWP : W_A_WRITE;
             end
           end
           W_A_CAND: state_q <= W_A_END;
@@ -413,13 +352,17 @@ module sdr_psfp_gseq
             end
           end
           // A cycle start at t_next that has passed already began its cycle,
-          // so only one still ahead may be stretched to Tc.
+          // so only one still ahead may be stretched to Tc. A record cut
+          // back to end at t_next is filled in the same visit, because a
+          // short record written here would drop the frames that arrive
+          // after t_next until the next visit.
           W_T_NXT: begin
             if (!alu_ge_i && !next_passed_i && front_i.n_entry == '0 && !front_i.n_still &&
                 !front_i.n_fresh) begin
               state_q <= W_T_OPRD;
             end else if (!alu_ge_i) begin
-              state_q <= W_T_WRITE;
+              place_q <= 1'b1;
+              state_q <= W_A_PARAM;
             end
           end
           // a cycle of the old list starts at t_next, which the extension
@@ -431,29 +374,14 @@ module sdr_psfp_gseq
           end
           W_T_EXT: begin
             if (!t_stretch_i) begin
-              state_q <= W_T_WRITE;
+              place_q <= 1'b1;
+              state_q <= W_A_PARAM;
             end
           end
           W_T_FR: state_q <= W_T_WRITE;
           W_T_WRITE: begin
             if (rec_gnt_i) begin
               state_q <= W_V_READ;
-            end
-          end
-
-          // change time and realignment start
-          W_CC_PARAM: begin
-            if (ap_gnt_i) begin
-              state_q <= W_CC_GO;
-            end
-          end
-          W_CC_GO: begin
-            cc_pend_q <= 1'b1;
-            state_q   <= W_IDLE;
-          end
-          W_CC_STORE: begin
-            if (tc_gnt_i || !tc_req_o) begin
-              state_q <= W_IDLE;
             end
           end
 
@@ -495,14 +423,6 @@ module sdr_psfp_gseq
       rec_req_o && rec_we_o && rec_gnt_i |-> (rec_wdata_o.t_prev <= rec_wdata_o.t_cur) &&
       (rec_wdata_o.t_cur <= rec_wdata_o.t_next) && (rec_wdata_o.t_next <= rec_wdata_o.t_after))
   else $error("sdr_psfp_gseq: record edges out of order");
-
-  a_cc_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_busy_i |-> cc_pend_q)
-  else $error("sdr_psfp_gseq: change time unit busy with no gate waiting for it");
-
-  a_one_cc :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q == W_CC_GO) |-> !cc_pend_q)
-  else $error("sdr_psfp_gseq: change time unit started twice");
 `endif
 
 endmodule

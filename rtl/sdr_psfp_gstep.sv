@@ -94,6 +94,26 @@ module sdr_psfp_gstep
   logic take_now;
   logic t_stretch;
 
+  // the list position at t_next, for a record cut back to end there and
+  // filled again
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic front_t front_at_next(input front_t front);
+    return
+    '{
+        still: front.n_still,
+        fresh: front.n_fresh,
+        tc_at: '0,
+        entry: front.n_entry,
+        cycle_end: front.n_cycle_end,
+        n_still: front.n_still,
+        n_fresh: front.n_fresh,
+        n_entry: front.n_entry,
+        n_cycle_end: front.n_cycle_end
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign entry_next = {1'b0, front_q.entry} + (SG_ENTRY_W + 1)'(1);
   assign entry_last = (entry_next >= (SG_ENTRY_W + 1)'(param_q.len));
   assign take_now = !short_q && (front_q.tc_at == 2'd1);
@@ -401,17 +421,8 @@ module sdr_psfp_gstep
         if (!alu_ge_i && !(!next_passed_o && front_q.n_entry == '0 && !front_q.n_still &&
                            !front_q.n_fresh)) begin
           rec_q.t_after <= rec_q.t_next;
-          front_new_q <= '{
-              still: front_q.n_still,
-              fresh: front_q.n_fresh,
-              tc_at: '0,
-              entry: front_q.n_entry,
-              cycle_end: front_q.n_cycle_end,
-              n_still: front_q.n_still,
-              n_fresh: front_q.n_fresh,
-              n_entry: front_q.n_entry,
-              n_cycle_end: front_q.n_cycle_end
-          };
+          front_q       <= front_at_next(front_q);
+          short_q       <= 1'b1;
         end
       end
       W_T_OPCAP: param_q <= param_rdata;
@@ -422,17 +433,8 @@ module sdr_psfp_gstep
           t_at_q        <= 2'd1;
         end else begin
           rec_q.t_after <= rec_q.t_next;
-          front_new_q <= '{
-              still: front_q.n_still,
-              fresh: front_q.n_fresh,
-              tc_at: '0,
-              entry: front_q.n_entry,
-              cycle_end: front_q.n_cycle_end,
-              n_still: front_q.n_still,
-              n_fresh: front_q.n_fresh,
-              n_entry: front_q.n_entry,
-              n_cycle_end: front_q.n_cycle_end
-          };
+          front_q       <= front_at_next(front_q);
+          short_q       <= 1'b1;
         end
       end
       W_T_STILL: begin

@@ -112,11 +112,16 @@ module sdr_psfp_gtake
       !step_i;
 
   always_comb begin
-    take_o   = '0;
-    seen_clr = '0;
+    take_o = '0;
     if (take_ok) begin
       take_o[cmp_gate_q] = 1'b1;
     end
+  end
+
+  // The seen flags follow the grant in a block of their own, so the
+  // takeover and the change time write request form no loop through it.
+  always_comb begin
+    seen_clr = '0;
     if (pick_valid_q && !(tc_req_o && tc_gnt_i)) begin
       seen_clr[pick_gate_q] = 1'b1;
     end

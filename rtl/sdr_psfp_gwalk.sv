@@ -51,11 +51,17 @@ module sdr_psfp_gwalk
     input  gentry_t                          lr_rdata_i,
     // change times
     output logic                             tc_req_o,
-    output logic                             tc_we_o,
     output logic            [    GATE_W-1:0] tc_addr_o,
-    output logic            [SDR_TIME_W-1:0] tc_wdata_o,
     input  logic                             tc_gnt_i,
     input  logic            [SDR_TIME_W-1:0] tc_rdata_i,
+    // change time unit, ahead of the walk on both RAMs
+    output logic                             cc_ap_req_o,
+    output logic            [    GATE_W-1:0] cc_ap_addr_o,
+    input  logic                             cc_ap_gnt_i,
+    output logic                             cc_tc_req_o,
+    output logic            [    GATE_W-1:0] cc_tc_addr_o,
+    output logic            [SDR_TIME_W-1:0] cc_tc_wdata_o,
+    input  logic                             cc_tc_gnt_i,
     // records
     output logic                             rec_req_o,
     output logic                             rec_we_o,
@@ -94,32 +100,6 @@ module sdr_psfp_gwalk
       .done_o(alu_done),
       .ge_o  (alu_ge),
       .sum_o (alu_sum_q)
-  );
-
-  // ===========================================================================
-  // Change time unit
-  // ===========================================================================
-
-  logic cc_start;
-  logic [SDR_SEC_W-1:0] cc_sec;
-  logic [SDR_NS_W-1:0] cc_ns;
-  logic [31:0] cc_cycle;
-  logic [SDR_TIME_W-1:0] cc_ref;
-  logic cc_busy;
-  logic cc_done;
-  logic [SDR_TIME_W-1:0] cc_change;
-
-  sdr_gate_cc u_cc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start_i   (cc_start),
-      .base_sec_i(cc_sec),
-      .base_ns_i (cc_ns),
-      .cycle_i   (cc_cycle),
-      .ref_i     (cc_ref),
-      .busy_o    (cc_busy),
-      .done_o    (cc_done),
-      .change_o  (cc_change)
   );
 
   // ===========================================================================
@@ -191,10 +171,10 @@ module sdr_psfp_gwalk
   logic [GATES-1:0] tc_new_q;
   logic [GATES-1:0] recalc_q;
   logic [GATES-1:0] taken_q;
-  logic [GATES-1:0] tc_valid_set;
+  logic [GATES-1:0] tc_known_set;
   logic [GATES-1:0] tc_new_set;
+  logic [GATES-1:0] walk_new_set;
   logic [GATES-1:0] tc_new_clr;
-  logic [GATES-1:0] recalc_clr;
   logic [GATES-1:0] walk_take;
   logic [GATES-1:0] takeover;
   logic [GATES-1:0] watch_set;
@@ -204,6 +184,10 @@ module sdr_psfp_gwalk
   logic [GATE_W-1:0] watch_pick;
   logic cc_any;
   logic [GATE_W-1:0] cc_pick;
+  logic cc_issue;
+  logic cc_finish;
+  logic [GATE_W-1:0] cc_finish_gate;
+  logic cc_flush;
 
   sdr_psfp_gflags #(
       .CFG(CFG)
@@ -214,12 +198,16 @@ module sdr_psfp_gwalk
       .change_i      (change_i),
       .stale_i       (stale_i),
       .cancel_i      (cancel_i),
-      .tc_valid_set_i(tc_valid_set),
+      .tc_valid_set_i(tc_known_set),
       .tc_new_set_i  (tc_new_set),
       .tc_new_clr_i  (tc_new_clr),
-      .recalc_clr_i  (recalc_clr),
+      .recalc_clr_i  (tc_known_set),
       .take_i        (takeover),
       .bulk_take_i   (bulk_take_i),
+      .cc_issue_i      (cc_issue),
+      .cc_finish_i     (cc_finish),
+      .cc_finish_gate_i(cc_finish_gate),
+      .cc_flush_i      (cc_flush),
       .front_we_i    (fr_req && fr_we && !fr_init_q),
       .front_gate_i  (gate_q),
       .front_fresh_i (fr_wdata.fresh || fr_wdata.n_fresh),
@@ -246,9 +234,46 @@ module sdr_psfp_gwalk
   // a cancel after the change time is known rebuilds the record, which may
   // already hold states of the cancelled list
   assign rebuild_o   = cancel_i & tc_valid_q;
-  assign takeover    = walk_take | bulk_take_i;
-  assign takeover_o  = takeover;
-  assign walk_gate_o = gate_q;
+  assign takeover       = walk_take | bulk_take_i;
+  assign takeover_o     = takeover;
+  assign walk_gate_o    = gate_q;
+  assign tc_new_set     = walk_new_set | tc_known_set;
+  assign change_taken_o = tc_known_set & change_i;
+
+  // ===========================================================================
+  // Change times
+  // ===========================================================================
+
+  sdr_psfp_gchange #(
+      .CFG(CFG)
+  ) u_change (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_i        (run_i),
+      .step_i       (now_i.step),
+      .commit_done_i(commit_i.done),
+      .cancel_i     (|cancel_i),
+      .ref_i        (ref_q),
+      .step_ref_i   (step_ref_q),
+      .pick_any_i   (cc_any),
+      .pick_i       (cc_pick),
+      .want_i       (change_i | recalc_q),
+      .recalc_i     (recalc_q),
+      .take_i       (takeover),
+      .issue_o      (cc_issue),
+      .finish_o     (cc_finish),
+      .finish_gate_o(cc_finish_gate),
+      .flush_o      (cc_flush),
+      .ap_req_o     (cc_ap_req_o),
+      .ap_addr_o    (cc_ap_addr_o),
+      .ap_gnt_i     (cc_ap_gnt_i),
+      .ap_rdata_i   (ap_rdata_i),
+      .tc_req_o     (cc_tc_req_o),
+      .tc_addr_o    (cc_tc_addr_o),
+      .tc_wdata_o   (cc_tc_wdata_o),
+      .tc_gnt_i     (cc_tc_gnt_i),
+      .known_o      (tc_known_set)
+  );
 
   // ===========================================================================
   // List position RAM
@@ -389,11 +414,9 @@ module sdr_psfp_gwalk
       .clk           (clk),
       .rst_n         (rst_n),
       .run_i         (run_i),
-      .now_i         (now_i),
       .state_o       (state_q),
       .gate_o        (gate_q),
       .tc_known_o    (tc_known),
-      .change_i      (change_i),
       .stale_i       (stale_i),
       .oper_bank_i   (oper_bank_i),
       .param_share_i (param_share_i),
@@ -401,23 +424,15 @@ module sdr_psfp_gwalk
       .tc_new_i      (tc_new_q),
       .recalc_i      (recalc_q),
       .taken_i       (taken_q),
-      .cc_any_i      (cc_any),
-      .cc_pick_i     (cc_pick),
       .watch_any_i   (watch_any),
       .watch_pick_i  (watch_pick),
-      .tc_valid_set_o(tc_valid_set),
-      .tc_new_set_o  (tc_new_set),
+      .tc_new_set_o  (walk_new_set),
       .tc_new_clr_o  (tc_new_clr),
-      .recalc_clr_o  (recalc_clr),
       .walk_take_o   (walk_take),
       .realigned_o   (realigned_o),
-      .change_taken_o(change_taken_o),
       .watch_set_o   (watch_set),
       .watch_clr_o   (watch_clr),
       .watch_take_o  (watch_take),
-      .cc_busy_i     (cc_busy),
-      .cc_done_i     (cc_done),
-      .cc_change_i   (cc_change),
       .ph_valid_i    (ph_valid),
       .ph_gate_i     (ph_gate),
       .ph_take_o     (ph_take),
@@ -454,9 +469,7 @@ module sdr_psfp_gwalk
       .lr_addr_o     (lr_addr_o),
       .lr_gnt_i      (lr_gnt_i),
       .tc_req_o      (tc_req_o),
-      .tc_we_o       (tc_we_o),
       .tc_addr_o     (tc_addr_o),
-      .tc_wdata_o    (tc_wdata_o),
       .tc_gnt_i      (tc_gnt_i),
       .rec_req_o     (rec_req_o),
       .rec_we_o      (rec_we_o),
@@ -467,15 +480,6 @@ module sdr_psfp_gwalk
       .fr_we_o       (fr_we),
       .fr_wdata_o    (fr_wdata)
   );
-
-  // change time unit operands, read in W_CC_PARAM
-  always_comb begin
-    cc_start = (state_q == W_CC_GO);
-    cc_sec   = ap_rdata_i.base_sec;
-    cc_ns    = ap_rdata_i.base_ns;
-    cc_cycle = ap_rdata_i.cycle;
-    cc_ref   = recalc_q[gate_q] ? step_ref_q : ref_q;
-  end
 
   // ===========================================================================
   // Assertions

@@ -6,7 +6,6 @@ rtl/sdr_ram_1r1w.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_stage_fifo.sv
 rtl/sdr_table_mode.sv
-rtl/sdr_gate_cc.sv
 rtl/sdr_psfp_mul.sv
 rtl/sdr_psfp_mcolour.sv
 rtl/sdr_psfp_meter.sv
@@ -14,6 +13,8 @@ rtl/sdr_psfp_galu.sv
 rtl/sdr_psfp_gtime.sv
 rtl/sdr_psfp_grec.sv
 rtl/sdr_psfp_gphase.sv
+rtl/sdr_psfp_glane.sv
+rtl/sdr_psfp_gchange.sv
 rtl/sdr_psfp_grealign.sv
 rtl/sdr_psfp_gflags.sv
 rtl/sdr_psfp_grefill.sv

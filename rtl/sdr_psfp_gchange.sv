@@ -1,0 +1,471 @@
+// =============================================================================
+// sdr_psfp_gchange.sv : stream gate change times, pipelined over lanes
+// =============================================================================
+
+module sdr_psfp_gchange
+  import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
+#(
+    parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    localparam int unsigned GATES = CFG.num_stream_gates,
+    localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     run_i,
+    input  logic                     step_i,
+    input  logic                     commit_done_i,
+    input  logic                     cancel_i,
+    input  logic    [SDR_TIME_W-1:0] ref_i,
+    input  logic    [SDR_TIME_W-1:0] step_ref_i,
+    // lowest gate that wants a change time and is not in flight
+    input  logic                     pick_any_i,
+    input  logic    [    GATE_W-1:0] pick_i,
+    input  logic    [     GATES-1:0] want_i,
+    input  logic    [     GATES-1:0] recalc_i,
+    input  logic    [     GATES-1:0] take_i,
+    output logic                     issue_o,
+    output logic                     finish_o,
+    output logic    [    GATE_W-1:0] finish_gate_o,
+    output logic                     flush_o,
+    // admin parameters
+    output logic                     ap_req_o,
+    output logic    [    GATE_W-1:0] ap_addr_o,
+    input  logic                     ap_gnt_i,
+    // the base time and cycle time only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gparam_t                  ap_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // change times
+    output logic                     tc_req_o,
+    output logic    [    GATE_W-1:0] tc_addr_o,
+    output logic    [SDR_TIME_W-1:0] tc_wdata_o,
+    input  logic                     tc_gnt_i,
+    output logic    [     GATES-1:0] known_o
+);
+
+  // A gate starts every 6 cycles and a lane takes 34 cycles, so six lanes
+  // keep the start rate. 256 gates are known about 1,590 cycles after a
+  // commit done.
+  localparam int unsigned LANES = 6;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned HALF_W = SDR_TIME_W / 2;
+  localparam logic [SDR_NS_W-1:0] NS_PER_SEC = SDR_NS_W'(SG_NS_PER_SEC);
+  localparam int unsigned SEC_TERMS = $countones(NS_PER_SEC);
+  localparam int unsigned TERMS = SEC_TERMS + 1;
+  localparam int unsigned GROUP = 5;
+
+  typedef int unsigned shift_list_t[SEC_TERMS];
+
+  // bit positions of the one bits of 10^9, lowest first
+  function automatic shift_list_t sec_shifts();
+    shift_list_t list;
+    int unsigned n;
+    n = 0;
+    for (int b = 0; b < int'(SDR_NS_W); b++) begin
+      if (NS_PER_SEC[b]) begin
+        list[n] = b;
+        n++;
+      end
+    end
+    return list;
+  endfunction
+
+  localparam shift_list_t SHIFTS = sec_shifts();
+
+  typedef struct packed {
+    logic step_ref;
+    logic [GATE_W-1:0] gate;
+  } tag_t;
+
+  // ===========================================================================
+  // Reference time
+  // ===========================================================================
+
+  // A commit done or a step moves ref_i over the next two cycles. Jobs in
+  // flight finish on the reference they started with, then the copy takes
+  // the new one. A step, or a cancel, drops every job in flight instead,
+  // and the gates are started again.
+  logic [SDR_TIME_W-1:0] ref_q;
+  logic [1:0] moved_q;
+  logic ref_wait_q;
+  logic empty;
+  logic reload;
+  logic flush;
+
+  assign flush  = step_i || cancel_i;
+  assign reload = ref_wait_q && moved_q == '0 && !commit_done_i && !step_i && empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_q      <= '0;
+      moved_q    <= '0;
+      ref_wait_q <= 1'b0;
+    end else begin
+      moved_q <= {moved_q[0], commit_done_i || step_i};
+      ref_wait_q <= (ref_wait_q || commit_done_i || step_i) && !reload;
+      if (reload) begin
+        ref_q <= ref_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Front: R - B in carry-save form, five terms a cycle
+  // ===========================================================================
+
+  // B = sec x 10^9 + ns is a sum of shifted copies of sec and ns. R - B is
+  // R plus the inverse of every term plus one per term, so no carry runs
+  // until the final add.
+  function automatic logic [SDR_TIME_W-1:0] term(
+      input int unsigned index, input logic [SDR_SEC_W-1:0] sec, input logic [SDR_NS_W-1:0] ns);
+    logic [SDR_TIME_W-1:0] value;
+    value = '0;
+    for (int k = 0; k < int'(SEC_TERMS); k++) begin
+      if (index == k) begin
+        value = SDR_TIME_W'(sec) << SHIFTS[k];
+      end
+    end
+    if (index == SEC_TERMS) begin
+      value = SDR_TIME_W'(ns);
+    end
+    if (index < TERMS) begin
+      value = ~value;
+    end
+    return value;
+  endfunction
+
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_READ,
+    F_SUM0,
+    F_SUM1,
+    F_SUM2,
+    F_ADD_LO,
+    F_ADD_HI
+  } front_e;
+
+  front_e                       front_q;
+  tag_t                         front_tag_q;
+  logic        [ SDR_SEC_W-1:0] sec_q;
+  logic        [  SDR_NS_W-1:0] ns_q;
+  logic        [          31:0] cycle_q;
+  logic        [SDR_TIME_W-1:0] sum_q;
+  logic        [SDR_TIME_W-1:0] carry_q;
+  logic        [    HALF_W-1:0] low_q;
+  logic                         low_carry_q;
+
+  logic        [ SDR_SEC_W-1:0] sec_in;
+  logic        [  SDR_NS_W-1:0] ns_in;
+  logic        [SDR_TIME_W-1:0] sum_in;
+  logic        [SDR_TIME_W-1:0] carry_in;
+  logic        [SDR_TIME_W-1:0] sum_out;
+  logic        [SDR_TIME_W-1:0] carry_out;
+  int unsigned                  group;
+
+  always_comb begin
+    unique case (front_q)
+      F_SUM1:  group = 1;
+      F_SUM2:  group = 2;
+      default: group = 0;
+    endcase
+    sec_in   = (front_q == F_SUM0) ? ap_rdata_i.base_sec : sec_q;
+    ns_in    = (front_q == F_SUM0) ? ap_rdata_i.base_ns : ns_q;
+    sum_in   = (front_q == F_SUM0) ? (front_tag_q.step_ref ? step_ref_i : ref_q) : sum_q;
+    carry_in = (front_q == F_SUM0) ? SDR_TIME_W'(TERMS) : carry_q;
+    sum_out  = sum_in;
+    carry_out = carry_in;
+    for (int k = 0; k < int'(GROUP); k++) begin
+      logic [SDR_TIME_W-1:0] t;
+      logic [SDR_TIME_W-1:0] s;
+      t = term(group * GROUP + k, sec_in, ns_in);
+      s = sum_out ^ carry_out ^ t;
+      carry_out = ((sum_out & carry_out) | (sum_out & t) | (carry_out & t)) << 1;
+      sum_out = s;
+    end
+  end
+
+  logic [HALF_W:0] low_sum;
+  logic [HALF_W-1:0] high_sum;
+  logic [SDR_TIME_W-1:0] diff;
+  logic [33:0] cycle3;
+
+  assign low_sum = {1'b0, sum_q[HALF_W-1:0]} + {1'b0, carry_q[HALF_W-1:0]};
+  assign high_sum = sum_q[SDR_TIME_W-1:HALF_W] + carry_q[SDR_TIME_W-1:HALF_W] +
+      HALF_W'(low_carry_q);
+  assign diff = {high_sum, low_q};
+  assign cycle3 = {2'b00, cycle_q} + {1'b0, cycle_q, 1'b0};
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  logic [LANES-1:0] lane_free;
+  logic [LANES-1:0] lane_done;
+  logic [LANES-1:0] lane_load;
+  logic [LANES-1:0] lane_take;
+  logic [SDR_TIME_W-1:0] lane_gap[LANES];
+  logic [LANES-1:0] lane_negate;
+  tag_t lane_tag[LANES];
+  logic free_any;
+  logic [LANE_W-1:0] free_pick;
+  logic done_any;
+  logic [LANE_W-1:0] done_pick;
+  logic hand_off;
+
+  always_comb begin
+    free_any  = 1'b0;
+    free_pick = '0;
+    done_any  = 1'b0;
+    done_pick = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (lane_free[l]) begin
+        free_any  = 1'b1;
+        free_pick = LANE_W'(l);
+      end
+      if (lane_done[l]) begin
+        done_any  = 1'b1;
+        done_pick = LANE_W'(l);
+      end
+    end
+  end
+
+  assign hand_off = (front_q == F_ADD_HI) && free_any && !flush;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign lane_load[l] = hand_off && (free_pick == LANE_W'(l));
+
+    sdr_psfp_glane #(
+        .tag_t(tag_t)
+    ) u_lane (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .flush_i (flush),
+        .load_i  (lane_load[l]),
+        .diff_i  (diff),
+        .cycle_i (cycle_q),
+        .cycle3_i(cycle3),
+        .tag_i   (front_tag_q),
+        .free_o  (lane_free[l]),
+        .done_o  (lane_done[l]),
+        .take_i  (lane_take[l]),
+        .gap_o   (lane_gap[l]),
+        .negate_o(lane_negate[l]),
+        .tag_o   (lane_tag[l])
+    );
+  end
+
+  // ===========================================================================
+  // Front sequence
+  // ===========================================================================
+
+  logic start;
+
+  assign start = run_i && pick_any_i && !ref_wait_q && !commit_done_i && !flush &&
+      (front_q == F_IDLE || hand_off);
+  assign issue_o = start;
+  assign ap_req_o = (front_q == F_READ);
+  assign ap_addr_o = front_tag_q.gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_q <= F_IDLE;
+    end else if (flush) begin
+      front_q <= F_IDLE;
+    end else begin
+      unique case (front_q)
+        F_IDLE: begin
+          if (start) begin
+            front_q <= F_READ;
+          end
+        end
+        F_READ: begin
+          if (ap_gnt_i) begin
+            front_q <= F_SUM0;
+          end
+        end
+        F_SUM0:   front_q <= F_SUM1;
+        F_SUM1:   front_q <= F_SUM2;
+        F_SUM2:   front_q <= F_ADD_LO;
+        F_ADD_LO: front_q <= F_ADD_HI;
+        F_ADD_HI: begin
+          if (hand_off) begin
+            front_q <= start ? F_READ : F_IDLE;
+          end
+        end
+        default:  front_q <= F_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      front_tag_q.gate <= pick_i;
+    end
+    if (front_q == F_READ) begin
+      front_tag_q.step_ref <= recalc_i[front_tag_q.gate];
+    end
+    if (front_q == F_SUM0) begin
+      sec_q   <= ap_rdata_i.base_sec;
+      ns_q    <= ap_rdata_i.base_ns;
+      cycle_q <= ap_rdata_i.cycle;
+    end
+    if (front_q == F_SUM0 || front_q == F_SUM1 || front_q == F_SUM2) begin
+      sum_q   <= sum_out;
+      carry_q <= carry_out;
+    end
+    if (front_q == F_ADD_LO) begin
+      low_q       <= low_sum[HALF_W-1:0];
+      low_carry_q <= low_sum[HALF_W];
+    end
+  end
+
+  // ===========================================================================
+  // Back end: Tc = R + gap, in two halves, then the change time RAM
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    B_IDLE,
+    B_LOW,
+    B_HIGH,
+    B_WRITE
+  } back_e;
+
+  back_e back_q;
+  tag_t back_tag_q;
+  logic [SDR_TIME_W-1:0] back_value_q;
+  logic back_carry_q;
+  logic [SDR_TIME_W-1:0] back_ref;
+  logic [HALF_W:0] back_low;
+  logic [HALF_W-1:0] back_high;
+  logic keep;
+
+  assign back_ref = back_tag_q.step_ref ? step_ref_i : ref_q;
+  assign back_low  = {1'b0, back_ref[HALF_W-1:0]} + {1'b0, back_value_q[HALF_W-1:0]} +
+      (HALF_W + 1)'(back_carry_q);
+  assign back_high = back_ref[SDR_TIME_W-1:HALF_W] + back_value_q[SDR_TIME_W-1:HALF_W] +
+      HALF_W'(back_carry_q);
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_take[l] = (back_q == B_IDLE) && done_any && !flush && (done_pick == LANE_W'(l));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_q <= B_IDLE;
+    end else if (flush) begin
+      back_q <= B_IDLE;
+    end else begin
+      unique case (back_q)
+        B_IDLE: begin
+          if (done_any) begin
+            back_q <= B_LOW;
+          end
+        end
+        B_LOW:   back_q <= B_HIGH;
+        B_HIGH:  back_q <= B_WRITE;
+        B_WRITE: begin
+          if (tc_gnt_i || !keep) begin
+            back_q <= B_IDLE;
+          end
+        end
+        default: back_q <= B_IDLE;
+      endcase
+    end
+  end
+
+  // the carry register holds the negation's one until the low half is added
+  always_ff @(posedge clk) begin
+    unique case (back_q)
+      B_IDLE: begin
+        back_tag_q   <= lane_tag[done_pick];
+        back_value_q <= lane_gap[done_pick];
+        back_carry_q <= lane_negate[done_pick];
+      end
+      B_LOW: begin
+        back_value_q[HALF_W-1:0] <= back_low[HALF_W-1:0];
+        back_carry_q             <= back_low[HALF_W];
+      end
+      B_HIGH: back_value_q[SDR_TIME_W-1:HALF_W] <= back_high;
+      default: begin
+      end
+    endcase
+  end
+
+  // the result is kept only if the gate still wants it and is not taken over
+  assign keep          = want_i[back_tag_q.gate] && !take_i[back_tag_q.gate];
+
+  assign tc_req_o      = (back_q == B_WRITE) && keep && !flush;
+  assign tc_addr_o     = back_tag_q.gate;
+  assign tc_wdata_o    = back_value_q;
+  assign finish_o      = (back_q == B_WRITE) && !flush && (tc_gnt_i || !keep);
+  assign finish_gate_o = back_tag_q.gate;
+  assign flush_o       = flush;
+
+  always_comb begin
+    known_o = '0;
+    known_o[back_tag_q.gate] = finish_o && keep;
+  end
+
+  assign empty = (front_q == F_IDLE) && (&lane_free) && (back_q == B_IDLE);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_o |-> (front_q == F_IDLE) || (front_q == F_ADD_HI))
+  else $error("sdr_psfp_gchange: gate started while the front is busy");
+
+  // B = sec x 10^9 + ns, so R - B as the front forms it
+  logic [SDR_TIME_W-1:0] diff_model;
+
+  assign diff_model = (front_tag_q.step_ref ? step_ref_i : ref_q) -
+      (SDR_TIME_W'(sec_q) * SDR_TIME_W'(SG_NS_PER_SEC) + SDR_TIME_W'(ns_q));
+
+  a_diff_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (front_q == F_ADD_HI) && !flush |-> diff == diff_model)
+  else $error("sdr_psfp_gchange: R - B %0h, expected %0h", diff, diff_model);
+
+  // the first boundary at or after R, formed with a divide in simulation
+  logic [SDR_TIME_W-1:0] expect_q [GATES];
+  logic [SDR_TIME_W-1:0] hand_ref;
+  logic [SDR_TIME_W-1:0] hand_rem;
+
+  assign hand_ref = front_tag_q.step_ref ? step_ref_i : ref_q;
+  assign hand_rem = (cycle_q == '0) ? '0 : diff % SDR_TIME_W'(cycle_q);
+
+  always_ff @(posedge clk) begin
+    if (hand_off) begin
+      if (diff[SDR_TIME_W-1]) begin
+        expect_q[front_tag_q.gate] <= hand_ref - diff;
+      end else if (hand_rem == '0) begin
+        expect_q[front_tag_q.gate] <= hand_ref;
+      end else begin
+        expect_q[front_tag_q.gate] <= hand_ref + SDR_TIME_W'(cycle_q) - hand_rem;
+      end
+    end
+  end
+
+  a_change_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_req_o |-> tc_wdata_o == expect_q[back_tag_q.gate])
+  else
+    $error(
+        "sdr_psfp_gchange: gate %0d change time %0d, expected %0d",
+        back_tag_q.gate,
+        tc_wdata_o,
+        expect_q[back_tag_q.gate]
+    );
+
+  a_reload_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) reload |-> empty)
+  else $error("sdr_psfp_gchange: reference reloaded under a job");
+`endif
+
+endmodule
