@@ -253,8 +253,9 @@ module sdr_psfp
   logic meter_cw_ready;
 
   sdr_stage_fifo #(
-      .T    (stage_t),
-      .DEPTH(STAGE_DEPTH)
+      .T      (stage_t),
+      .DEPTH  (STAGE_DEPTH),
+      .REGFILE(1'b1)
   ) u_stage_fifo (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -7,6 +7,8 @@ module sdr_stage_fifo
 #(
     parameter type T = sdr_stage_t,
     parameter int unsigned DEPTH = 65,
+    // keep the entries on 64 x 64 register file macros
+    parameter bit REGFILE = 1'b0,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -22,9 +24,13 @@ module sdr_stage_fifo
     output logic [CNT_W-1:0] count_o
 );
 
+  // The output register holds one entry, and the RAM is never full while it
+  // is empty, so register file macros of DEPTH - 1 rows are enough.
   localparam int unsigned W = $bits(T);
+  localparam int unsigned RAM_DEPTH = REGFILE ? DEPTH - 1 : DEPTH;
+  localparam int unsigned RAM_A = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
   localparam int unsigned RAM_MAX_BITS = 4096;
-  localparam int unsigned MAX_SLICE_W = RAM_MAX_BITS / DEPTH;
+  localparam int unsigned MAX_SLICE_W = REGFILE ? W : RAM_MAX_BITS / RAM_DEPTH;
   localparam int unsigned SLICES = (W + MAX_SLICE_W - 1) / MAX_SLICE_W;
   localparam int unsigned SLICE_W = (W + SLICES - 1) / SLICES;
 
@@ -52,12 +58,13 @@ module sdr_stage_fifo
   logic out_dropped;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
-    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + PTR_W'(1);
+    return (32'(ptr) == RAM_DEPTH - 1) ? '0 : ptr + PTR_W'(1);
   endfunction
 
   function automatic logic [PTR_W-1:0] ptr_back(input logic [PTR_W-1:0] ptr,
                                                 input logic [CNT_W-1:0] n);
-    return (32'(ptr) >= 32'(n)) ? PTR_W'(32'(ptr) - 32'(n)) : PTR_W'(32'(ptr) + DEPTH - 32'(n));
+    return (32'(ptr) >= 32'(n)) ? PTR_W'(32'(ptr) - 32'(n)) :
+        PTR_W'(32'(ptr) + RAM_DEPTH - 32'(n));
   endfunction
 
   assign in_ready_o = (count_q < CNT_W'(DEPTH)) && !drop_i;
@@ -122,24 +129,49 @@ module sdr_stage_fifo
   // two-port wrapper. Its read register is the output stage.
   logic [W-1:0] wdata;
   logic [W-1:0] rdata;
-  logic [PTR_W-1:0] waddr;
-  logic [PTR_W-1:0] raddr;
+  logic [RAM_A-1:0] waddr;
+  logic [RAM_A-1:0] raddr;
 
   // Pointers past the depth are folded to 0. They occur only in random
   // state before the first reset, which would otherwise address past the RAM.
-  assign waddr = (32'(wr_ptr_q) < DEPTH) ? wr_ptr_q : '0;
-  assign raddr = (32'(rd_ptr_q) < DEPTH) ? rd_ptr_q : '0;
+  assign waddr = (32'(wr_ptr_q) < RAM_DEPTH) ? RAM_A'(wr_ptr_q) : '0;
+  assign raddr = (32'(rd_ptr_q) < RAM_DEPTH) ? RAM_A'(rd_ptr_q) : '0;
 
   assign wdata = W'(in_i);
-  assign out_o = T'(rdata);
+
+  // A register file macro drives its read word only in the cycle after the
+  // read, so the head is captured there and held.
+  if (REGFILE) begin : g_head
+    logic fresh_q;
+    logic [W-1:0] head_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_q <= 1'b0;
+      end else begin
+        fresh_q <= ram_read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fresh_q) begin
+        head_q <= rdata;
+      end
+    end
+
+    assign out_o = T'(fresh_q ? rdata : head_q);
+  end else begin : g_ram_head
+    assign out_o = T'(rdata);
+  end
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     localparam int unsigned LO = s * SLICE_W;
     localparam int unsigned SW = (LO + SLICE_W <= W) ? SLICE_W : W - LO;
 
     sdr_ram_1r1w #(
-        .WIDTH(SW),
-        .DEPTH(DEPTH)
+        .WIDTH  (SW),
+        .DEPTH  (RAM_DEPTH),
+        .REGFILE(REGFILE)
     ) u_ram (
         .clk    (clk),
         .we_i   (push),
@@ -176,6 +208,10 @@ module sdr_stage_fifo
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH))
   else $error("sdr_stage_fifo: count above depth");
+
+  a_ram_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count_q <= CNT_W'(RAM_DEPTH))
+  else $error("sdr_stage_fifo: more entries than RAM rows");
 
   a_counts :
   assert property (@(posedge clk) disable iff (!rst_n) count_q == ram_count_q + CNT_W'(out_valid_q))
