@@ -57,7 +57,7 @@ module sdr_psfp
   localparam int unsigned FILTER_W = $clog2(CFG.num_filters);
   localparam int unsigned METER_W = $clog2(CFG.num_meters);
   localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates);
-  localparam int unsigned OUT_DEPTH = 6;
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned STAGE_DEPTH = CFG.stage_psfp + 1;
 
   // A frame is issued in stage 0, where the filter is read. The gate and the
