@@ -498,7 +498,18 @@ or by reasoning. None of them fails a test today.
        later than 8.7 gives if the two boundaries differ. Only commits done
        less than about 1,600 cycles apart can meet this (found by
        reasoning, not simulated). A step or a cancel drops every change
-       time in flight, and those gates start again. The takeover unit
+       time in flight, and those gates start again. The unit starts a gate
+       every 6 cycles when the host leaves the admin parameter RAM free,
+       and a host access takes that RAM, or the change time RAM at the
+       write, for one cycle, so with a host access against every gate the
+       last of 256 change times is known about 1,840 cycles after commit
+       done (by reasoning, against 1,578 measured without host accesses in
+       psfp mass_frames). The staging FIFO sits on register file macros,
+       whose platform model is not simulated, so simulation checks the
+       flop array in their place and the capture of the head word that
+       the macro needs (as for the counter banks of sdr_regs). Neither
+       the change time unit nor the staging on register file macros was
+       put through a design review. The takeover unit
        reads one change time per cycle in the cycles that the host, the
        change time unit and the walker leave the change time RAM free,
        so a round over 256 pending gates takes at least 256 cycles, and it
