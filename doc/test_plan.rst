@@ -942,7 +942,9 @@ sdr_buf are caught by the sdr_buf testbench (buf random, seed 1) and M27 by
 the sdr_sched testbench (one_at_a_time, seed 1) where the earlier rows named
 a zone test, which saves a top-level build per row. The old and new text of
 every row are unchanged, and each changed row was run against its new test
-and killed.
+and killed. M36 (the realignment choice of sdr_psfp_gflags) left the table
+when its line went with the rewrite of the lowest-gate choices as one
+function.
 
 7.3 Measured time
 -----------------
