@@ -507,19 +507,18 @@ or by reasoning. None of them fails a test today.
        psfp mass_frames). The staging FIFO sits on register file macros,
        whose platform model is not simulated, so simulation checks the
        flop array in their place and the capture of the head word that
-       the macro needs (as for the counter banks of sdr_regs). Neither
-       the change time unit nor the staging on register file macros was
-       put through a design review. The takeover unit
-       reads one change time per cycle in the cycles that the host, the
-       change time unit and the walker leave the change time RAM free,
-       so a round over 256 pending gates takes at least 256 cycles, and it
-       takes over only gates whose change the walker has placed in the
-       record. The background copy of the admin lists after a takeover
-       takes about 260 cycles per 64-entry list, so a list word 0 write
-       right after a mass takeover waited up to 539 cycles (psfp
-       mass_frames), and a
-       stream gate register read behind it takes longer than the 64
-       cycles of 11.1. The change was not put through a design review.
+       the macro needs (as for the counter banks of sdr_regs). The
+       takeover unit reads one change time per cycle in the cycles that
+       the host, the change time unit and the walker leave the change
+       time RAM free, so a round over 256 pending gates takes at least 256
+       cycles, and it takes over only gates whose change the walker has
+       placed in the record. The background copy of the admin lists after
+       a takeover takes about 260 cycles per 64-entry list, so a list
+       word 0 write right after a mass takeover waited up to 539 cycles
+       (psfp mass_frames), and a stream gate register read behind it
+       takes longer than the 64 cycles of 11.1. Neither the takeover
+       change, the change time unit nor the staging on register file
+       macros was put through a design review.
        A host filter read holds the descriptor input for one cycle.
        sdr_psfp.sv (684 lines, 606 of logic) and sdr_psfp_meter.sv (691
        lines, 610 of logic) are a little longer than the 600-line guide.
