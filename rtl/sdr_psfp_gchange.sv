@@ -23,7 +23,6 @@ module sdr_psfp_gchange
     input  logic    [    GATE_W-1:0] pick_i,
     input  logic    [     GATES-1:0] want_i,
     input  logic    [     GATES-1:0] recalc_i,
-    input  logic    [     GATES-1:0] take_i,
     output logic                     issue_o,
     output logic                     finish_o,
     output logic    [    GATE_W-1:0] finish_gate_o,
@@ -85,15 +84,18 @@ module sdr_psfp_gchange
   // A commit done or a step moves ref_i over the next two cycles. Jobs in
   // flight finish on the reference they started with, then the copy takes
   // the new one. A step, or a cancel, drops every job in flight instead,
-  // and the gates are started again.
+  // and the gates are started again. The cancel acts a cycle late, for the
+  // clock, which is safe because a cancelled gate wants no change time and
+  // cannot be latched again that soon.
   logic [SDR_TIME_W-1:0] ref_q;
   logic [1:0] moved_q;
   logic ref_wait_q;
+  logic cancel_q;
   logic empty;
   logic reload;
   logic flush;
 
-  assign flush  = step_i || cancel_i;
+  assign flush  = step_i || cancel_q;
   assign reload = ref_wait_q && moved_q == '0 && !commit_done_i && !step_i && empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,7 +103,9 @@ module sdr_psfp_gchange
       ref_q      <= '0;
       moved_q    <= '0;
       ref_wait_q <= 1'b0;
+      cancel_q   <= 1'b0;
     end else begin
+      cancel_q <= cancel_i;
       moved_q <= {moved_q[0], commit_done_i || step_i};
       ref_wait_q <= (ref_wait_q || commit_done_i || step_i) && !reload;
       if (reload) begin
@@ -394,8 +398,9 @@ module sdr_psfp_gchange
     endcase
   end
 
-  // the result is kept only if the gate still wants it and is not taken over
-  assign keep          = want_i[back_tag_q.gate] && !take_i[back_tag_q.gate];
+  // The result is kept only if the gate still wants it. A takeover in the
+  // same cycle clears the flags that the result sets.
+  assign keep          = want_i[back_tag_q.gate];
 
   assign tc_req_o      = (back_q == B_WRITE) && keep && !flush;
   assign tc_addr_o     = back_tag_q.gate;

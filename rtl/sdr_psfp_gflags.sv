@@ -77,7 +77,7 @@ module sdr_psfp_gflags
       recalc_q   <= '0;
     end else begin
       tc_valid_q <= (tc_valid_q | tc_valid_set_i) & ~cancel_i & ~take_i;
-      tc_new_q   <= (tc_new_q | tc_new_set_i) & ~tc_new_clr_i & ~cancel_i;
+      tc_new_q   <= (tc_new_q | tc_new_set_i) & ~tc_new_clr_i & ~cancel_i & ~take_i;
       recalc_q   <= ((step_i ? tc_valid_q : '0) | recalc_q) & recalc_keep;
     end
   end
@@ -142,23 +142,28 @@ module sdr_psfp_gflags
   // Lowest gate wanting a change time
   // ===========================================================================
 
+  // The choice is registered, for the clock. The unit starts a gate at
+  // most every six cycles, so the choice has seen the last start's busy
+  // flag by the next one.
   logic [GATES-1:0] cc_busy_q;
   logic [GATES-1:0] cc_want;
-  pick_t cc_pick;
+  pick_t cc_pick_q;
 
-  assign cc_want = (change_i | recalc_q) & ~cc_busy_q;
-  assign cc_pick = lowest(cc_want);
-  assign cc_any_o  = cc_pick.any;
-  assign cc_pick_o = cc_pick.gate;
+  assign cc_want   = (change_i | recalc_q) & ~cc_busy_q;
+  assign cc_any_o  = cc_pick_q.any;
+  assign cc_pick_o = cc_pick_q.gate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_busy_q <= '0;
+      cc_pick_q <= '0;
     end else if (cc_flush_i) begin
       cc_busy_q <= '0;
+      cc_pick_q <= '0;
     end else begin
+      cc_pick_q <= lowest(cc_want);
       if (cc_issue_i) begin
-        cc_busy_q[cc_pick.gate] <= 1'b1;
+        cc_busy_q[cc_pick_q.gate] <= 1'b1;
       end
       if (cc_finish_i) begin
         cc_busy_q[cc_finish_gate_i] <= 1'b0;
@@ -255,6 +260,11 @@ module sdr_psfp_gflags
   a_recalc_known :
   assert property (@(posedge clk) disable iff (!rst_n) (recalc_q & ~tc_valid_q) == '0)
   else $error("sdr_psfp_gflags: change time recomputed for a gate with none");
+
+  a_cc_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cc_issue_i && !cc_flush_i |-> !cc_busy_q[cc_pick_q.gate])
+  else $error("sdr_psfp_gflags: change time started for a gate in flight");
 
   a_cc_finish_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

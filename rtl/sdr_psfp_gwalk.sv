@@ -259,7 +259,6 @@ module sdr_psfp_gwalk
       .pick_i       (cc_pick),
       .want_i       (change_i | recalc_q),
       .recalc_i     (recalc_q),
-      .take_i       (takeover),
       .issue_o      (cc_issue),
       .finish_o     (cc_finish),
       .finish_gate_o(cc_finish_gate),
