@@ -125,7 +125,7 @@ architecture. Each names the make target that measured it.
      - Missed by sdr_gcl (48,946 cells per engine against 15,000, ten
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
        it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
-       (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
+       (170,285 against 160,000) and sdr_regs (79,082 against 60,000). The
        whole zone build of the tree this session started from has
        1,808,012 cells (section 2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
@@ -142,7 +142,10 @@ architecture. Each names the make target that measured it.
        (section 2.1) is dominated by the unbuffered net from the core reset
        synchronizer, which also reaches data pins, so its worst slack says
        nothing about the clock. Every unit synthesized alone meets it (table
-       below), sdr_gcl_port since its outputs are registered.
+       below), sdr_gcl_port since its outputs are registered, except
+       sdr_psfp in its last run (-615.7 ps). The path of that run was cut
+       by registers afterwards, and the unit was not synthesized again, so
+       its clock is not shown on this tree.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -177,16 +180,20 @@ unit.
      - 589.1
      - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 209,767
-     - 35
-     - 143.4
-     - realignment phase unit state to the address of the admin parameter
-       RAM (through the launcher). sdr_psfp_gate takes 77,046 cells,
-       sdr_psfp_meter 58,220 and the three staging FIFO slices about 17,200
-       each. The unit grew by 15,777 cells with the takeover change (from
-       193,990), so it is further over its budget of 160,000 cells. The
-       takeover unit, the background list copy and their per-gate flags sit
-       in sdr_psfp_gate, and no figure below the unit level was taken.
+     - 170,285
+     - 38
+     - -615.7
+     - the step flag of now_i through the takeover unit, the cancel of the
+       host unit and the start of the change time unit to its busy flags.
+       The change time choice and the cancel were registered after this
+       run to cut that path, and the unit was not synthesized again.
+       sdr_psfp_gate takes 93,843 cells, of which the change time unit
+       takes 19,188 (six lanes of 1,935), sdr_psfp_meter 57,692, the
+       descriptor FIFO 9,228 and the staging FIFO 936 beside its three
+       register file macros. Before this tree the unit had 209,767 cells,
+       35 macros and 143.4 ps, with 51,565 cells in the staging FIFO
+       slices, 14,029 in a descriptor FIFO of six entries and 2,627 in the
+       shared change time unit.
    * - sdr_frer
      - 138,204
      - 7
