@@ -383,7 +383,25 @@ dv/tests/list.txt as a known issue.
 3 Cases without a test yet
 ==========================
 
-Every case listed here before has a directed test now (section 2.1).
+The cases below of the stream gate change time unit have no directed test.
+The random-commit test may meet them, but no run is known to have done so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - What is to be checked
+   * - A commit done while change times of an earlier commit are in flight
+     - the jobs in flight end on the earlier reference, and the gates of
+       the earlier commit not yet started take the later one (known
+       issues, section 5)
+   * - A cancel, or a step, while 256 change times are being computed
+     - every gate left pending gets its change time again within 2,048
+       cycles of the cancel or of the end of the realignment
+   * - A takeover in the cycle in which a recomputed change time is stored
+     - the takeover stands and no change time or placement remains for the
+       gate
 
 4 Cover points
 ==============
