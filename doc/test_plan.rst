@@ -267,6 +267,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        cycles. Every change time that the stream gate change time unit
        writes is checked against a divide in simulation (a_change_exact in
        every psfp run and every top-level run)
+   * - psfp mass_cancel
+     - all 256 stream gates committed at one change time and one of them
+       cancelled 400 cycles after commit done, while the change times are
+       in flight. The other 255 must be known within 2,048 cycles and take
+       over, and the cancelled gate must keep no change time
    * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
        scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
      - the cases of the recovery models, reset values, a reset in mid
@@ -396,9 +401,9 @@ The random-commit test may meet them, but no run is known to have done so.
      - the jobs in flight end on the earlier reference, and the gates of
        the earlier commit not yet started take the later one (known
        issues, section 5)
-   * - A cancel, or a step, while 256 change times are being computed
+   * - A step while 256 change times are being computed
      - every gate left pending gets its change time again within 2,048
-       cycles of the cancel or of the end of the realignment
+       cycles of the end of the realignment
    * - A takeover in the cycle in which a recomputed change time is stored
      - the takeover stands and no change time or placement remains for the
        gate

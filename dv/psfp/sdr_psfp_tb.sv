@@ -1841,6 +1841,108 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Cancel while the change times of every gate are computed
+  // ===========================================================================
+
+  localparam int unsigned CANCEL_GATE = 100;
+  localparam int unsigned CANCEL_AFTER = 400;
+
+  // A cancel drops the change times in flight, which start again, so the
+  // other 255 gates are still known within the bound and take over.
+  task automatic mass_cancel_test();
+    filter_m f;
+    logic [63:0] done_time;
+    logic [63:0] tc;
+    logic [255:0] others;
+    longint unsigned done_cycle;
+    longint unsigned tc_cycle;
+    int unsigned known_cycles;
+
+    ns_per_cycle = 2;
+    mass_frames_on = 1'b1;
+    model_gate = 255;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+
+    for (int i = 0; i < MASS_ENTRIES; i++) gate_list.push_back(mass_entry(0, model_gate, i));
+    gate_cycle = MASS_CYCLE;
+    gate_ext = 0;
+    mass_write(0);
+
+    while (next_boundary(now.sched + 64'(CFG.config_change_lead_ns), MASS_CYCLE) -
+           (now.sched + 64'(CFG.config_change_lead_ns)) < MASS_MARGIN) begin
+      mass_gap(60);
+    end
+    @(posedge clk);
+    commit <= '{latch: 1'b1, done: 1'b0, done_time: '0};
+    @(posedge clk);
+    commit <= '0;
+    repeat (3) @(posedge clk);
+    done_time = now.sched;
+    commit <= '{latch: 1'b0, done: 1'b1, done_time: done_time};
+    @(posedge clk);
+    commit <= '0;
+    done_cycle = cycle;
+    tc = next_boundary(done_time + 64'(CFG.config_change_lead_ns), MASS_CYCLE);
+    gate_tc = tc;
+    gate_on = 1'b1;
+
+    // cancel one gate while the others are in flight
+    repeat (CANCEL_AFTER) @(posedge clk);
+    ureg_expect(1'b1, gate_reg(CANCEL_GATE, 'h4C), 1, SDR_UREG_OK, 1'b0, 1'b0, '0);
+    $display("mass_cancel: gate %0d cancelled %0d cycles after commit done", CANCEL_GATE,
+             cycle - done_cycle);
+
+    others = '1;
+    others[CANCEL_GATE] = 1'b0;
+    while ((u_dut.u_gate.u_walk.u_flags.tc_valid_q & others) != others) begin
+      if (cycle - done_cycle > 64'(4 * CHANGE_KNOWN_BOUND)) break;
+      if ($urandom_range(0, 40) == 0) gate_frames(1, 0);
+      else @(posedge clk);
+    end
+    known_cycles = int'(cycle - done_cycle);
+    if (u_dut.u_gate.u_walk.u_flags.tc_valid_q[CANCEL_GATE] || u_dut.u_gate.pending_q[CANCEL_GATE])
+        begin
+      $error("mass_cancel: cancelled gate %0d still pending or with a change time", CANCEL_GATE);
+      errors++;
+    end
+
+    // the other gates take over at the change time
+    tc_cycle = 0;
+    while (u_dut.u_gate.pending_q != '0) begin
+      if (tc_cycle == 0 && now.sched >= tc) tc_cycle = cycle;
+      if (tc_cycle != 0 && cycle - tc_cycle > 64'(8 * TAKEOVER_BOUND)) begin
+        $error("mass_cancel: %0d gates still PENDING %0d cycles after the change time",
+               $countones(u_dut.u_gate.pending_q), cycle - tc_cycle);
+        errors++;
+        break;
+      end
+      if ($urandom_range(0, 40) == 0) gate_frames(1, 0);
+      else @(posedge clk);
+    end
+    while (now.sched < tc + 64'(4 * MASS_INTERVAL)) gate_frames(1, 60);
+    wait_idle();
+    mass_readback(0);
+
+    $display(
+        "FIGURE psfp stream gate change times %0d cycles from commit done to the last one known, 255 gates with one cancelled (bound %0d)",
+        known_cycles, CHANGE_KNOWN_BOUND);
+    if (known_cycles > CHANGE_KNOWN_BOUND) begin
+      $error("mass_cancel: last change time known %0d cycles after commit done, bound %0d",
+             known_cycles, CHANGE_KNOWN_BOUND);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -1915,6 +2017,7 @@ module sdr_psfp_tb;
       "long_step": long_step_test();
       "mass": mass_test(1'b0);
       "mass_frames": mass_test(1'b1);
+      "mass_cancel": mass_cancel_test();
       default: all_test(frames);
     endcase
 
