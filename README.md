@@ -83,7 +83,7 @@ that measured them.
 | Express wait behind a preemptable frame, worst port | 73 cycles (port 9) | 45 cycles | 55 cycles at 10 GbE | `make test` (gate_express_window) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
 | Stream gate realignment, 256 gates of 64 entries | 22,599 to 22,873 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
-| Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames) |
+| Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
 | Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 269 to 281 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
 | Random commits under full traffic, short run | 51 commits, 921 frames, passes | 51 commits, 1,181 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
