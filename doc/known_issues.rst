@@ -59,17 +59,6 @@ table says.
        model gives class 2 by the IPV of its stream gate, left port 3 on
        the preemptable side. Whether the model or sdr_psfp took the wrong
        IPV was not traced.
-   * - psfp mass_frames (1)
-     - All 256 stream gates get 64-entry lists and are committed twice at
-       one change time, with frames of gate 255 throughout. The test fails
-       its check of the 2,048 cycles of 8.7 on the change times: the shared
-       change-time unit gives the last of the 256 gates its change time
-       38,303 cycles after commit done. The frames of this run all match
-       the model. A change time that late can enter a record after the
-       record's next edge has passed, and frames in the gap that follows
-       are then dropped as GATE_REALIGN (section 5, sdr_psfp). psfp mass,
-       the same test without the frames before each change and without
-       this check, passes.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 73 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -124,8 +113,8 @@ architecture. Each names the make target that measured it.
        specification states. Other table reads stay within the bound while
        a commit runs (commit_hold, ``make test``). A stream gate register
        read also waits behind a list word 0 write that waits for the copy
-       of its admin list after a takeover, up to 542 cycles measured after
-       256 gates took over at once (psfp mass, ``make test``).
+       of its admin list after a takeover, up to 539 cycles measured after
+       256 gates took over at once (psfp mass_frames, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -134,7 +123,7 @@ architecture. Each names the make target that measured it.
      - Missed by sdr_gcl (48,946 cells per engine against 15,000, ten
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
        it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
-       (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
+       (170,285 against 160,000) and sdr_regs (79,082 against 60,000). The
        whole zone build of an earlier tree has 1,808,012 cells (section
        2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,000 cells for about 1,000 flops and a
@@ -156,6 +145,9 @@ architecture. Each names the make target that measured it.
        sdr_gcl (section 2.2), both synthesized before the change to
        sdr_gcl_host. Every unit synthesized alone meets it (table below),
        sdr_gcl_port since its outputs are registered.
+       sdr_psfp missed it by 615.7 ps in its last unit synthesis; that
+       path was cut by registers afterwards and the unit was not
+       synthesized again, so its clock is not shown on this tree.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -190,16 +182,20 @@ unit.
      - 589.1
      - stage_drop_i to stage_ready_o (earlier tree)
    * - sdr_psfp
-     - 209,767
-     - 35
-     - 143.4
-     - realignment phase unit state to the address of the admin parameter
-       RAM (through the launcher). sdr_psfp_gate takes 77,046 cells,
-       sdr_psfp_meter 58,220 and the three staging FIFO slices about 17,200
-       each. The unit grew by 15,777 cells with the takeover change (from
-       193,990), so it is further over its budget of 160,000 cells. The
-       takeover unit, the background list copy and their per-gate flags sit
-       in sdr_psfp_gate, and no figure below the unit level was taken.
+     - 170,285
+     - 38
+     - -615.7
+     - the step flag of now_i through the takeover unit, the cancel of the
+       host unit and the start of the change time unit to its busy flags.
+       The change time choice and the cancel were registered after this
+       run to cut that path, and the unit was not synthesized again.
+       sdr_psfp_gate takes 93,843 cells, of which the change time unit
+       takes 19,188 (six lanes of 1,935), sdr_psfp_meter 57,692, the
+       descriptor FIFO 9,228 and the staging FIFO 936 beside its three
+       register file macros. Before this tree the unit had 209,767 cells,
+       35 macros and 143.4 ps, with 51,565 cells in the staging FIFO
+       slices, 14,029 in a descriptor FIFO of six entries and 2,627 in the
+       shared change time unit.
    * - sdr_frer
      - 138,204
      - 7
@@ -647,22 +643,34 @@ or by reasoning. None of them fails a test today.
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
-       dropped as GATE_REALIGN). One shared change-time unit serves all
-       stream gates at about 132 cycles each, so 256 gates committed
-       together know their change times 35,603 to 38,303 cycles after
-       commit done (psfp mass and mass_frames), against the 2,048 cycles
-       of 8.7. A change time that enters a record after the record's next
-       edge has passed cuts the record back to that edge until the advance
-       that follows, about 25 cycles, and frames in the gap are dropped as
-       GATE_REALIGN. The takeover unit reads one change time per cycle in
-       the cycles the walker and the host leave the change time RAM free,
-       so a round over 256 pending gates takes at least 256 cycles, and it
-       takes over only gates whose change the walker has placed in the
-       record. The background copy of the admin lists after a takeover
-       takes about 260 cycles per 64-entry list, so a list word 0 write
-       right after a mass takeover waited 542 cycles (psfp mass), and a
-       stream gate register read behind it takes longer than the 64
-       cycles of 11.1. The change was not put through a design review.
+       dropped as GATE_REALIGN). The change time unit keeps the reference
+       of the jobs in flight and takes a new one only when they have ended,
+       so a gate of an earlier commit that has not started when a later
+       commit is done takes the later reference, one cycle of its list
+       later than 8.7 gives if the two boundaries differ. Only commits done
+       less than about 1,600 cycles apart can meet this (found by
+       reasoning, not simulated). A step or a cancel drops every change
+       time in flight, and those gates start again. The unit starts a gate
+       every 6 cycles when the host leaves the admin parameter RAM free,
+       and a host access takes that RAM, or the change time RAM at the
+       write, for one cycle, so with a host access against every gate the
+       last of 256 change times is known about 1,840 cycles after commit
+       done (by reasoning, against 1,578 measured without host accesses in
+       psfp mass_frames). The staging FIFO sits on register file macros,
+       whose platform model is not simulated, so simulation checks the
+       flop array in their place and the capture of the head word that
+       the macro needs (as for the counter banks of sdr_regs). The
+       takeover unit reads one change time per cycle in the cycles that
+       the host, the change time unit and the walker leave the change
+       time RAM free, so a round over 256 pending gates takes at least 256
+       cycles, and it takes over only gates whose change the walker has
+       placed in the record. The background copy of the admin lists after
+       a takeover takes about 260 cycles per 64-entry list, so a list
+       word 0 write right after a mass takeover waited up to 539 cycles
+       (psfp mass_frames), and a stream gate register read behind it
+       takes longer than the 64 cycles of 11.1. Neither the takeover
+       change, the change time unit nor the staging on register file
+       macros was put through a design review.
        A host filter read holds the descriptor input for one cycle.
        sdr_psfp.sv (684 lines, 606 of logic) and sdr_psfp_meter.sv (691
        lines, 610 of logic) are a little longer than the 600-line guide.

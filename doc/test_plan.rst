@@ -276,7 +276,14 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        after the takeover timed and checked, and frames of one gate under
        the new lists; mass_frames also sends frames before and across each
        change and holds the time to the last change time known to 2,048
-       cycles
+       cycles. Every change time that the stream gate change time unit
+       writes is checked against a divide in simulation (a_change_exact in
+       every psfp run and every top-level run)
+   * - psfp mass_cancel
+     - all 256 stream gates committed at one change time and one of them
+       cancelled 400 cycles after commit done, while the change times are
+       in flight. The other 255 must be known within 2,048 cycles and take
+       over, and the cancelled gate must keep no change time
    * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
        scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
      - the cases of the recovery models, reset values, a reset in mid
@@ -393,7 +400,25 @@ dv/tests/list.txt as a known issue.
 3 Cases without a test yet
 ==========================
 
-Every case listed here before has a directed test now (section 2.1).
+The cases below of the stream gate change time unit have no directed test.
+The random-commit test may meet them, but no run is known to have done so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - What is to be checked
+   * - A commit done while change times of an earlier commit are in flight
+     - the jobs in flight end on the earlier reference, and the gates of
+       the earlier commit not yet started take the later one (known
+       issues, section 5)
+   * - A step while 256 change times are being computed
+     - every gate left pending gets its change time again within 2,048
+       cycles of the end of the realignment
+   * - A takeover in the cycle in which a recomputed change time is stored
+     - the takeover stands and no change time or placement remains for the
+       gate
 
 4 Cover points
 ==============
