@@ -193,7 +193,8 @@ module sdr_regs
     ENG_TIME,
     ENG_UREG_REQ,
     ENG_UREG_RSP,
-    ENG_TS_POP
+    ENG_TS_POP,
+    ENG_FILE
   } eng_state_e;
 
   eng_state_e eng_q;
@@ -293,6 +294,9 @@ module sdr_regs
   logic ts_pop_valid;
   sdr_ts_evt_t ts_pop;
   logic file_we;
+  logic file_re;
+  logic file_init_done;
+  logic cnt_init_done;
   logic [DW-1:0] file_rdata;
   logic [LATCH_W-1:0] file_latch;
   logic bad_bank;
@@ -325,6 +329,7 @@ module sdr_regs
     stage_push   = 1'b0;
     ts_pop_req   = 1'b0;
     file_we      = 1'b0;
+    file_re      = 1'b0;
     unique case (eng_q)
       ENG_EXEC: begin
         if (is_counter) begin
@@ -355,11 +360,14 @@ module sdr_regs
         end else if (acc_we_q && acc_addr_q == AW'('h7C) && acc_wdata_q[1:0] != 2'b00) begin
           respond                = !time_cmd_ok;
           rsp_err[ERR_BAD_VALUE] = !time_cmd_ok;
-        end else begin
+        end else if (acc_we_q) begin
           respond = 1'b1;
-          file_we = acc_we_q;
+          file_we = 1'b1;
+        end else begin
+          file_re = 1'b1;
         end
       end
+      ENG_FILE: respond = 1'b1;
       ENG_COUNTER: respond = cnt_rsp_valid;
       ENG_TABLE_RSP: respond = hrd_rsp_valid[tbl_lane];
       ENG_MARKER: respond = !marker_pending;
@@ -410,6 +418,8 @@ module sdr_regs
             eng_q <= ENG_UREG_REQ;
           end else if (ts_pop_req) begin
             eng_q <= ENG_TS_POP;
+          end else if (file_re) begin
+            eng_q <= ENG_FILE;
           end else if (!respond) begin
             eng_q <= ENG_TIME;
           end
@@ -475,8 +485,8 @@ module sdr_regs
         rsp_latch_valid = ureg_rsp.latch;
         rsp_latch       = LATCH_W'(ureg_rsp.rlatch);
       end
-      ENG_EXEC:      rsp_data = file_rdata;
-      default:       ;
+      ENG_FILE: rsp_data = file_rdata;
+      default:  ;
     endcase
   end
 
@@ -523,7 +533,9 @@ module sdr_regs
   ) u_file (
       .clk           (clk),
       .rst_n         (core_rst_n),
+      .init_done_o   (file_init_done),
       .we_i          (file_we),
+      .re_i          (file_re),
       .addr_i        (acc_addr_q),
       .wdata_i       (acc_wdata_q),
       .rdata_o       (file_rdata),
@@ -630,7 +642,7 @@ module sdr_regs
   ) u_cnt (
       .clk           (clk),
       .rst_n         (core_rst_n),
-      .init_done_o   (init_done_o),
+      .init_done_o   (cnt_init_done),
       .cnt_i         (cnt_i),
       .ing_ready_o   (cnt_ing_ready_o),
       .sf_stat_i     (sf_stat_i),
@@ -641,6 +653,8 @@ module sdr_regs
       .rd_rsp_valid_o(cnt_rsp_valid),
       .rd_data_o     (cnt_rsp)
   );
+
+  assign init_done_o = cnt_init_done && file_init_done;
 
   // ===========================================================================
   // Interrupt events and status

@@ -15,10 +15,14 @@ module sdr_regs_file
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
-    // access from the engine, write strobe valid for one cycle
+    // shadow rows written with their reset values
+    output logic                                                init_done_o,
+    // access from the engine, strobes valid for one cycle
     input  logic                                                we_i,
+    input  logic                                                re_i,
     input  logic      [            AW-1:0]                      addr_i,
     input  logic      [            DW-1:0]                      wdata_i,
+    // read data in the cycle after re_i, address held
     output logic      [            DW-1:0]                      rdata_o,
     output logic      [     SDR_NS_W+31:0]                      rlatch_o,
     // time commands
@@ -43,6 +47,20 @@ module sdr_regs_file
 
   localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
   localparam int unsigned LATENT_WORDS = CFG.num_recovery / 32;
+  localparam int unsigned ROW_W = 8;
+  localparam int unsigned ROWS = 1 << ROW_W;
+
+  // global register reset values
+  localparam logic [SDR_LEN_W-1:0] MAX_FRAME_LEN_RESET = SDR_LEN_W'(1522);
+  localparam logic [31:0] AGING_PERIOD_RESET = 32'd28_076_172;
+  localparam logic [SDR_CELL_CNT_W-1:0] POOL_LIMIT_RESET = SDR_CELL_CNT_W'(SDR_NUM_CELLS);
+  localparam logic [23:0] PCP_CLASS_RESET = 24'hFA_C688;
+  localparam logic [SDR_FRAC_W-1:0] INCR_FRAC_RESET = SDR_INCR_DEFAULT[SDR_FRAC_W-1:0];
+  localparam logic [7:0] INCR_NS_RESET = SDR_INCR_DEFAULT[SDR_FRAC_W+:8];
+
+  // The port page row holds 16 registers per port. Port 15 exists in no
+  // build, so its rows hold the global registers.
+  localparam logic [3:0] GLOBAL_ROWS = 4'hF;
 
   // ===========================================================================
   // Address classes
@@ -82,8 +100,7 @@ module sdr_regs_file
   logic [SDR_CELL_CNT_W-1:0] pool_limit_q;
   logic [SDR_NUM_CLASSES-1:0][SDR_CLASS_W-1:0] pcp_class_q;
   logic [SDR_FRAC_W-1:0] incr_frac_q;
-  logic [7:0] incr_ns_q;
-  logic [31:0] adj_ns_q;
+  logic [SDR_NS_W:0] adj_ns_q;
   logic [31:0] adj_sec_lo_q;
   logic [15:0] adj_sec_hi_q;
   logic [SDR_TIME_W-1:0] commit_time_q;
@@ -93,19 +110,20 @@ module sdr_regs_file
   sdr_tctl_t tctl_q;
   logic reg_write;
   logic signed [31:0] adj_value;
+  logic [SDR_LEN_W-1:0] max_frame_len;
 
   assign reg_write = we_i && is_global;
   assign adj_value = signed'(wdata_i);
+  assign max_frame_len = (wdata_i[11:0] > 12'd2048) ? 12'd2048 : wdata_i[11:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      max_frame_len_q <= SDR_LEN_W'(1522);
+      max_frame_len_q <= MAX_FRAME_LEN_RESET;
       rtag_etype_q    <= SDR_RTAG_ETYPE_DEFAULT;
-      aging_period_q  <= 32'd28_076_172;
-      pool_limit_q    <= SDR_CELL_CNT_W'(SDR_NUM_CELLS);
-      pcp_class_q     <= 24'hFA_C688;
-      incr_frac_q     <= SDR_INCR_DEFAULT[SDR_FRAC_W-1:0];
-      incr_ns_q       <= SDR_INCR_DEFAULT[SDR_FRAC_W+:8];
+      aging_period_q  <= AGING_PERIOD_RESET;
+      pool_limit_q    <= POOL_LIMIT_RESET;
+      pcp_class_q     <= PCP_CLASS_RESET;
+      incr_frac_q     <= INCR_FRAC_RESET;
       adj_ns_q        <= '0;
       adj_sec_lo_q    <= '0;
       adj_sec_hi_q    <= '0;
@@ -120,19 +138,18 @@ module sdr_regs_file
       tctl_q.set     <= 1'b0;
       if (reg_write) begin
         unique case (addr_i[11:0])
-          12'h030: max_frame_len_q <= (wdata_i[11:0] > 12'd2048) ? 12'd2048 : wdata_i[11:0];
+          12'h030: max_frame_len_q <= max_frame_len;
           12'h034: rtag_etype_q <= wdata_i[15:0];
           12'h038: aging_period_q <= wdata_i;
           12'h03C: pool_limit_q <= wdata_i[SDR_CELL_CNT_W-1:0];
           12'h040: pcp_class_q <= wdata_i[23:0];
           12'h050: incr_frac_q <= wdata_i;
           12'h054: begin
-            incr_ns_q      <= wdata_i[7:0];
             tctl_q.incr_we <= 1'b1;
             tctl_q.incr    <= {wdata_i[7:0], incr_frac_q};
           end
           12'h070: begin
-            adj_ns_q  <= wdata_i;
+            adj_ns_q  <= wdata_i[SDR_NS_W:0];
             step_ok_q <= (adj_value < 32'sd1_000_000_000) && (adj_value > -32'sd1_000_000_000);
             set_ok_q  <= (wdata_i < NS_PER_SEC);
           end
@@ -147,7 +164,7 @@ module sdr_regs_file
         time_busy_q     <= 1'b1;
         tctl_q.step     <= wdata_i[0];
         tctl_q.set      <= wdata_i[1];
-        tctl_q.step_ns  <= adj_ns_q[SDR_NS_W:0];
+        tctl_q.step_ns  <= adj_ns_q;
         tctl_q.step_sec <= {adj_sec_hi_q, adj_sec_lo_q};
         tctl_q.set_ns   <= adj_ns_q[SDR_NS_W-1:0];
         tctl_q.set_sec  <= {adj_sec_hi_q, adj_sec_lo_q};
@@ -210,8 +227,10 @@ module sdr_regs_file
 
   assign port_write = we_i && is_port;
 
-  function automatic port_regs_t port_reset(input logic [SDR_PORT_W-1:0] p);
+  function automatic port_regs_t port_reset(input logic [3:0] p);
     port_regs_t r;
+    logic [15:0] fast;
+    fast            = 16'(CFG.port_10g);
     r.pvid          = SDR_VID_W'(1);
     r.def_pcp       = '0;
     r.learn_en      = 1'b1;
@@ -221,14 +240,14 @@ module sdr_regs_file
     r.ingress_limit = SDR_CELL_CNT_W'(SDR_NUM_CELLS);
     r.egress_limit  = SDR_CELL_CNT_W'(SDR_NUM_CELLS);
     r.class_limit   = {SDR_NUM_CLASSES{SDR_CELL_CNT_W'(SDR_NUM_CELLS)}};
-    r.ps_per_byte   = CFG.port_10g[p] ? 16'd800 : 16'd8000;
+    r.ps_per_byte   = fast[p] ? 16'd800 : 16'd8000;
     return r;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NPORTS; p++) begin
-        port_q[p] <= port_reset(SDR_PORT_W'(p));
+        port_q[p] <= port_reset(4'(p));
       end
     end else if (port_write) begin
       for (int p = 0; p < NPORTS; p++) begin
@@ -283,85 +302,196 @@ module sdr_regs_file
   end
 
   // ===========================================================================
+  // Read shadow
+  // ===========================================================================
+
+  // Reads of the writable registers come from a RAM copy written beside the
+  // flops, so no read multiplexer is built over the runtime configuration.
+  // The port RAM holds the port page and the global registers, the shaper
+  // RAM the shaper page, both in rows {port, addr[5:2]}.
+  logic shadow_hit;
+  logic shadow_cbs;
+  logic [ROW_W-1:0] shadow_row;
+  logic [DW-1:0] shadow_mask;
+  logic [DW-1:0] shadow_word;
+
+  always_comb begin
+    shadow_hit  = 1'b0;
+    shadow_cbs  = is_cbs;
+    shadow_row  = {addr_i[9:6], addr_i[5:2]};
+    shadow_mask = '0;
+    if (is_port) begin
+      shadow_hit = (port_reg <= 4'hB) || (port_reg == 4'hE);
+      unique case (port_reg)
+        4'h0: shadow_mask = 32'h0003_7FFF;
+        4'h1: shadow_mask = '1;
+        4'hE: shadow_mask = 32'h0000_FFFF;
+        default: shadow_mask = DW'({SDR_CELL_CNT_W{1'b1}});
+      endcase
+    end else if (is_cbs) begin
+      shadow_hit  = 1'b1;
+      shadow_mask = addr_i[2] ? DW'({SDR_SLOPE_W{1'b1}}) : 32'h1;
+    end else if (is_global) begin
+      shadow_hit = 1'b1;
+      unique case (addr_i[11:0])
+        12'h030: shadow_row = {GLOBAL_ROWS, 4'h0};
+        12'h034: shadow_row = {GLOBAL_ROWS, 4'h1};
+        12'h038: shadow_row = {GLOBAL_ROWS, 4'h2};
+        12'h03C: shadow_row = {GLOBAL_ROWS, 4'h3};
+        12'h040: shadow_row = {GLOBAL_ROWS, 4'h4};
+        12'h050: shadow_row = {GLOBAL_ROWS, 4'h5};
+        12'h054: shadow_row = {GLOBAL_ROWS, 4'h6};
+        12'h070: shadow_row = {GLOBAL_ROWS, 4'h7};
+        12'h074: shadow_row = {GLOBAL_ROWS, 4'h8};
+        12'h078: shadow_row = {GLOBAL_ROWS, 4'h9};
+        default: shadow_hit = 1'b0;
+      endcase
+      unique case (addr_i[11:0])
+        12'h034: shadow_mask = 32'h0000_FFFF;
+        12'h03C: shadow_mask = DW'({SDR_CELL_CNT_W{1'b1}});
+        12'h040: shadow_mask = 32'h00FF_FFFF;
+        12'h054: shadow_mask = 32'h0000_00FF;
+        12'h078: shadow_mask = 32'h0000_FFFF;
+        default: shadow_mask = '1;
+      endcase
+    end
+  end
+
+  // MAX_FRAME_LEN keeps the value it stores, not the one written
+  assign shadow_word = (is_global && addr_i[11:0] == 12'h030) ? DW'(max_frame_len)
+      : (wdata_i & shadow_mask);
+
+  // reset sweep
+  logic sweep_q;
+  logic [ROW_W-1:0] sweep_row_q;
+  logic [DW-1:0] sweep_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q     <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      sweep_q     <= (sweep_row_q != ROW_W'(ROWS - 1));
+    end
+  end
+
+  assign init_done_o = !sweep_q;
+
+  always_comb begin
+    port_regs_t r;
+    r = port_reset(sweep_row_q[7:4]);
+    sweep_word = '0;
+    if (sweep_row_q[7:4] == GLOBAL_ROWS) begin
+      unique case (sweep_row_q[3:0])
+        4'h0: sweep_word = DW'(MAX_FRAME_LEN_RESET);
+        4'h1: sweep_word = DW'(SDR_RTAG_ETYPE_DEFAULT);
+        4'h2: sweep_word = AGING_PERIOD_RESET;
+        4'h3: sweep_word = DW'(POOL_LIMIT_RESET);
+        4'h4: sweep_word = DW'(PCP_CLASS_RESET);
+        4'h5: sweep_word = DW'(INCR_FRAC_RESET);
+        4'h6: sweep_word = DW'(INCR_NS_RESET);
+        default: sweep_word = '0;
+      endcase
+    end else if (32'(sweep_row_q[7:4]) < NPORTS) begin
+      unique case (sweep_row_q[3:0])
+        4'h0: sweep_word = {14'd0, r.vlan_strip, r.learn_en, 1'b0, r.def_pcp, r.pvid};
+        4'h1: sweep_word = {r.tx_latency_ns, r.rx_latency_ns};
+        4'h2: sweep_word = DW'(r.ingress_limit);
+        4'h3: sweep_word = DW'(r.egress_limit);
+        4'hC, 4'hD, 4'hF: sweep_word = '0;
+        4'hE: sweep_word = DW'(r.ps_per_byte);
+        default: sweep_word = DW'(r.class_limit[3'(sweep_row_q[3:0]-4'h4)]);
+      endcase
+    end
+  end
+
+  // shadow RAMs
+  logic port_ram_req;
+  logic cbs_ram_req;
+  logic [ROW_W-1:0] ram_row;
+  logic [DW-1:0] port_ram_wdata;
+  logic [DW-1:0] port_ram_rdata;
+  logic [DW-1:0] cbs_ram_rdata;
+
+  assign port_ram_req = sweep_q || ((we_i || re_i) && shadow_hit && !shadow_cbs);
+  assign cbs_ram_req = sweep_q || ((we_i || re_i) && shadow_hit && shadow_cbs);
+  assign ram_row = sweep_q ? sweep_row_q : shadow_row;
+  assign port_ram_wdata = sweep_q ? sweep_word : shadow_word;
+
+  sdr_ram_sp #(
+      .WIDTH(DW),
+      .DEPTH(ROWS)
+  ) u_port_ram (
+      .clk    (clk),
+      .req_i  (port_ram_req),
+      .we_i   (sweep_q || we_i),
+      .addr_i (ram_row),
+      .wdata_i(port_ram_wdata),
+      .rdata_o(port_ram_rdata)
+  );
+
+  sdr_ram_sp #(
+      .WIDTH(DW),
+      .DEPTH(ROWS)
+  ) u_cbs_ram (
+      .clk    (clk),
+      .req_i  (cbs_ram_req),
+      .we_i   (sweep_q || we_i),
+      .addr_i (ram_row),
+      .wdata_i(sweep_q ? '0 : shadow_word),
+      .rdata_o(cbs_ram_rdata)
+  );
+
+  // ===========================================================================
   // Read data and latched high words
   // ===========================================================================
 
   logic is_cpu_port;
-  port_regs_t sel_port;
   logic [SDR_NUM_CLASSES-1:0] sel_staged;
   logic [SDR_NUM_CLASSES-1:0] sel_oper;
-  logic [SDR_NUM_CLASSES-1:0][SDR_SLOPE_W-1:0] sel_slope;
-  logic [SDR_NUM_CLASSES-1:0] sel_cbs_en;
+  logic [DW-1:0] live_rdata;
 
   assign is_cpu_port = (port == SDR_PORT_W'(CFG.cpu_port));
 
-  // The port is selected once, ahead of the field, because indexing the port
-  // array in every field would build one port multiplexer per field.
   always_comb begin
-    sel_port   = '0;
     sel_staged = '0;
     sel_oper   = '0;
-    sel_slope  = '0;
-    sel_cbs_en = '0;
     for (int p = 0; p < NPORTS; p++) begin
       if (port == SDR_PORT_W'(p)) begin
-        sel_port   = port_q[p];
         sel_staged = map_staged_i[p];
         sel_oper   = map_oper_i[p];
-      end
-      if (cbs_port == SDR_PORT_W'(p)) begin
-        sel_slope  = idle_slope_q[p];
-        sel_cbs_en = cbs_en_q[p];
       end
     end
   end
 
+  // registers that the core changes, read in the response cycle
   always_comb begin
-    rdata_o = '0;
+    live_rdata = '0;
     if (is_port) begin
-      unique case (port_reg)
-        4'h0: begin
-          rdata_o = {
-            14'd0, sel_port.vlan_strip, sel_port.learn_en, 1'b0, sel_port.def_pcp, sel_port.pvid
-          };
-        end
-        4'h1: rdata_o = {sel_port.tx_latency_ns, sel_port.rx_latency_ns};
-        4'h2: rdata_o = DW'(sel_port.ingress_limit);
-        4'h3: rdata_o = DW'(sel_port.egress_limit);
-        4'hC: rdata_o = is_cpu_port ? '0 : DW'(sel_staged);
-        4'hD: rdata_o = is_cpu_port ? '0 : DW'(sel_oper);
-        4'hE: rdata_o = DW'(sel_port.ps_per_byte);
-        4'hF: rdata_o = '0;
-        default: rdata_o = DW'(sel_port.class_limit[3'(port_reg-4'h4)]);
-      endcase
-    end else if (is_cbs) begin
-      rdata_o = addr_i[2] ? DW'(sel_slope[cbs_class]) : DW'(sel_cbs_en[cbs_class]);
+      if (port_reg == 4'hC && !is_cpu_port) begin
+        live_rdata = DW'(sel_staged);
+      end else if (port_reg == 4'hD && !is_cpu_port) begin
+        live_rdata = DW'(sel_oper);
+      end
     end else if (is_ts) begin
-      rdata_o = {23'd0, ts_overflow_i[ts_port], 3'd0, ts_level_i[ts_port]};
+      live_rdata = {23'd0, ts_overflow_i[ts_port], 3'd0, ts_level_i[ts_port]};
     end else if (is_latent) begin
-      rdata_o = latent_q[latent_word];
-    end else begin
+      live_rdata = latent_q[latent_word];
+    end else if (is_global) begin
       unique case (addr_i[11:0])
-        12'h018: rdata_o = version_i;
-        12'h030: rdata_o = DW'(max_frame_len_q);
-        12'h034: rdata_o = DW'(rtag_etype_q);
-        12'h038: rdata_o = aging_period_q;
-        12'h03C: rdata_o = DW'(pool_limit_q);
-        12'h040: rdata_o = DW'(pcp_class_q);
-        12'h044: rdata_o = DW'(free_cells_i);
-        12'h050: rdata_o = incr_frac_q;
-        12'h054: rdata_o = DW'(incr_ns_q);
-        12'h058: rdata_o = DW'(now_i.ns);
-        12'h064: rdata_o = now_i.sched[31:0];
-        12'h070: rdata_o = adj_ns_q;
-        12'h074: rdata_o = adj_sec_lo_q;
-        12'h078: rdata_o = DW'(adj_sec_hi_q);
-        12'h080: rdata_o = now_i.mono[31:0];
-        12'h088: rdata_o = commit_time_q[31:0];
-        default: rdata_o = '0;
+        12'h018: live_rdata = version_i;
+        12'h044: live_rdata = DW'(free_cells_i);
+        12'h058: live_rdata = DW'(now_i.ns);
+        12'h064: live_rdata = now_i.sched[31:0];
+        12'h080: live_rdata = now_i.mono[31:0];
+        12'h088: live_rdata = commit_time_q[31:0];
+        default: live_rdata = '0;
       endcase
     end
   end
+
+  assign rdata_o = !shadow_hit ? live_rdata : shadow_cbs ? cbs_ram_rdata : port_ram_rdata;
 
   // the seconds or high word of the same sample, latched on the host side
   always_comb begin
@@ -406,6 +536,10 @@ module sdr_regs_file
   // Assertions
   // ===========================================================================
 
+  if (NPORTS > 15) begin : g_global_rows
+    $error("sdr_regs_file: port 15 rows hold the global registers");
+  end
+
 `ifndef SYNTHESIS
   a_time_cmd_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(tctl_o.step && tctl_o.set))
@@ -417,6 +551,15 @@ module sdr_regs_file
   a_ts_read_range :
   assert property (@(posedge clk) disable iff (!rst_n) we_i && is_ts |-> (32'(ts_port) < NMAC))
   else $error("sdr_regs_file: timestamp register of a port outside the build");
+  a_no_access_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_q |-> !we_i && !re_i)
+  else $error("sdr_regs_file: access during the reset sweep");
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(we_i && re_i))
+  else $error("sdr_regs_file: read and write in one cycle");
+  a_read_addr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) re_i |=> $stable(addr_i))
+  else $error("sdr_regs_file: address changed before the read data");
 `endif
 
 endmodule

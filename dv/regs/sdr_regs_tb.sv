@@ -745,6 +745,105 @@ module sdr_regs_tb;
     end
   endtask
 
+  // global registers that the host writes, with their reset values and fields
+  localparam int NGLOBAL = 10;
+  localparam logic [19:0] GLOBAL_ADDR[NGLOBAL] = '{
+      20'h30, 20'h34, 20'h38, 20'h3C, 20'h40, 20'h50, 20'h54, 20'h70, 20'h74, 20'h78
+  };
+  localparam logic [31:0] GLOBAL_RESET[NGLOBAL] = '{
+      32'h0000_05F2,
+      32'h0000_F1C1,
+      32'h01AC_688C,
+      32'h0000_2000,
+      32'h00FA_C688,
+      32'hBD37_A6F5,
+      32'h0000_0001,
+      32'h0,
+      32'h0,
+      32'h0
+  };
+  localparam logic [31:0] GLOBAL_MASK[NGLOBAL] = '{
+      32'h0000_0FFF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_3FFF,
+      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF
+  };
+
+  function automatic logic [31:0] port_reg_reset(input int p, input int offset);
+    unique case (offset)
+      'h00: return 32'h0001_0001;
+      'h04, 'h30, 'h34: return 32'h0;
+      'h38: return CFG.port_10g[p] ? 32'd800 : 32'd8000;
+      default: return 32'h0000_2000;
+    endcase
+  endfunction
+
+  // every host-written core register reads its reset value
+  task automatic check_reset_values(input string when);
+    logic [31:0] data;
+    for (int g = 0; g < NGLOBAL; g++) begin
+      check_read(GLOBAL_ADDR[g], E_NONE, data);
+      expect_eq($sformatf("%s: global 0x%03h", when, GLOBAL_ADDR[g]), data, GLOBAL_RESET[g]);
+    end
+    for (int p = 0; p < NPORT; p++) begin
+      for (int r = 0; r < 15; r++) begin
+        check_read(20'h01000 + 20'(p * 64 + r * 4), E_NONE, data);
+        expect_eq($sformatf("%s: port %0d register 0x%02h", when, p, r * 4), data,
+                  port_reg_reset(p, r * 4));
+      end
+      for (int w = 0; w < 16; w++) begin
+        check_read(20'h01800 + 20'(p * 64 + w * 4), E_NONE, data);
+        expect_eq($sformatf("%s: port %0d shaper word %0d", when, p, w), data, 0);
+      end
+      expect_eq($sformatf("%s: port %0d ps_per_byte", when, p), rcfg.port[p].ps_per_byte,
+                port_reg_reset(p, 'h38));
+      expect_eq($sformatf("%s: port %0d pvid", when, p), rcfg.port[p].pvid, 1);
+    end
+    expect_eq($sformatf("%s: max_frame_len", when), rcfg.max_frame_len, 12'd1522);
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [31:0] value;
+
+    check_reset_values("after reset");
+
+    // written values read back through their fields, MAX_FRAME_LEN capped
+    for (int g = 0; g < NGLOBAL; g++) begin
+      value = $urandom();
+      check_write(GLOBAL_ADDR[g], value, E_NONE);
+      check_read(GLOBAL_ADDR[g], E_NONE, data);
+      if (GLOBAL_ADDR[g] == 20'h30 && value[11:0] > 12'd2048) value = 32'd2048;
+      expect_eq($sformatf("global 0x%03h written", GLOBAL_ADDR[g]), data,
+                value & GLOBAL_MASK[g]);
+    end
+    check_write(20'h30, 32'd64, E_NONE);
+    check_read(20'h30, E_NONE, data);
+    expect_eq("MAX_FRAME_LEN below the cap", data, 64);
+    expect_eq("max_frame_len below the cap", rcfg.max_frame_len, 12'd64);
+    for (int p = 0; p < NPORT; p++) begin
+      for (int r = 0; r < 15; r++) begin
+        if (r != 'h34 / 4) check_write(20'h01000 + 20'(p * 64 + r * 4), $urandom(), E_NONE);
+      end
+      for (int w = 0; w < 16; w++) check_write(20'h01800 + 20'(p * 64 + w * 4), '1, E_NONE);
+    end
+
+    // a core reset brings back every reset value, a host reset keeps them
+    reset_domain(1'b0);
+    check_read(20'h01800, E_NONE, data);
+    expect_eq("CBS_CTRL kept by a host reset", data, 1);
+    reset_domain(1'b1);
+    while (!init_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check_reset_values("after a core reset");
+  endtask
+
   task automatic test_misc();
     logic [31:0] data;
 
@@ -954,6 +1053,7 @@ module sdr_regs_tb;
       "core_reset": test_core_reset();
       "host_commit": test_host_commit();
       "cnt_fence": test_cnt_fence();
+      "reset_values": test_reset_values();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     pass();
