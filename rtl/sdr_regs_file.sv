@@ -222,8 +222,14 @@ module sdr_regs_file
     logic [15:0] ps_per_byte;
   } port_regs_t;
 
-  port_regs_t [NPORTS-1:0] port_q;
+  // The configuration flops hold the inverted value. The library's flops
+  // with asynchronous reset have an inverted output only, so the inverter
+  // that each of them would need to drive its loads goes away.
+  port_regs_t [NPORTS-1:0] port_n_q;
+  port_regs_t [NPORTS-1:0] port_cfg;
   logic port_write;
+
+  assign port_cfg = ~port_n_q;
 
   assign port_write = we_i && is_port;
 
@@ -247,28 +253,28 @@ module sdr_regs_file
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NPORTS; p++) begin
-        port_q[p] <= port_reset(4'(p));
+        port_n_q[p] <= ~port_reset(4'(p));
       end
     end else if (port_write) begin
       for (int p = 0; p < NPORTS; p++) begin
         if (port == SDR_PORT_W'(p)) begin
           unique case (port_reg)
             4'h0: begin
-              port_q[p].pvid       <= wdata_i[11:0];
-              port_q[p].def_pcp    <= wdata_i[14:12];
-              port_q[p].learn_en   <= wdata_i[16];
-              port_q[p].vlan_strip <= wdata_i[17];
+              port_n_q[p].pvid       <= ~wdata_i[11:0];
+              port_n_q[p].def_pcp    <= ~wdata_i[14:12];
+              port_n_q[p].learn_en   <= ~wdata_i[16];
+              port_n_q[p].vlan_strip <= ~wdata_i[17];
             end
             4'h1: begin
-              port_q[p].rx_latency_ns <= wdata_i[15:0];
-              port_q[p].tx_latency_ns <= wdata_i[31:16];
+              port_n_q[p].rx_latency_ns <= ~wdata_i[15:0];
+              port_n_q[p].tx_latency_ns <= ~wdata_i[31:16];
             end
-            4'h2: port_q[p].ingress_limit <= wdata_i[SDR_CELL_CNT_W-1:0];
-            4'h3: port_q[p].egress_limit <= wdata_i[SDR_CELL_CNT_W-1:0];
-            4'hE: port_q[p].ps_per_byte <= wdata_i[15:0];
+            4'h2: port_n_q[p].ingress_limit <= ~wdata_i[SDR_CELL_CNT_W-1:0];
+            4'h3: port_n_q[p].egress_limit <= ~wdata_i[SDR_CELL_CNT_W-1:0];
+            4'hE: port_n_q[p].ps_per_byte <= ~wdata_i[15:0];
             default: begin
               if (port_reg >= 4'h4 && port_reg <= 4'hB) begin
-                port_q[p].class_limit[port_reg-4'h4] <= wdata_i[SDR_CELL_CNT_W-1:0];
+                port_n_q[p].class_limit[port_reg-4'h4] <= ~wdata_i[SDR_CELL_CNT_W-1:0];
               end
             end
           endcase
@@ -281,20 +287,21 @@ module sdr_regs_file
   // Credit-based shapers
   // ===========================================================================
 
-  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] cbs_en_q;
-  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0][SDR_SLOPE_W-1:0] idle_slope_q;
+  // inverted like the port registers
+  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0] cbs_en_n_q;
+  logic [NPORTS-1:0][SDR_NUM_CLASSES-1:0][SDR_SLOPE_W-1:0] idle_slope_n_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cbs_en_q     <= '0;
-      idle_slope_q <= '0;
+      cbs_en_n_q     <= '1;
+      idle_slope_n_q <= '1;
     end else if (we_i && is_cbs) begin
       for (int p = 0; p < NPORTS; p++) begin
         if (cbs_port == SDR_PORT_W'(p)) begin
           if (addr_i[2]) begin
-            idle_slope_q[p][cbs_class] <= wdata_i[SDR_SLOPE_W-1:0];
+            idle_slope_n_q[p][cbs_class] <= ~wdata_i[SDR_SLOPE_W-1:0];
           end else begin
-            cbs_en_q[p][cbs_class] <= wdata_i[0];
+            cbs_en_n_q[p][cbs_class] <= ~wdata_i[0];
           end
         end
       end
@@ -516,19 +523,19 @@ module sdr_regs_file
     rcfg_o.pool_limit    = pool_limit_q;
     rcfg_o.pcp_class     = pcp_class_q;
     for (int p = 0; p < NPORTS; p++) begin
-      rcfg_o.port[p].pvid          = port_q[p].pvid;
-      rcfg_o.port[p].def_pcp       = port_q[p].def_pcp;
-      rcfg_o.port[p].learn_en      = port_q[p].learn_en;
-      rcfg_o.port[p].vlan_strip    = port_q[p].vlan_strip;
-      rcfg_o.port[p].rx_latency_ns = port_q[p].rx_latency_ns;
-      rcfg_o.port[p].tx_latency_ns = port_q[p].tx_latency_ns;
-      rcfg_o.port[p].ingress_limit = port_q[p].ingress_limit;
-      rcfg_o.port[p].egress_limit  = port_q[p].egress_limit;
-      rcfg_o.port[p].class_limit   = port_q[p].class_limit;
+      rcfg_o.port[p].pvid          = port_cfg[p].pvid;
+      rcfg_o.port[p].def_pcp       = port_cfg[p].def_pcp;
+      rcfg_o.port[p].learn_en      = port_cfg[p].learn_en;
+      rcfg_o.port[p].vlan_strip    = port_cfg[p].vlan_strip;
+      rcfg_o.port[p].rx_latency_ns = port_cfg[p].rx_latency_ns;
+      rcfg_o.port[p].tx_latency_ns = port_cfg[p].tx_latency_ns;
+      rcfg_o.port[p].ingress_limit = port_cfg[p].ingress_limit;
+      rcfg_o.port[p].egress_limit  = port_cfg[p].egress_limit;
+      rcfg_o.port[p].class_limit   = port_cfg[p].class_limit;
       rcfg_o.port[p].preempt_map   = map_oper_i[p];
-      rcfg_o.port[p].ps_per_byte   = port_q[p].ps_per_byte;
-      rcfg_o.port[p].cbs_en        = cbs_en_q[p];
-      rcfg_o.port[p].idle_slope    = idle_slope_q[p];
+      rcfg_o.port[p].ps_per_byte   = port_cfg[p].ps_per_byte;
+      rcfg_o.port[p].cbs_en        = ~cbs_en_n_q[p];
+      rcfg_o.port[p].idle_slope    = ~idle_slope_n_q[p];
     end
   end
 
