@@ -153,6 +153,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - timestamp FIFO order, latches, overflow and interrupts
    * - regs misc
      - shapers, LATENT_STATUS, realign status and owner interrupts
+   * - regs reset_values
+     - every host-written port, shaper and global register at its reset
+       value after reset and again after a core reset, written values read
+       back through their fields (MAX_FRAME_LEN capped at 2,048), and the
+       values kept by a host reset
    * - regs host_reset, regs core_reset
      - staged entries behind the marker dropped by a host reset, a commit
        aborted by a core reset

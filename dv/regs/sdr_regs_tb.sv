@@ -690,6 +690,34 @@ module sdr_regs_tb;
     endcase
   endfunction
 
+  // the runtime configuration of a port against the words of its registers
+  task automatic check_port_cfg(input string when, input int p, input logic [31:0] word[16],
+                                input logic [31:0] shaper[8][2]);
+    expect_eq($sformatf("%s: port %0d pvid", when, p), rcfg.port[p].pvid, word[0][11:0]);
+    expect_eq($sformatf("%s: port %0d def_pcp", when, p), rcfg.port[p].def_pcp, word[0][14:12]);
+    expect_eq($sformatf("%s: port %0d learn_en", when, p), rcfg.port[p].learn_en, word[0][16]);
+    expect_eq($sformatf("%s: port %0d vlan_strip", when, p), rcfg.port[p].vlan_strip,
+              word[0][17]);
+    expect_eq($sformatf("%s: port %0d rx_latency", when, p), rcfg.port[p].rx_latency_ns,
+              word[1][15:0]);
+    expect_eq($sformatf("%s: port %0d tx_latency", when, p), rcfg.port[p].tx_latency_ns,
+              word[1][31:16]);
+    expect_eq($sformatf("%s: port %0d ingress_limit", when, p), rcfg.port[p].ingress_limit,
+              word[2][13:0]);
+    expect_eq($sformatf("%s: port %0d egress_limit", when, p), rcfg.port[p].egress_limit,
+              word[3][13:0]);
+    for (int c = 0; c < 8; c++) begin
+      expect_eq($sformatf("%s: port %0d class_limit %0d", when, p, c),
+                rcfg.port[p].class_limit[c], word[4+c][13:0]);
+      expect_eq($sformatf("%s: port %0d cbs_en %0d", when, p, c), rcfg.port[p].cbs_en[c],
+                shaper[c][0][0]);
+      expect_eq($sformatf("%s: port %0d idle_slope %0d", when, p, c),
+                rcfg.port[p].idle_slope[c], shaper[c][1][23:0]);
+    end
+    expect_eq($sformatf("%s: port %0d ps_per_byte", when, p), rcfg.port[p].ps_per_byte,
+              word[14][15:0]);
+  endtask
+
   task automatic test_port_regs();
     logic [31:0] data;
     logic [31:0] expected;
@@ -737,11 +765,7 @@ module sdr_regs_tb;
         check_read(20'h01804 + 20'(p * 64 + c * 8), E_NONE, data);
         expect_eq($sformatf("port %0d IDLE_SLOPE %0d", p, c), data, cbs_model[p][c][1]);
       end
-      expect_eq($sformatf("port %0d pvid", p), rcfg.port[p].pvid, port_model[p][0][11:0]);
-      expect_eq($sformatf("port %0d class limit 7", p), rcfg.port[p].class_limit[7],
-                port_model[p][11][13:0]);
-      expect_eq($sformatf("port %0d idle slope 7", p), rcfg.port[p].idle_slope[7],
-                cbs_model[p][7][1][23:0]);
+      check_port_cfg("written", p, port_model[p], cbs_model[p]);
     end
   endtask
 
@@ -787,6 +811,7 @@ module sdr_regs_tb;
   // every host-written core register reads its reset value
   task automatic check_reset_values(input string when);
     logic [31:0] data;
+    logic [31:0] word[16];
     for (int g = 0; g < NGLOBAL; g++) begin
       check_read(GLOBAL_ADDR[g], E_NONE, data);
       expect_eq($sformatf("%s: global 0x%03h", when, GLOBAL_ADDR[g]), data, GLOBAL_RESET[g]);
@@ -801,11 +826,14 @@ module sdr_regs_tb;
         check_read(20'h01800 + 20'(p * 64 + w * 4), E_NONE, data);
         expect_eq($sformatf("%s: port %0d shaper word %0d", when, p, w), data, 0);
       end
-      expect_eq($sformatf("%s: port %0d ps_per_byte", when, p), rcfg.port[p].ps_per_byte,
-                port_reg_reset(p, 'h38));
-      expect_eq($sformatf("%s: port %0d pvid", when, p), rcfg.port[p].pvid, 1);
+      for (int r = 0; r < 16; r++) word[r] = port_reg_reset(p, r * 4);
+      check_port_cfg(when, p, word, '{default: '{default: 0}});
     end
     expect_eq($sformatf("%s: max_frame_len", when), rcfg.max_frame_len, 12'd1522);
+    expect_eq($sformatf("%s: rtag_etype", when), rcfg.rtag_etype, 16'hF1C1);
+    expect_eq($sformatf("%s: aging_period", when), rcfg.aging_period, 32'h01AC_688C);
+    expect_eq($sformatf("%s: pool_limit", when), rcfg.pool_limit, 14'h2000);
+    expect_eq($sformatf("%s: pcp_class", when), rcfg.pcp_class, 24'hFA_C688);
   endtask
 
   task automatic test_reset_values();
@@ -827,6 +855,16 @@ module sdr_regs_tb;
     check_read(20'h30, E_NONE, data);
     expect_eq("MAX_FRAME_LEN below the cap", data, 64);
     expect_eq("max_frame_len below the cap", rcfg.max_frame_len, 12'd64);
+    for (int g = 1; g < 5; g++) begin
+      value = $urandom();
+      check_write(GLOBAL_ADDR[g], value, E_NONE);
+      unique case (g)
+        1: expect_eq("rtag_etype written", rcfg.rtag_etype, value[15:0]);
+        2: expect_eq("aging_period written", rcfg.aging_period, value);
+        3: expect_eq("pool_limit written", rcfg.pool_limit, value[13:0]);
+        default: expect_eq("pcp_class written", rcfg.pcp_class, value[23:0]);
+      endcase
+    end
     for (int p = 0; p < NPORT; p++) begin
       for (int r = 0; r < 15; r++) begin
         if (r != 'h34 / 4) check_write(20'h01000 + 20'(p * 64 + r * 4), $urandom(), E_NONE);
