@@ -85,6 +85,17 @@ chain of cells goes back to the free list as one release. The descriptor
 arbiter serves the contexts round-robin and issues at most one descriptor or
 commit token every 4 cycles.
 
+A context is built from three modules, listed below.
+
+=============  ======================================================================
+Module         Holds
+=============  ======================================================================
+sdr_ing_ctx    beat FIFO, frame tracking, oversize and cell decisions, spare cell
+sdr_ing_bank   write banks of 256 bits, link queue, writes and links not yet taken
+sdr_ing_frame  frame slots with parsed fields, timestamps and CPU metadata, parser,
+               descriptor, release and count event of an ended frame
+=============  ======================================================================
+
 3.2 Classification
 ------------------
 
@@ -286,6 +297,18 @@ changing port is capped at the change time.
 One commit runs at a time. A requested commit belongs to the core domain,
 which completes it or, on a core reset, aborts it whole.
 
+The runtime configuration (port, shaper and global registers) is held in
+flops, which drive the datapath directly. Every host write to one of these
+registers is also written, masked to its fields, into a shadow copy in two
+256 x 32 one-port RAMs, one for the port page and the global registers and
+one for the shaper page. Host reads of these registers are served from the
+shadow one cycle later, so no read multiplexer is built over the
+configuration flops. Registers that the core changes (version, free cells,
+times, class maps, latent status, timestamp FIFO status) are read from
+their sources. The port and shaper flops hold the inverted value, because
+the library's flops with asynchronous reset have an inverted output only and
+would otherwise each need an inverter.
+
 6 Reset
 =======
 
@@ -294,9 +317,10 @@ domain's outgoing signals are fenced for one cycle so the other domain ignores
 them, and then the domain reset is driven from a flop. Both pins low together
 reset both domains at once. After a core reset, sdr_fdb and the other table
 owners invalidate their entries in a sweep, and no port takes a beat until
-every sweep is done. The buffer needs no sweep because of the fresh-cell
-pointer. A host reset clears only the AXI4-Lite slave, host status and the
-staged entries that no commit owns yet.
+every sweep is done. The register shadow is written with the reset values
+in one such sweep of 256 cycles. The buffer needs no sweep because of the
+fresh-cell pointer. A host reset clears only the AXI4-Lite slave, host
+status and the staged entries that no commit owns yet.
 
 7 RAMs
 ======
@@ -320,6 +344,8 @@ stream filters, meters         512 entries each                 4 slots per desc
 stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
+register shadow                2 x 256 x 32                     one host access per cycle, reset
+                                                                sweep
 counters                       344,576 bits                     one event per bank every two cycles
                                                                 on one-port macros, every cycle on
                                                                 64 x 64 register file macros

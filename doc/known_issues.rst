@@ -135,14 +135,14 @@ architecture. Each names the make target that measured it.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (48,946 cells per engine against 15,000, ten
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
-       it the shapers), sdr_ingress (166,693 against 120,000), sdr_psfp
-       (209,767 against 160,000) and sdr_regs (79,082 against 60,000). The
+       it the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
+       (209,767 against 160,000) and sdr_regs (69,469 against 60,000). The
        whole zone build of the tree this session started from has
        1,808,012 cells (section 2.1). In sdr_ingress a 1 GbE
-       receive context takes about 5,000 cells for about 1,000 flops and a
-       10 GbE one about 9,500. Of the unit's 26,533 flops most carry an
-       enable, which maps to an AND2 and an AO21 beside the flop. The
-       descriptor arbiter and the write merge take about 15,000 and 13,000.
+       receive context takes about 5,200 cells and a 10 GbE one about
+       9,570. Of the unit's 26,533 flops most carry an enable, which maps to
+       an AND2 and an AO21 beside the flop. The unit's cells are listed by
+       module in the table below.
        A gate engine, against its budget of 15,000, holds 6,548
        flops. Its close search takes 9,920 cells, the gate event slots
        7,889, the config change with its change-time unit 6,258, the two
@@ -171,11 +171,11 @@ unit.
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 166,693
+     - 166,863
      - 0
-     - 54.8
-     - beat FIFO read pointer of a 10 GbE context (port 8) through the
-       frame end to the released-cell count of its port
+     - 179.0
+     - beat FIFO of a 1 GbE context (port 2) through the frame end to the
+       released-cell count of its port
    * - sdr_fdb
      - 42,157
      - 8
@@ -228,14 +228,62 @@ unit.
      - 441.6
      - rd_i (edit decode) to the beat slots of a 10 GbE context
    * - sdr_regs
-     - 79,082
-     - 16
-     - 337.7
-     - psfp_stage_ready_i to fdb_stage_valid_o. The counter banks of up to
+     - 69,469
+     - 18
+     - 386.0
+     - sid_stage_ready_i to fdb_stage_valid_o. The counter banks of up to
        64 rows and the recovery event FIFO sit on 64 x 64 register file
-       macros. The counters take 33,785 cells and the register file 29,598,
-       most of that its 5,111 flops of runtime configuration with their
-       enables and the read multiplexer over them.
+       macros, and the register shadow on two 256 x 32 macros. The counters
+       take 34,062 cells and the register file 19,834, which was 29,598
+       before host reads moved to the shadow and the port and shaper flops
+       were stored inverted (79,082 cells for the unit).
+
+The cells of sdr_ingress in the same run (``make synth
+SYN_TOP=sdr_ingress``) are listed below by module, summed over the
+instances of the zone build. Each receive context is split into the three
+modules of the first rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 16 48
+
+   * - Module
+     - Instances
+     - Standard cells
+     - Contents
+   * - sdr_ing_frame
+     - 21
+     - 63,230
+     - frame slots, parser, descriptor, release and count event, 2,513
+       cells in a 1 GbE context, 4,541 in a 10 GbE one and 4,959 in the
+       CPU context
+   * - sdr_ing_bank
+     - 21
+     - 34,487
+     - write banks and link queue, 1,292 cells with one bank and 2,762
+       with two
+   * - sdr_ing_ctx
+     - 21
+     - 33,245
+     - beat FIFO, frame tracking and spare cell, 1,411 cells in a 1 GbE
+       context and 2,266 in a 10 GbE one
+   * - sdr_ing_merge
+     - 4
+     - 16,282
+     - write merge (11,365), release, link and count event merges
+   * - sdr_ing_arb
+     - 1
+     - 15,358
+     - descriptor arbiter
+   * - sdr_ingress
+     - 1
+     - 4,261
+     - cell counts against INGRESS_LIMIT, spare cell grants, start of
+       reception
+   * - total
+     -
+     - 166,863
+     -
 
 2.1 Whole zone build
 --------------------
@@ -544,23 +592,17 @@ or by reasoning. None of them fails a test today.
        faster. With one cell of INGRESS_LIMIT left, the preemptable context
        waits a cycle while the express context asks for a cell. Every
        context keeps its beat FIFO, write bank and frame slots in flops, so
-       the unit stays above its area budget. sdr_ing_ctx.sv holds about 650
-       lines of logic, over the 600-line guide.
+       the unit stays above its area budget.
    * - sdr_regs
      - The ingress counter lane back-pressure is a ready output of the counter
-       bank wired straight to sdr_ingress. Of the 111,604 cells, the counters
-       take 64,654 and the register file 31,237. The two admission banks (0.59
-       events per cycle each) and the egress bank, which is below 4,096 bits,
-       keep 4,480 counter bits in flops (22,975 cells). The recovery FIFO of
-       64 entries takes 7,927 cells, and the seven banks with their other
-       FIFOs and arbiters 32,081. The register file holds 5,111 flops of
-       runtime configuration, each with its own enable and inverter, and an
-       AND-OR read multiplexer over about 4,800 readable bits. A shadow copy
-       of the writable registers in a 256 x 32 macro would serve host reads
-       without that multiplexer. The egress counters would fit the spare 128
-       bits of the stream filter rows at their rate of 0.13, but the carry and
-       tx_pair unit tests drive egress events faster than a one-port bank
-       takes them. Neither change was made.
+       bank wired straight to sdr_ingress. The unit is 9,469 cells over its
+       budget, and the counters take 34,062 of its 69,469 cells. The register
+       file keeps 5,111 flops of runtime configuration, which drive the
+       datapath, and takes 19,834 cells, about four per flop with the enable
+       gates. The egress counters would fit the spare 128 bits of the stream
+       filter rows at their rate of 0.13, but the carry and tx_pair unit
+       tests drive egress events faster than a one-port bank takes them. That
+       change was not made.
    * - sdr_ingress and the specification
      - The specification does not say when a frame refused as NO_CELL
        gives its cells back. The receive context keeps them counted against
