@@ -387,24 +387,22 @@ The items below are specified or required but not complete.
 
    * - Item
      - State
-   * - Top-level runs of the receive context split and of the inverted
-       configuration flops
-     - The top-level tests were run on the tree before sdr_ing_ctx was split
-       into three modules and before the port and shaper flops of the
-       register file were stored inverted, with the register shadow already
-       in place, in the zone build only. smoke, lengths, limits,
-       preempt_rx_limit, runt_flood, reset_cut and throughput passed on seeds
-       1 and 2, and cpu, reset_core, reset_host, commit_reset,
-       reset_commit_access and commit_hold passed on the seeds of the test
-       list. After both changes only the regs and cnt unit tests were run.
-       The split module was compared with the one before it by Yosys
-       equivalence (equiv_simple and equiv_induct) for a 1 GbE, a 10 GbE and
-       the CPU context of the zone configuration, and every signal was
-       proved equal. The register file with the inverted flops was compared
-       in the same way with the one before it, with the shadow RAMs cut out,
-       and every output was proved equal except the read data of those RAMs
-       and the timestamp status of a port number past the build. The
-       backbone build was not run on either tree.
+   * - Top-level runs of the register shadow and the receive context split
+     - On this tree the zone and backbone benches were built without
+       coverage, and smoke, lengths, limits, preempt_rx_limit, runt_flood,
+       reset_cut, throughput, cpu, reset_host, commit_reset,
+       reset_commit_access and commit_hold passed on seeds 1 and 2, and
+       reset_core on seeds 1 and 3, in both builds. The same zone runs
+       passed on the tree before sdr_ing_ctx was split and before the port
+       and shaper flops were stored inverted. The split module was also
+       compared with the one before it by Yosys equivalence (equiv_simple
+       and equiv_induct) for a 1 GbE, a 10 GbE and the CPU context of the
+       zone configuration, and every signal was proved equal. The register
+       file with the inverted flops was compared in the same way with the
+       one before it, with the shadow RAMs cut out, and every output was
+       proved equal except the read data of those RAMs and the timestamp
+       status of a port number past the build. The rest of the test list
+       was not run on this tree.
    * - Coverage
      - ``make coverage`` runs in CI over the 342 runs of the list that
        write coverage data (a known failure stopped by an assertion writes
