@@ -540,15 +540,29 @@ The items below are specified or required but not complete.
        close of the preemptable frame in flight (the express guard), so the
        express wait target is missed (section 1), and a preemptable
        remainder held by a list hold resumes at the release whatever its
-       class gate shows. A build of the overrun hold with park, abandon and
-       replay in sdr_sched, sdr_buf and sdr_egress, and of the ABORTED port
-       counter, passed its unit tests and the new preemption tests in the
-       backbone build, but was not taken: with it the top-level tests
-       egress_ts, reconfig and reconfig_streams (zone) abandoned frames
-       while the MAC model still had a fragment open, an express frame at
-       1 GbE waited 777 cycles behind a preemptable one, and
-       gate_shared_close (zone, 1) showed a fragment ending 32.5 ns past its
-       close under a close check with one cycle of slack.
+       class gate shows. A second build of the overrun hold with park,
+       abandon and replay (held copies released when the MAC takes their
+       last beat, abandoned copies returned to the head of their class
+       queue, the ABORTED port counter) and of a MAC merge model that aborts
+       on a new first beat passed its unit tests, but was not taken, because
+       on the merged tree the top-level runs showed faults that were not
+       traced in time: a copy sent again after its whole delivery (zone), a
+       parked frame not abandoned after class map commits so that another
+       class's windows sent nothing (backbone), an overrun hold that
+       chattered for 28 ns after rising, express frames past their close
+       with pmac_active toggled in mid-frame, and the backbone reconfig
+       test failing on both seeds.
+   * - Preemptable stall of the 1 GbE ports
+     - Found by a probe: the stricter MAC merge model of that build was run
+       against the RTL of this tree. With periodic express
+       bursts at the end of preemptable windows and preemptable frames of
+       800 to 1,518 bytes on every 1 GbE port, the preemptable side of the
+       1 GbE ports stopped inside a fragment after 424 to 456 bytes, with
+       hold_req_o low, tready high and tvalid low, and the frames behind it
+       never left. It is a hang of this tree under that stimulus. It was
+       not traced; the shared slot RAM of the 1 GbE preemptable contexts
+       (sdr_egress, below) is a suspect. The tests that show it are not in
+       this tree.
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16

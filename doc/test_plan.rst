@@ -1149,6 +1149,14 @@ file, the line number and the names around the fault changed.
      - sdr_psfp_gwalk, ``(alu_sum_q[HALF_W-1:0] < param_q.ext)``
      - sdr_psfp_gstep, ``(alu_sum_i[HALF_W-1:0] < param_q.ext)``
 
+The lowest-gate choices of sdr_psfp_gflags are now one function shared by the
+change time, realignment and watch choices, so the initial value that M36
+forced no longer belongs to the realignment choice alone. M36 now forces the
+realignment output itself (``assign realign_any_o = realign_rest.any`` to
+``1'b1``), which has the effect of the drawn fault and leaves the other
+choices alone. It is caught by psfp realign, seed 1. M05, M14 and M24 follow
+their lines from sdr_ing_ctx into sdr_ing_frame, the same text.
+
 The old text of M10, M11, M12, M19 and M38 occurs more than once in its file,
 and the fault lands on the occurrence nearest the row's line. The reset of
 the mode register that M11 was drawn on moved into sdr_table_mode, so M11 now

@@ -485,7 +485,16 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
         filter_t cfg = '{default: 0};
         if (kind[k] == KIND_FILTERED) cfg = random_filter(k);
         stage_filter(handle[k][i], cfg);
-        stage_map(k, handle[k][i], $urandom_range(1, 0), 1'b0);
+        // The spare handle of a listener carries no recovery, so a function
+        // that loses the moving handle has none mapped and takes any number
+        // when the handle comes back (10.3).
+        if (kind[k] == KIND_LISTENER && i == 1) begin
+          sdr_frer_tb_pkg::frer_map_t none = '{default: 0};
+          stage_frer(int'(SDR_TBL_FRER_MAP), handle[k][i], sdr_frer_tb_pkg::encode_map(none));
+          map_writes++;
+        end else begin
+          stage_map(k, handle[k][i], $urandom_range(1, 0), 1'b0);
+        end
         stage_meter(meter[k][i], METER_OPEN);
         gate_now[gate[k][i]] = new();
       end
