@@ -160,6 +160,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_stream_recovery.svh"
   `include "sdr_tb_test_stream_latent.svh"
   `include "sdr_tb_test_commit_recovery.svh"
+  `include "sdr_tb_test_commit_remap.svh"
   `include "sdr_tb_test_stream_gate_ext.svh"
   `include "sdr_tb_test_stream_close_copies.svh"
   `include "sdr_tb_test_stream_held_frame.svh"

@@ -329,6 +329,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "commit_remap": begin
+        sdr_tb_test_commit_remap t;
+        t    = new(env);
+        test = t;
+      end
       "stream_gate_ext": begin
         sdr_tb_test_stream_gate_ext t;
         t    = new(env);
