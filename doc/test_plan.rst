@@ -265,11 +265,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        the new lists; mass_frames also sends frames before and across each
        change and holds the time to the last change time known to 2,048
        cycles
-   * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
-       scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
+   * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
+       same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
+       latent_first
      - the cases of the recovery models, reset values, a reset in mid
-       traffic, mixed recovery kinds, paced counter events and the first
-       latent test
+       traffic, a handle moved between two functions and back, mixed
+       recovery kinds, paced counter events and the first latent test
    * - sched pre_close, gcl realign
      - the express guard for a preemptable close, and realignment of
        256-entry lists after a step

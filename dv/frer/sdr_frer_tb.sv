@@ -1191,6 +1191,33 @@ module sdr_frer_tb;
       expect_counts("after the timeout", 32, '{2, 0, 0, 0, 0, 0, 1, 0});
     endtask
 
+    // One handle moved between two functions and back, and left unmapped
+    // for one commit. Each function it lands on had no mapped handle before
+    // the commit, so every run far from the last one passes whole.
+    task test_remap();
+      int first = 100;
+      set_rcvy(34, vector(8));
+      set_rcvy(35, vector(8));
+      set_map(46, map_rcvy(34));
+      commit();
+      for (int step = 0; step < 5; step++) begin
+        for (int n = 0; n < 8; n++) send_seqs(46, '{first + n, first + n});
+        drain();
+        case (step)
+          0:       set_map(46, map_rcvy(35));
+          1:       set_map(46, map_rcvy(34));
+          2:       set_map(46, map_rcvy(-1));
+          3:       set_map(46, map_rcvy(35));
+          default: set_map(46, map_rcvy(34));
+        endcase
+        commit();
+        first += 3000;
+      end
+      for (int n = 0; n < 8; n++) send_seqs(46, '{first + n, first + n});
+      drain();
+      expect_state("after the last move", 34, 1'b0, first + 7);
+    endtask
+
     // Individual recovery on one handle and sequence recovery on another,
     // both on one function, back to back.
     task test_lanes();
@@ -1314,6 +1341,7 @@ module sdr_frer_tb;
       "match_switch":  tests.test_match_switch();
       "vector_switch": tests.test_vector_switch();
       "idle_take_any": tests.test_idle_take_any();
+      "remap":         tests.test_remap();
       "lanes":         tests.test_lanes();
       "same_function": tests.test_same_function();
       "scan_race":     tests.test_scan_race();
