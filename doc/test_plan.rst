@@ -248,6 +248,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        reordering and duplicates across the 16-bit wrap, the reset timeout,
        history across a mapping change, latent errors, and recovery rewrites
        in flight
+   * - commit_remap
+     - one handle moved between two recovery functions and back and left
+       unmapped for one commit, with runs of numbers 3,000 apart, each of
+       which passes whole because the function it lands on takes any number
    * - reconfig_streams
      - the random-commit test with the port gate engines disabled
    * - runt_flood
