@@ -289,11 +289,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        cancelled 400 cycles after commit done, while the change times are
        in flight. The other 255 must be known within 2,048 cycles and take
        over, and the cancelled gate must keep no change time
-   * - frer match_switch, vector_switch, idle_take_any, lanes, same_function,
-       scan_race, init, reset_mid, random_mixed, stat_catchup, latent_first
+   * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
+       same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
+       latent_first
      - the cases of the recovery models, reset values, a reset in mid
-       traffic, mixed recovery kinds, paced counter events and the first
-       latent test
+       traffic, a handle moved between two functions and back, mixed
+       recovery kinds, paced counter events and the first latent test
    * - sched pre_close, gcl realign
      - the express guard for a preemptable close, and realignment of
        256-entry lists after a step
