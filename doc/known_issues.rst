@@ -19,30 +19,28 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (zone, 1)
-     - Listener stream 4 loses numbers 65,478 to 65,482: from the frame
-       whose last beat is at cycle 100,117, after commit 47, every copy of
-       the stream is dropped as FRER_ROGUE to the end of traffic, so
-       DROP_FRER_ROGUE reads 5 on port 8 and 6 on port 9. With its history
-       of at least 12 and copies at most about 3 numbers apart, no frame
-       of this stream can be rogue under 6.6 and 10.3. The commits move the
-       stream's one handle between two vector functions, leave it without
-       recovery, and switch MATCH. The likely cause is in sdr_frer: a
-       function that lost its handle in one commit and regains it in a
-       later one keeps its old RECOV_SEQ, where 10.3 gives it TAKE_ANY. The
-       commit content was not traced. commit_remap repeats that case. Only
-       stream 4 shows it, never stream 5, which the test drives by the same
-       rules, so a fault of the test is not excluded.
-   * - commit_remap (zone and backbone, 1 and 2)
-     - New directed test of the case above. It was written after the
-       random run failed and was not built or run, because no build slot
-       for the top-level bench came free before the end of this work.
+   * - reconfig (backbone, 1)
+     - The short run counts 6 frames of port 2 as SDR_DROP_GATE_CLOSED where
+       the model expects 3 closed and 1 GATE_REALIGN (cycle 106,525). The
+       frames lie in the windows around random time steps, where the model
+       allows the list before a takeover, the realigned list or
+       GATE_REALIGN (6.3), and frame 833 (last beat at cycle 77,252) was
+       dropped as closed where the model allowed only a pass or
+       GATE_REALIGN. The same run fails the same way with the sdr_psfp of
+       the earlier tree, so the new change time unit is not its cause.
+       Whether the model or the stream gate walker is wrong was not traced.
+       The run passed before the setup of the random test changed (below),
+       which moves its random stimulus.
    * - make reconfig (zone, 1 to 3, 1,000 commits)
      - Each run completes all 1,001 commits and drains, with 15,525 to
        15,743 frames checked, and fails on listener stream 4: 20 or 21
        numbers are never released (from numbers 51, 276 and 87), every copy
-       dropped as FRER_ROGUE, which is the case of reconfig (zone, 1)
-       above. Seed 2 also shows an express frame of class 6 (456 bytes) on
+       dropped as FRER_ROGUE. That was a fault of the test, not of sdr_frer:
+       its setup mapped the spare handle of each listener to the moving
+       handle's function, so that function never lost its last handle, kept
+       its history by 10.3, and rightly found the returning stream rogue.
+       The setup now leaves the spare handle without recovery, and the
+       1,000-commit runs were not repeated after that fix. Seed 2 also shows an express frame of class 6 (456 bytes) on
        1 GbE port 5 ending 96.3 ns past its class close, against the
        29.8 ns the close check allows (cycle 1,504,683). Which close it
        was, and whether a preemptable frame was in flight, was not traced.
