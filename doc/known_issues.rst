@@ -31,32 +31,29 @@ table says.
        Whether the model or the stream gate walker is wrong was not traced.
        The run passed before the setup of the random test changed (below),
        which moves its random stimulus.
-   * - make reconfig (zone, 1 to 3, 1,000 commits)
-     - Each run completes all 1,001 commits and drains, with 15,525 to
-       15,743 frames checked, and fails on listener stream 4: 20 or 21
-       numbers are never released (from numbers 51, 276 and 87), every copy
-       dropped as FRER_ROGUE. That was a fault of the test, not of sdr_frer:
-       its setup mapped the spare handle of each listener to the moving
-       handle's function, so that function never lost its last handle, kept
-       its history by 10.3, and rightly found the returning stream rogue.
-       The setup now leaves the spare handle without recovery, and the
-       1,000-commit runs were not repeated after that fix. Seed 2 also shows an express frame of class 6 (456 bytes) on
-       1 GbE port 5 ending 96.3 ns past its class close, against the
-       29.8 ns the close check allows (cycle 1,504,683). Which close it
-       was, and whether a preemptable frame was in flight, was not traced.
-   * - make reconfig (backbone, 1 to 3, 1,000 commits)
-     - Seed 1 completes all 1,001 commits (20,504 frames checked) and fails
-       on listener stream 4 as the zone runs do (21 numbers never released,
-       from number 123). Seed 3 completes all 1,001 commits (20,347 frames
-       checked), loses 19 numbers of stream 4 the same way, and shows a
-       preemptable fragment 2 (the rest after a preemption) of a 1,415-byte
-       class 7 frame on port 2 ending 239 ns past its class close (cycle
-       860,648), in the express check with a preemptable frame in flight
-       that the overrun hold rework replaces (section 3). Seed 2 stops at
-       cycle 1,241,638: a 327-byte frame of a filtered stream, which the
-       model gives class 2 by the IPV of its stream gate, left port 3 on
-       the preemptable side. Whether the model or sdr_psfp took the wrong
-       IPV was not traced.
+   * - make reconfig (zone, 1 and 2, 1,000 commits)
+     - Both runs complete all 1,001 commits and drain (16,135 and 15,886
+       frames checked) with no frame lost, duplicated or sent outside its
+       set. Seed 1 fails on one express fragment: a 60-byte class 4 frame
+       on 1 GbE port 2 on the wire until 354 ns past its class close (cycle
+       591,647). Seed 2 fails on a preemptable fragment (the fourth of a
+       1,121-byte class 0 frame on port 3) that ends 228 ns past its class
+       close (cycle 1,375,691), in the express check with a preemptable
+       frame in flight that the overrun hold rework replaces (section 3),
+       and on one gate_o sample of port 0 (69 where the list gives fb,
+       cycle 1,732,773). None was traced. Seed 3 was not run on this tree.
+       Earlier runs of this test lost numbers of one listener stream to
+       rogue drops; that was a fault of the test, whose setup mapped the
+       spare handle of each listener to the moving handle's function, so
+       the function never lost its last handle and kept its history by
+       10.3. The setup now leaves the spare handle without recovery.
+   * - make reconfig (backbone, 1 and 2, 1,000 commits)
+     - Not run on this tree. Before the fix of the listener setup, seed 2
+       stopped at cycle 1,241,638 on a 327-byte frame of a filtered stream,
+       which the model gives class 2 by the IPV of its stream gate, sent on
+       the preemptable side of port 3. Whether the model or sdr_psfp took
+       the wrong IPV was not traced. Seed 3 passes on this tree (20,765
+       frames checked).
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 73 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -550,17 +547,6 @@ The items below are specified or required but not complete.
        chattered for 28 ns after rising, express frames past their close
        with pmac_active toggled in mid-frame, and the backbone reconfig
        test failing on both seeds.
-   * - Preemptable stall of the 1 GbE ports
-     - Found by a probe: the stricter MAC merge model of that build was run
-       against the RTL of this tree. With periodic express
-       bursts at the end of preemptable windows and preemptable frames of
-       800 to 1,518 bytes on every 1 GbE port, the preemptable side of the
-       1 GbE ports stopped inside a fragment after 424 to 456 bytes, with
-       hold_req_o low, tready high and tvalid low, and the frames behind it
-       never left. It is a hang of this tree under that stimulus. It was
-       not traced; the shared slot RAM of the 1 GbE preemptable contexts
-       (sdr_egress, below) is a suspect. The tests that show it are not in
-       this tree.
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16

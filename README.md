@@ -86,7 +86,7 @@ that measured them.
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
 | Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 269 to 281 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
-| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 1,018 and 943 frames, seed 1 fails (known issues) | 51 commits each, 1,122 and 1,149 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
+| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 841 frames, passes | 51 commits each, 1,136 and 1,158 frames, seed 1 fails (known issues) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
@@ -97,22 +97,18 @@ misses in the test listed in the known issues.
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
-and the 1,000 random commits). The commits and the frames and copies
-checked by the scoreboard in each run are listed below.
+and the 1,000 random commits). On this tree three of the six runs were made,
+with the same binaries and arguments as the target; the commits and the
+frames and copies checked by the scoreboard are listed below.
 
 | Build | Seed | Commits | Frames checked | Copies checked | Result |
 |---|---|---|---|---|---|
-| zone | 1 | 1,001 | 15,550 | 15,085 | fails |
-| zone | 2 | 1,001 | 15,743 | 14,992 | fails |
-| zone | 3 | 1,001 | 15,525 | 15,003 | fails |
-| backbone | 1 | 1,001 | 20,504 | 21,275 | fails |
-| backbone | 2 | stopped at cycle 1,241,638 | | | fails |
-| backbone | 3 | 1,001 | 20,347 | 21,229 | fails |
+| zone | 1 | 1,001 | 16,135 | 15,600 | fails: an express frame past its class close |
+| zone | 2 | 1,001 | 15,886 | 15,542 | fails: a preemptable fragment past its class close, one gate_o sample |
+| backbone | 3 | 1,001 | 20,765 | 22,006 | passes |
 
-Every run fails. All but backbone seed 2 lose numbers of one listener
-stream to rogue drops. Zone seed 2 and backbone seed 3 also show a frame
-past its class close, and backbone seed 2 stops on a frame sent on the
-wrong side. The known issues give the cases.
+Zone seed 3 and backbone seeds 1 and 2 were not run on this tree. The known
+issues give the cases.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
