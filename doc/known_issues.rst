@@ -619,11 +619,6 @@ The items below are specified or required but not complete.
        within 1,024 cycles. It is not equivalent, so no proof can show it,
        and no test taken from the specification can see it. Every gcl test
        and seed of the list passed with it.
-   * - Whole mutant table
-     - Not run. Eleven rows were restored and two rows turned into proofs
-       after the last run of ``make mutants``, and each of them was run
-       alone (test plan, section 7.2). The whole table has not been run
-       since, so no count of a full run is given for it.
 
 4 Regression time and CI
 ========================
@@ -637,16 +632,17 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - The 2-core time computed from the CPU time of each stage is 90 to
-       105 minutes (README, CI time), within 120 but not far below it.
-       The 8-core time was not measured on this tree. The earlier measured
-       run of .ci/run took 58 minutes 48 seconds on 8 cores, against 30. The
-       zone rows of ``make mutants`` rebuild the zone bench one after another
-       in one copy and form the tail of that target on 8 cores.
-       That run had six zone rows. The restored rows add two (M05 and M33),
-       whose zone copy recompiled almost the whole bench for each (708 and
-       796 s of CPU, run alone under load), and the four mutant proofs take
-       73 s of CPU and 161 s of wall time one after another.
+     - Missed. One run of .ci/run on a clean clone of this tree took 59
+       minutes 44 seconds on 8 cores, against 30, and 14,754 s of CPU, so a
+       2-core machine needs at least about 123 minutes, above the limit of
+       120 (README, CI time). The mutants took 4,308 s of CPU, where about
+       2,000 had been estimated: the seven zone rows rebuild the zone bench
+       one after another in one copy and form the tail of the target, and
+       M05 and M33 recompile almost the whole bench. The test runs take
+       about half of the CPU time. Splitting the zone rows over several
+       copies, catching more rows with unit benches and shortening the
+       longest zone gate tests are the next steps; none was made after
+       this run.
    * - Tests that repeat
      - None was shortened. The longest runs are the zone gate tests (57 to
        151 s of CPU each), which hold a few cycles of the 1 GbE gate lists

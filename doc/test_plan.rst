@@ -909,70 +909,32 @@ The files below are left out of the figures.
 6.2 Measured figures
 --------------------
 
-The whole list has not been run with the coverage binaries on this tree
-(section 7.3). The figures below come from ``scripts/coverage_report`` over
-the 81 runs that were made: zone smoke, learn, static, gate_dense_list and
-gate_express_window on two seeds each, zone commit_reset and limits on seed
-1, and every line of the buf, egress, regs, sched and gcl unit testbenches.
-They are not the figures of ``make coverage`` and do not show whether the 90%
-target is met.
+``make coverage`` in one run of .ci/run on this tree merged the 353 runs of
+the test list and gave the figures below.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Figure, 81 runs
+   * - Figure
      - Hit
      - Points
      - Coverage
    * - Line
-     - 1,163
-     - 1,458
-     - 79.77%
+     - 1,541
+     - 1,603
+     - 96.13%
    * - Branch
-     - 1,872
-     - 2,182
-     - 85.79%
+     - 2,321
+     - 2,366
+     - 98.10%
 
-The files below 90% in those runs are listed below with the tests that were
-not run and would reach them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Files
-     - Tests not run that reach them
-   * - sdr_frer.sv, sdr_frer_commit.sv, sdr_frer_host.sv, sdr_frer_lane.sv,
-       sdr_frer_scan.sv, sdr_frer_stat.sv, sdr_frer_state.sv
-     - the frer unit testbench, stream_frer, stream_recovery,
-       stream_close_copies
-   * - sdr_psfp.sv, sdr_psfp_gate.sv, sdr_psfp_gflags.sv,
-       sdr_psfp_ghost.sv, sdr_psfp_gphase.sv, sdr_psfp_grefill.sv,
-       sdr_psfp_gwalk.sv, sdr_psfp_meter.sv, sdr_psfp_mul.sv
-     - the psfp unit testbench, stream_psfp, stream_meter, stream_drops,
-       stream_gate_step, stream_gate_cancel
-   * - sdr_regs_cnt.sv, sdr_regs_commit.sv, sdr_regs_file.sv
-     - the cnt unit testbench, commit_drain, reset_core,
-       reset_commit_access
-   * - sdr_streamid.sv, sdr_streamid_cam.sv
-     - stream_id, stream_id_spill
-   * - sdr_time.sv
-     - egress_ts, gate_step, stream_gate_step
-   * - sdr_gcl_host.sv (line 76.6%), sdr_gcl_close.sv (line 89.5%)
-     - not reached by the gcl unit tests, which all ran; gate_random,
-       gate_pending, gate_step and reconfig were not run
-   * - sdr_sched.sv (branch 87.5%), sdr_buf_port.sv (line 84.6%)
-     - not reached by the sched and buf unit tests, which all ran;
-       preempt, cbs_slope and throughput were not run
-
-In the same runs every bin of cg_tail_cell, cg_mcast_end, cg_fdb and
-cg_commit was hit, and the CUT, POOL and PORT_LIMIT drops were counted.
-MAC_ERR, RUNT, OVERSIZE, NO_CELL, CLASS_LIMIT and NO_QENTRY drops and a
-resumption on port 8 were not seen, because the tests that make them
-(lengths, runt_flood, preempt_rx_limit, mcast_threshold, preempt and the
-others of section 2) were not run. These bins and the backbone build are
-listed as known misses.
+Every cover point bin of the top-level covergroups was hit in both builds
+except the NO_QENTRY drop reason, which is listed as a known miss. The files
+below 90% in line or branch coverage in that run were sdr_buf_port,
+sdr_fifo_ram, sdr_gcl_close, sdr_gcl_host, sdr_psfp_gchange,
+sdr_psfp_gphase, sdr_psfp_gstep, sdr_regs_cnt, sdr_regs_commit, sdr_sched
+and sdr_time. No test was added for them after that run.
 
 7 Regression time
 =================
@@ -1172,8 +1134,9 @@ whose units have no testbench of their own, rebuild the zone bench.
 7.2.3 Runs of the restored rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole table was not run after the rows were restored. Each restored or
-changed row was run by ``scripts/run_mutants`` on a table of its own bench,
+The whole table ran in the .ci/run of this tree (44 killed, 4 proved
+equivalent, 2 waived, 0 not killed, 0 not run). Before that, each restored
+or changed row was run by ``scripts/run_mutants`` on a table of its own bench,
 one row after another, at ``JOBS=2`` with the shared compiler cache, and gave
 the results below. M39 was applied to a copy by hand and run against every
 gcl test. CPU time is user plus system of the build and the run.

@@ -149,9 +149,20 @@ same way, and fails on any other miss.
 
 ### CI time
 
-The CPU time of each stage of the test command was measured on this tree one
-piece at a time on the 8-core development host, under the load of other
-jobs, and is listed below (user plus system).
+One run of `.ci/run` on a clean clone of this tree with an empty HOME took
+59 minutes 44 seconds of wall time on the 8-core development host (with a
+few unrelated simulations at low priority beside it for its first half) and
+14,754 s of CPU time (13,847 s user, 907 s system). `make test` gave 350
+passed, 0 failed and 3 listed known failures, `make mutants` 44 killed, 4
+proved equivalent, 2 waived, 0 not killed and 0 not run on the 50 rows of
+the table (4,308 s of CPU, the zone rows one after another in one copy
+forming the tail), and `make coverage` 96.13% of the line and 98.10% of the
+branch points of rtl/. On 2 cores the same CPU time needs at least 7,377 s,
+about 123 minutes, so both targets are missed: 30 minutes on 8 cores and a
+finish well within 120 minutes on 2 (known issues).
+
+The CPU time of each stage was also measured one piece at a time on a tree
+just before this one, under the load of other jobs:
 
 | Stage | CPU (s) | Measured with |
 |---|---:|---|
@@ -160,27 +171,13 @@ jobs, and is listed below (user plus system).
 | test runs | 7,109 | every test of `dv/tests/list.txt` once on seed 1, counted once per seed of its line: zone 5,065, backbone 1,794, unit benches 250 |
 | elab | 61 | `make elab` |
 | formal | 329 | `make formal JOBS=2` |
-| mutants | 840 to 2,550 | unit rows at about 15 s each for the rebuild (three sdr_buf rows measured with the compiler cache) plus the catching run; the five zone rows at their verilation (29 s) and runs plus between 20 s and half of the zone bench (363 s) of recompiled C++, which was not measured |
 | coverage | about 30 | the merge of the coverage files (not timed as a target) |
 
-The total is 10,712 to 12,422 s of CPU. The first 31 zone and all backbone
-tests were timed on benches built from this tree's parent with other
-testbench changes (mostly to the reconfiguration tests), the rest and the
-zone gate tests (both seeds) on this tree's. On 2 cores the
-stages run one after another, lint and elab on one core and the others on
-both, so the computed wall time is the sum of lint, elab and half of every
-other stage: 5,417 to 6,272 s, or 90 to 105 minutes,
-within the 120 of the requirements. The test runs (3,554 s on 2
-cores) and the bench builds (1,156 s) make up most of it. The
-8-core figure was not measured on this tree. `.ci/run` prints the wall and
-CPU time of the whole command at its end.
+The mutants, estimated there at 840 to 2,550 s, took 4,308 s in the run
+above.
 
 `dv/tests/times.txt` holds the CPU time of each test, written by
 `scripts/run_tests times <build> dv/tests/list.txt` from the logs of a run,
 and the runs start longest first from it. A test not in it yet counts as
 60 s at top level and 10 s in a unit bench.
 
-The last measured run of `.ci/run` on a clean clone with an empty HOME, on
-an earlier tree, took 58 minutes 48 seconds on the 8-core host. Its `make
-mutants` ran the 39 rows that the table then held; the table now holds 50
-rows, and the whole of it has not been run since (see the known issues).
