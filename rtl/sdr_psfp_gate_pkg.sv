@@ -178,4 +178,73 @@ package sdr_psfp_gate_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ===========================================================================
+  // Change time arithmetic
+  // ===========================================================================
+
+  // B = sec x 10^9 + ns is a sum of shifted copies of sec and ns, one per one
+  // bit of 10^9, lowest first.
+  localparam logic [SDR_NS_W-1:0] SG_NS_PER_SEC_BITS = SDR_NS_W'(SG_NS_PER_SEC);
+  localparam int unsigned SG_SEC_TERMS = $countones(SG_NS_PER_SEC_BITS);
+  localparam int unsigned SG_TERMS = SG_SEC_TERMS + 1;
+
+  typedef int unsigned sg_shift_list_t[SG_SEC_TERMS];
+
+  function automatic sg_shift_list_t sg_sec_shifts();
+    sg_shift_list_t list;
+    int unsigned n;
+    n = 0;
+    for (int b = 0; b < int'(SDR_NS_W); b++) begin
+      if (SG_NS_PER_SEC_BITS[b]) begin
+        list[n] = b;
+        n++;
+      end
+    end
+    return list;
+  endfunction
+
+  localparam sg_shift_list_t SG_SHIFTS = sg_sec_shifts();
+
+  // R - B is R plus the inverse of every term plus one per term, so no carry
+  // runs until the final add.
+  function automatic logic [SDR_TIME_W-1:0] sg_term(
+      input int unsigned index, input logic [SDR_SEC_W-1:0] sec, input logic [SDR_NS_W-1:0] ns);
+    logic [SDR_TIME_W-1:0] value;
+    value = '0;
+    for (int k = 0; k < int'(SG_SEC_TERMS); k++) begin
+      if (index == k) begin
+        value = SDR_TIME_W'(sec) << SG_SHIFTS[k];
+      end
+    end
+    if (index == SG_SEC_TERMS) begin
+      value = SDR_TIME_W'(ns);
+    end
+    if (index < SG_TERMS) begin
+      value = ~value;
+    end
+    return value;
+  endfunction
+
+  // One radix-4 step of the remainder modulo C, with 3 x C precomputed. A
+  // difference that is taken is below C, so its bits 33 and 32 are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] sg_rem_step(input logic [33:0] shifted, input logic [31:0] cycle,
+                                              input logic [33:0] cycle3);
+    logic [34:0] less1;
+    logic [34:0] less2;
+    logic [34:0] less3;
+    less1 = {1'b0, shifted} - {3'b000, cycle};
+    less2 = {1'b0, shifted} - {2'b00, cycle, 1'b0};
+    less3 = {1'b0, shifted} - {1'b0, cycle3};
+    if (!less3[34]) begin
+      return less3[31:0];
+    end else if (!less2[34]) begin
+      return less2[31:0];
+    end else if (!less1[34]) begin
+      return less1[31:0];
+    end
+    return shifted[31:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -49,28 +49,7 @@ module sdr_psfp_gchange
   localparam int unsigned LANES = 6;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
-  localparam logic [SDR_NS_W-1:0] NS_PER_SEC = SDR_NS_W'(SG_NS_PER_SEC);
-  localparam int unsigned SEC_TERMS = $countones(NS_PER_SEC);
-  localparam int unsigned TERMS = SEC_TERMS + 1;
   localparam int unsigned GROUP = 5;
-
-  typedef int unsigned shift_list_t[SEC_TERMS];
-
-  // bit positions of the one bits of 10^9, lowest first
-  function automatic shift_list_t sec_shifts();
-    shift_list_t list;
-    int unsigned n;
-    n = 0;
-    for (int b = 0; b < int'(SDR_NS_W); b++) begin
-      if (NS_PER_SEC[b]) begin
-        list[n] = b;
-        n++;
-      end
-    end
-    return list;
-  endfunction
-
-  localparam shift_list_t SHIFTS = sec_shifts();
 
   typedef struct packed {
     logic step_ref;
@@ -118,27 +97,6 @@ module sdr_psfp_gchange
   // Front: R - B in carry-save form, five terms a cycle
   // ===========================================================================
 
-  // B = sec x 10^9 + ns is a sum of shifted copies of sec and ns. R - B is
-  // R plus the inverse of every term plus one per term, so no carry runs
-  // until the final add.
-  function automatic logic [SDR_TIME_W-1:0] term(
-      input int unsigned index, input logic [SDR_SEC_W-1:0] sec, input logic [SDR_NS_W-1:0] ns);
-    logic [SDR_TIME_W-1:0] value;
-    value = '0;
-    for (int k = 0; k < int'(SEC_TERMS); k++) begin
-      if (index == k) begin
-        value = SDR_TIME_W'(sec) << SHIFTS[k];
-      end
-    end
-    if (index == SEC_TERMS) begin
-      value = SDR_TIME_W'(ns);
-    end
-    if (index < TERMS) begin
-      value = ~value;
-    end
-    return value;
-  endfunction
-
   typedef enum logic [2:0] {
     F_IDLE,
     F_READ,
@@ -176,13 +134,13 @@ module sdr_psfp_gchange
     sec_in   = (front_q == F_SUM0) ? ap_rdata_i.base_sec : sec_q;
     ns_in    = (front_q == F_SUM0) ? ap_rdata_i.base_ns : ns_q;
     sum_in   = (front_q == F_SUM0) ? (front_tag_q.step_ref ? step_ref_i : ref_q) : sum_q;
-    carry_in = (front_q == F_SUM0) ? SDR_TIME_W'(TERMS) : carry_q;
+    carry_in = (front_q == F_SUM0) ? SDR_TIME_W'(SG_TERMS) : carry_q;
     sum_out  = sum_in;
     carry_out = carry_in;
     for (int k = 0; k < int'(GROUP); k++) begin
       logic [SDR_TIME_W-1:0] t;
       logic [SDR_TIME_W-1:0] s;
-      t = term(group * GROUP + k, sec_in, ns_in);
+      t = sg_term(group * GROUP + k, sec_in, ns_in);
       s = sum_out ^ carry_out ^ t;
       carry_out = ((sum_out & carry_out) | (sum_out & t) | (carry_out & t)) << 1;
       sum_out = s;

@@ -4,6 +4,7 @@
 
 module sdr_psfp_glane
   import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
 #(
     parameter type tag_t = logic
 ) (
@@ -51,30 +52,10 @@ module sdr_psfp_glane
   // ===========================================================================
 
   logic  [          33:0] shifted;
-  // a difference that is taken is below C, so its bits 33 and 32 are zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [          34:0] less1;
-  logic  [          34:0] less2;
-  logic  [          34:0] less3;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic  [          31:0] rem_next;
 
   assign shifted = {rem_q, diff_q[SDR_TIME_W-1-:2]};
-  assign less1   = {1'b0, shifted} - {3'b000, cycle_q};
-  assign less2   = {1'b0, shifted} - {2'b00, cycle_q, 1'b0};
-  assign less3   = {1'b0, shifted} - {1'b0, cycle3_q};
-
-  always_comb begin
-    if (!less3[34]) begin
-      rem_next = less3[31:0];
-    end else if (!less2[34]) begin
-      rem_next = less2[31:0];
-    end else if (!less1[34]) begin
-      rem_next = less1[31:0];
-    end else begin
-      rem_next = shifted[31:0];
-    end
-  end
+  assign rem_next = sg_rem_step(shifted, cycle_q, cycle3_q);
 
   // ===========================================================================
   // Sequence

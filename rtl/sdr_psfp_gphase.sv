@@ -4,6 +4,7 @@
 
 module sdr_psfp_gphase
   import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
 #(
     parameter type tag_t = logic
 ) (
@@ -35,30 +36,9 @@ module sdr_psfp_gphase
   // started with skip_i only carries its tag.
 
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
-  localparam logic [SDR_NS_W-1:0] NS_PER_SEC = SDR_NS_W'(1_000_000_000);
-  localparam int unsigned SEC_TERMS = $countones(NS_PER_SEC);
-  localparam int unsigned TERMS = SEC_TERMS + 1;
-  localparam int unsigned PAIRS = (TERMS + 1) / 2;
+  localparam int unsigned PAIRS = (SG_TERMS + 1) / 2;
   localparam int unsigned DIV_STEPS = SDR_TIME_W / 2;
   localparam int unsigned COUNT_W = 5;
-
-  typedef int unsigned shift_list_t[SEC_TERMS];
-
-  // bit positions of the one bits of 10^9, lowest first
-  function automatic shift_list_t sec_shifts();
-    shift_list_t list;
-    int unsigned n;
-    n = 0;
-    for (int b = 0; b < int'(SDR_NS_W); b++) begin
-      if (NS_PER_SEC[b]) begin
-        list[n] = b;
-        n++;
-      end
-    end
-    return list;
-  endfunction
-
-  localparam shift_list_t SHIFTS = sec_shifts();
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -99,27 +79,6 @@ module sdr_psfp_gphase
   // R - B in carry-save form, two terms a cycle
   // ===========================================================================
 
-  // B = sec x 10^9 + ns is a sum of shifted copies of sec and ns. R - B is
-  // R plus the inverse of every term plus one per term, so no carry runs
-  // until the final add.
-  function automatic logic [SDR_TIME_W-1:0] term(
-      input int unsigned index, input logic [SDR_SEC_W-1:0] sec, input logic [SDR_NS_W-1:0] ns);
-    logic [SDR_TIME_W-1:0] value;
-    value = '0;
-    for (int k = 0; k < int'(SEC_TERMS); k++) begin
-      if (index == k) begin
-        value = SDR_TIME_W'(sec) << SHIFTS[k];
-      end
-    end
-    if (index == SEC_TERMS) begin
-      value = SDR_TIME_W'(ns);
-    end
-    if (index < TERMS) begin
-      value = ~value;
-    end
-    return value;
-  endfunction
-
   logic [SDR_TIME_W-1:0] term_a;
   logic [SDR_TIME_W-1:0] term_b;
   logic [SDR_TIME_W-1:0] sum_a;
@@ -127,8 +86,8 @@ module sdr_psfp_gphase
   logic [SDR_TIME_W-1:0] sum_b;
   logic [SDR_TIME_W-1:0] carry_b;
 
-  assign term_a  = term(2 * count_q, sec_q, ns_q);
-  assign term_b  = term(2 * count_q + 1, sec_q, ns_q);
+  assign term_a  = sg_term(2 * count_q, sec_q, ns_q);
+  assign term_b  = sg_term(2 * count_q + 1, sec_q, ns_q);
   assign sum_a   = sum_q ^ carry_q ^ term_a;
   assign carry_a = ((sum_q & carry_q) | (sum_q & term_a) | (carry_q & term_a)) << 1;
   assign sum_b   = sum_a ^ carry_a ^ term_b;
@@ -153,30 +112,10 @@ module sdr_psfp_gphase
   // ===========================================================================
 
   logic [33:0] shifted;
-  // a difference that is taken is below C, so its bits 33 and 32 are zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [34:0] less1;
-  logic [34:0] less2;
-  logic [34:0] less3;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] rem_next;
 
   assign shifted = {rem_q, mag_q[SDR_TIME_W-1-:2]};
-  assign less1   = {1'b0, shifted} - {3'b000, cycle_q};
-  assign less2   = {1'b0, shifted} - {2'b00, cycle_q, 1'b0};
-  assign less3   = {1'b0, shifted} - {1'b0, cycle3_q};
-
-  always_comb begin
-    if (!less3[34]) begin
-      rem_next = less3[31:0];
-    end else if (!less2[34]) begin
-      rem_next = less2[31:0];
-    end else if (!less1[34]) begin
-      rem_next = less1[31:0];
-    end else begin
-      rem_next = shifted[31:0];
-    end
-  end
+  assign rem_next = sg_rem_step(shifted, cycle_q, cycle3_q);
 
   // ===========================================================================
   // Sequencer
@@ -250,7 +189,7 @@ module sdr_psfp_gphase
           ref_q   <= ref_i;
           tag_q   <= tag_i;
           sum_q   <= ref_i;
-          carry_q <= SDR_TIME_W'(TERMS);
+          carry_q <= SDR_TIME_W'(SG_TERMS);
         end
       end
       P_SUM: begin
