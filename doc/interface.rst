@@ -247,6 +247,14 @@ bytes takes ceil(L / 64) cells. The cells held by frames still in reception
 are counted per port, for both contexts of a MAC port together, against
 INGRESS_LIMIT.
 
+Each cell of a frame counts from the cycle it is opened until two cycles after
+the context takes the frame's last beat from its beat FIFO. The FIFO holds 4
+beats (2 at a 1 GbE port), so that is at most 5 cycles (3) after the last beat
+was accepted, plus every cycle in which the context waits to write the buffer,
+link a cell or take a cell. A cell opened before then by either context of the
+port is checked with those cells still counted, so a frame that alone fits the
+limit can be dropped as NO_CELL right behind another frame.
+
 5 Forwarding
 ============
 
@@ -298,7 +306,9 @@ no entry, no invalid way               learning fails, LEARN_FAIL of the source 
 =====================================  ===========================================================
 
 Learning writes take effect before the next frame's lookup of the same set,
-so a frame sees every learn made by the frames classified ahead of it.
+so a frame sees every learn made by the frames classified ahead of it. A
+frame's own learn comes after its lookup, so a frame sent to its own new SA
+floods.
 
 5.4 Aging
 ---------
@@ -310,6 +320,12 @@ therefore removed between 3 and 4 sweeps after its last refresh. At the reset
 value a sweep takes 100 s. Values from 1 to 7 act as 8, the shortest spacing
 of visits that the lookup slots allow. AGING_PERIOD = 0 stops the sweep, and
 the next nonzero write restarts it at the set where it stopped.
+
+Host reads of the FDB take the slots of the sweep ahead of it, and a commit
+pauses it. A visit starts at most 8 cycles after it falls due, plus 4 cycles
+for each host read served ahead of it and the time a commit holds the FDB. A
+visit still waiting when the next one falls due absorbs it, and the sweep then
+takes AGING_PERIOD cycles longer.
 
 5.5 Static and host entries
 ---------------------------
@@ -413,6 +429,8 @@ within 2,048 cycles (3.6 us) of a change.
 A gate that realigns after a time step runs its oper list as if from its base
 time, so the cycle that holds the new schedule time is B + k x C of the oper
 list, also when that lies before the change time at which the list took over.
+This holds for k < 0 as well, when the new schedule time lies before B, so the
+rule of section 8.8 for port gates before their base time does not apply.
 The realigned record starts at the start of the interval that holds the
 schedule time of the realignment, and a frame with an earlier rx_sched is
 dropped as GATE_REALIGN.
@@ -563,7 +581,8 @@ Order  Reason          Condition
 4      NO_QENTRY       no free queue entry (8,192 entries in all)
 =====  ==============  ==============================================================
 
-Cells in use count every allocated cell, including frames in reception.
+Cells in use count every allocated cell, including frames in reception and
+the spare cell that every receive context holds.
 Cells queued for a port or class count ncells per admitted copy until the
 copy's last beat has been read for transmission. A queue serves one port and
 class, and the side (express or preemptable) is chosen at dispatch (section
@@ -610,8 +629,12 @@ IDLE_SLOPE. The dispatch of a frame charges IDLE_SLOPE x T(L_e) - 8 x (L_e +
 negative credit grows at IDLE_SLOPE up to 0 and a positive credit is set to
 0. The credit does not change while the class gate is closed, and it does not
 grow during the T(L_e) that follows a dispatch, because the charge already
-contains the growth over the frame. A shaped class therefore never sends more
-than IDLE_SLOPE plus one frame over any window.
+contains the growth over the frame. A shaped class that is never kept from
+sending while its credit is not negative therefore sends at most IDLE_SLOPE x t
+plus one frame over any window of length t. A class kept waiting, behind
+higher classes or a MAC that holds tready low, gains credit meanwhile and may
+then send that credit, up to the saturation given below, plus one frame at
+once.
 
 The credit is held in microbits (10^-6 bit) and saturates at -2^41 and
 2^41 - 1 microbits, about 2.2 Mbit either way. A charge that would carry it
@@ -718,6 +741,9 @@ it is high. This covers every word in the bank's address range, the list
 words 0 and 1 and the admin parameters. A word 1 write that is refused leaves
 the holding register unchanged. GATE_CMD.CANCEL clears PENDING and the latch at once, and the old
 list runs on. A cancel with no change pending has no effect.
+Until PENDING falls after a takeover, each entry of the admin list reads as
+the oper list before the takeover or as the new one, and entries read
+separately may come from both.
 
 A stream gate knows its change time at most 2,048 cycles after COMMIT_TIME.
 The extension rule applies to every boundary B_j later than that. A boundary
@@ -787,13 +813,16 @@ The core keeps three times, all advanced in every cycle by the increment
 {TIME_INCR_NS, TIME_INCR_FRAC}, in ns with a 32-bit fraction:
 
 * PTP time: 48-bit seconds and 30-bit ns (0 to 10^9 - 1), with the fraction;
-* schedule time: 64-bit ns, always equal to (seconds x 10^9 + ns) modulo
-  2^64 of the PTP time, with the same fraction;
+* schedule time: 64-bit ns, equal to (seconds x 10^9 + ns) modulo 2^64 of
+  the PTP time except after a wrap of its seconds (section 9.2), with the
+  same fraction;
 * monotonic time: 64-bit ns that is never stepped or set.
 
-All three start at 0 after rst_core_n. They hold 0 until the eighth rising
-edge of clk after rst_core_n rises and have advanced by one increment after
-that edge, and every unit sees the same time in the same cycle. A write of
+All three start at 0 after rst_core_n. They hold 0 until the third rising
+edge of clk after the core domain leaves reset (section 13.1), which is the
+sixth after rst_core_n rises alone and the eighth after both pins rise
+together. They have advanced by one increment after that edge, and every unit
+sees the same time in the same cycle. A write of
 TIME_INCR_NS applies the new increment from the next cycle. The reset increment is 1.739130 ns, the period
 at 575 MHz.
 
@@ -806,6 +835,9 @@ ADJ_SEC x 10^9 + ADJ_NS to the schedule time. TIME_CMD.SET loads the PTP time
 with ADJ_SEC (unsigned) and ADJ_NS and loads the schedule time to match. Both
 times change in the same cycle, within 64 cycles after the write, and the
 fraction is kept. Seconds wrap modulo 2^48. The monotonic time is not changed.
+The schedule time counts on through a wrap of the seconds, by counting or by a
+step, so it then differs from seconds x 10^9 + ns by a multiple of 2^48 x
+10^9, modulo 2^64, until the next set.
 
 9.3 Reading the time
 --------------------
@@ -897,8 +929,10 @@ writes its entry:
   function is written.
 * A recovery function that had no mapped handle before the commit starts with
   TAKE_ANY = 1, whether or not the commit writes it. A handle is mapped to a
-  function when its FRER map entry has IND_EN or RCVY_EN naming it. An
-  unmapped function therefore reads TAKE_ANY = 1 after any commit.
+  function when its FRER map entry has IND_EN or RCVY_EN naming it. A
+  function that a commit unmaps therefore keeps its state through that
+  commit and takes any number from the next commit on. Every function reads
+  TAKE_ANY = 1 from READY on until a frame passes it.
 * A commit that switches a function from match to vector recovery marks every
   history position seen (section 6.6).
 * Statistic counters are never cleared by a commit.
@@ -939,7 +973,7 @@ bit 2        none                 write to a latched admin bank (parameters or l
 bit 3        none                 access other than ID, BUILD and STATUS while
                                   STATUS.READY is 0
 bit 4        none                 write with WSTRB other than 4'hF, or write to an
-                                  RO register
+                                  RO or RC register
 bit 5        none                 value outside its legal range (given per field)
 bit 6        no commit started    COMMIT_CTRL.REQUEST while a commit is busy
 ===========  ===================  ==================================================
@@ -963,7 +997,8 @@ offers.
 
 In the tables below, access is RO (read only), RW, WO (write only, reads zero),
 RW1C (write 1 to clear) or RC (read has a side effect). Domain is core (reset by
-rst_core_n) unless marked host (reset by rst_host_n only).
+rst_core_n) unless marked host (reset by rst_host_n only). RC registers are
+read only, so a write returns SLVERR (BAD_WRITE).
 
 11.2 Address map
 ----------------
@@ -1034,7 +1069,7 @@ Offset   Name                Access  Reset        Domain  Fields
 0x003C   POOL_LIMIT          RW      0x00002000   core    [13:0] cells in use above which copies
                                                           are refused
 0x0040   PCP_CLASS           RW      0x00FAC688   core    [3c+2:3c] class of PCP c
-0x0044   FREE_CELLS          RO      0x00002000   core    [13:0] cells on the free list
+0x0044   FREE_CELLS          RO      see below    core    [13:0] cells on the free list
 0x0050   TIME_INCR_FRAC      RW      0xBD37A6F5   core    [31:0] fraction of the increment, held
                                                           until TIME_INCR_NS is written
 0x0054   TIME_INCR_NS        RW      0x00000001   core    [7:0] ns of the increment, a write
@@ -1060,6 +1095,10 @@ Offset   Name                Access  Reset        Domain  Fields
 BUILD reads 0x005815AA in the zone build and 0x00280944 in the backbone build.
 CONFIG_LEAD reads 40,000 (0x00009C40) in the zone build and 10,000
 (0x00002710) in the backbone build.
+Every receive context holds one spare cell from the free list, so FREE_CELLS
+reads 8,192 less one cell per context from READY on and whenever the buffer is
+idle, which is 8,171 (0x00001FEB) in the zone build and 8,183 (0x00001FF7) in
+the backbone build.
 
 The interrupt output is irq = OR over (IRQ_STATUS AND IRQ_MASK), a level. The
 IRQ_STATUS bits are set by these events: COMMIT_DONE and COMMIT_ABORTED with the
@@ -1227,8 +1266,11 @@ Gate lists have 8-byte entries: entry i lies at base + i x 8, word 1 goes to
 the holding register and a write of word 0 writes the entry into the admin
 bank at once. Gate parameters are plain registers of the admin bank. Port
 gate lists have a holding register of their own, shared by all ports, which
-a word 1 write with INTERVAL below 32 leaves unchanged. Both gate lists of a
-port read as zero after a core reset.
+a word 1 write with INTERVAL below 32 leaves unchanged. Stream gate lists
+have a holding register of their own, shared by all stream gates, which takes
+every word 1 write. A word 0 write while it holds an INTERVAL below 10,000
+returns SLVERR (BAD_VALUE) and writes nothing. Both gate lists of a port read
+as zero after a core reset.
 
 11.9 FDB
 --------
@@ -1498,7 +1540,9 @@ driven, from a flop. A domain therefore enters reset at most 4 rising edges
 after its pin falls and leaves it 3 rising edges after its pin rises. Its fence
 stays up 4 cycles longer. A reset pulse must last at least 4 clk cycles, with
 clk running. When both pins are low together, both domains are reset at once,
-without a fence, and leave reset together.
+without a fence. Each domain then leaves reset 5 rising edges after the first
+pin rises or 3 after its own pin rises, whichever is later, so both leave
+together when the pins rise together.
 
 13.2 Core reset alone
 ---------------------
@@ -1521,7 +1565,8 @@ The ports behave as follows during a core reset and until READY rises:
 * irq_o follows the host-domain IRQ_STATUS and IRQ_MASK.
 
 An access in the first cycle with READY = 1 sees every core register at its
-reset value, every table empty and every counter at zero. The host-domain
+reset value (FREE_CELLS as given in section 11.3), every table empty and
+every counter at zero. The host-domain
 registers keep their values, and COMMIT_STATUS.ABORTED shows an aborted
 commit. After READY a receive context discards beats until the next sof
 (section 3.2).
@@ -1545,8 +1590,12 @@ must be reset with the host domain. irq_o is low. The first access accepted
 after the reset sees the host registers at their reset values and the core
 registers unchanged. A commit that completed during the host reset is not
 reported in COMMIT_STATUS, but CONFIG_VERSION and STATUS.COMMIT_BUSY show it.
-A COMMIT_CTRL write that the host reset meets before its markers are pushed
-(before its write response) has no effect.
+A COMMIT_CTRL write that the host reset meets before its write response may
+still have started its commit. On an otherwise idle slave, a request that
+would be accepted has done so when the later of its AW and W handshakes came
+at least 3 rising edges before the first edge that samples rst_host_n low,
+and it gets its response only when that was at least 5 edges before.
+CONFIG_VERSION, or STATUS.COMMIT_BUSY while the commit runs, shows which.
 
 14 Concurrent requests
 ======================

@@ -766,11 +766,13 @@ or by reasoning. None of them fails a test today.
        filter rows at their rate of 0.13, but the carry and tx_pair unit
        tests drive egress events faster than a one-port bank takes them. That
        change was not made.
-   * - sdr_ingress and the specification
-     - The specification does not say when a frame refused as NO_CELL
-       gives its cells back. The receive context keeps them counted against
-       INGRESS_LIMIT until the frame's last beat, and preempt_rx_limit
-       accepts either outcome for frames that arrive in that window.
+   * - preempt_rx_limit
+     - The test accepts delivery or a drop for an express frame that starts
+       while the long preemptable frame of its port holds cells within two
+       of INGRESS_LIMIT, up to 64 cycles after that frame's last beat. It
+       does not predict the outcome from the rule of the Interface
+       Specification, section 4.3, on when an ended frame's cells stop
+       counting.
    * - sdr_egress
      - The eight 1 GbE preemptable contexts share one single-port slot RAM
        at one word per cycle, each at most one word every three cycles.
