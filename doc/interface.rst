@@ -633,8 +633,8 @@ contains the growth over the frame. A shaped class that is never kept from
 sending while its credit is not negative therefore sends at most IDLE_SLOPE x t
 plus one frame over any window of length t. A class kept waiting, behind
 higher classes or a MAC that holds tready low, gains credit meanwhile and may
-then send that credit, up to the saturation given below, plus one frame at
-once.
+then send frames back to back until the credit is spent, which is up to the
+saturation given below plus one frame.
 
 The credit is held in microbits (10^-6 bit) and saturates at -2^41 and
 2^41 - 1 microbits, about 2.2 Mbit either way. A charge that would carry it
