@@ -324,7 +324,12 @@ owners invalidate their entries in a sweep, and no port takes a beat until
 every sweep is done. The register shadow is written with the reset values
 in one such sweep of 256 cycles. The buffer needs no sweep because of the
 fresh-cell pointer. A host reset clears only the AXI4-Lite slave, host
-status and the staged entries that no commit owns yet.
+status and the staged entries that no commit owns yet. The host fence is a
+level that lasts the whole host reset. A staging FIFO drops the entries
+behind its last marker in the first fenced cycle and takes no entry while the
+fence is up, but its owner reads on throughout, so a commit whose markers
+were pushed before the fence completes and the traffic behind its token
+carries on.
 
 7 RAMs
 ======

@@ -195,11 +195,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - the recovery algorithms, 16-bit wrap inside the history window, the
        reset timeout and the background scan, and latent error detection
    * - frer individual, generate, split, back_to_back, commit, stage_drop,
-       random
+       stage_drop_commit, random
      - individual then sequence recovery, generation and tag actions,
        splitting, frames of one function back to back, commits that rewrite
-       a function or change its handles, host reset of staged entries, and
-       random sequences with duplicates across paths
+       a function or change its handles, host reset of staged entries, a
+       drop held through the commit of a full staging FIFO with frames
+       behind the token, and random sequences with duplicates across paths
    * - speeds
      - ports of different speeds loaded at once with no egress
        oversubscribed, no drop: in the zone build the 1 GbE ports at full
@@ -512,8 +513,10 @@ sdr_buf, 600 s for the others) only guard against a hang.
        bits
      - As for sdr_fifo, except that a drop may remove the chosen entry only
        while no marker has entered at or after it. After a drop the count
-       equals the entries up to and including the last marker. A full FIFO
-       that is read is not full in the next cycle.
+       equals the entries up to and including the last marker. While such
+       an entry is stored after the cycle's read, the output is valid in the
+       next cycle, drop or not. A full FIFO that is read is not full in the
+       next cycle.
      - pass, pdr
      - 15/2 s and 63/10 s
    * - sdr_buf_alloc cells3
@@ -659,6 +662,9 @@ tracked.
    * - sdr_stage_fifo a_drop_keeps_owned, a_counts
      - the count after a drop; the tracked entry is checked only in the
        proof
+   * - sdr_stage_fifo a_owned_served
+     - an entry up to the last marker is offered in the next cycle, drop or
+       not
    * - sdr_buf_alloc a_pool_invariant
      - free plus used cells equals the pool
    * - sdr_buf_alloc a_free_parts

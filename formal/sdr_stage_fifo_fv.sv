@@ -161,16 +161,22 @@ module sdr_stage_fifo_fv #(
   end
 
   logic drop_q;
+  logic owned_left_q;
   logic [CNT_W-1:0] owned_after_pop_q;
 
   always_ff @(posedge clk) begin
     drop_q            <= rst_n && drop;
+    owned_left_q      <= rst_n && (owned_after_pop != '0);
     owned_after_pop_q <= owned_after_pop;
   end
 
   always_comb begin
     if (started_q && rst_n && drop_q) begin
       assert (count == owned_after_pop_q);
+    end
+    // owned entries are offered in every cycle, drop or not
+    if (started_q && rst_n && owned_left_q) begin
+      assert (out_valid);
     end
   end
 

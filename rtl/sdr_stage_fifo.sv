@@ -67,15 +67,14 @@ module sdr_stage_fifo
         PTR_W'(32'(ptr) + RAM_DEPTH - 32'(n));
   endfunction
 
+  // While drop_i is high no entry is taken. Each drop cycle removes the
+  // entries behind the last marker, which are left only in the first one,
+  // and the owner keeps reading the entries ahead of it throughout.
   assign in_ready_o = (count_q < CNT_W'(DEPTH)) && !drop_i;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_q && out_ready_i;
   assign out_valid_o = out_valid_q;
   assign count_o = count_q;
-
-  // The read is held off in a drop cycle, so only the output register and
-  // the RAM hold entries that the drop has to count.
-  assign ram_read = (ram_count_q != '0) && (!out_valid_q || out_ready_i) && !drop_i;
 
   // The tail counts entries behind the last marker that are still stored,
   // so a consumer that pops past the marker cannot make it overflow.
@@ -83,9 +82,21 @@ module sdr_stage_fifo
   assign tail_after_pop = tail_q - CNT_W'(pop && (tail_q == count_q));
 
   // drop the youngest entries, RAM first, then the output register
-  assign drop_count = tail_after_pop;
+  assign drop_count = drop_i ? tail_after_pop : '0;
   assign ram_drop = (drop_count < ram_count_q) ? drop_count : ram_count_q;
   assign out_dropped = drop_count > ram_count_q;
+
+  // A drop that empties the RAM holds the read off, because the row at the
+  // read pointer is then one of the dropped entries. Only the pop is late
+  // here, so the compares come straight from the flops.
+  logic tail_ge_ram;
+  logic tail_eq_ram;
+  logic ram_emptied;
+
+  assign tail_ge_ram = tail_q >= ram_count_q;
+  assign tail_eq_ram = tail_q == ram_count_q;
+  assign ram_emptied = drop_i && tail_ge_ram && !(pop && (tail_q == count_q) && tail_eq_ram);
+  assign ram_read = (ram_count_q != '0) && (!out_valid_q || out_ready_i) && !ram_emptied;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,27 +106,29 @@ module sdr_stage_fifo
       count_q     <= '0;
       tail_q      <= '0;
       out_valid_q <= 1'b0;
-    end else if (drop_i) begin
-      wr_ptr_q    <= ptr_back(wr_ptr_q, ram_drop);
-      ram_count_q <= ram_count_q - ram_drop;
-      count_q     <= kept - drop_count;
-      tail_q      <= '0;
-      out_valid_q <= out_valid_q && !pop && !out_dropped;
     end else begin
       if (push) begin
         wr_ptr_q <= ptr_next(wr_ptr_q);
-        tail_q   <= in_i.marker ? '0 : tail_after_pop + CNT_W'(1);
-      end else begin
-        tail_q <= tail_after_pop;
+      end else if (drop_i) begin
+        wr_ptr_q <= ptr_back(wr_ptr_q, ram_drop);
       end
       if (ram_read) begin
         rd_ptr_q <= ptr_next(rd_ptr_q);
       end
-      ram_count_q <= ram_count_q + CNT_W'(push) - CNT_W'(ram_read);
-      count_q     <= count_q + CNT_W'(push) - CNT_W'(pop);
+      ram_count_q <= ram_count_q + CNT_W'(push) - CNT_W'(ram_read) - ram_drop;
+      count_q     <= kept + CNT_W'(push) - drop_count;
+
+      if (drop_i) begin
+        tail_q <= '0;
+      end else if (push) begin
+        tail_q <= in_i.marker ? '0 : tail_after_pop + CNT_W'(1);
+      end else begin
+        tail_q <= tail_after_pop;
+      end
+
       if (ram_read) begin
         out_valid_q <= 1'b1;
-      end else if (pop) begin
+      end else if (pop || out_dropped) begin
         out_valid_q <= 1'b0;
       end
     end
@@ -230,6 +243,11 @@ module sdr_stage_fifo
       owned_after_pop
   )) && (tail_q == '0))
   else $error("sdr_stage_fifo: drop removed an owned entry or kept a tail entry");
+
+  // a drop never holds back an entry that a commit owns
+  a_owned_served :
+  assert property (@(posedge clk) disable iff (!rst_n) owned_after_pop != '0 |=> out_valid_o)
+  else $error("sdr_stage_fifo: owned entry stored but not offered");
 
   a_full_drains :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -899,6 +899,46 @@ module sdr_frer_tb;
       check_state(20);
     endtask
 
+    // A drop held for a whole host reset meets a commit of a full staging
+    // FIFO. The entries ahead of the marker land, the one behind it is
+    // dropped, a write offered meanwhile waits for the drop to end, and the
+    // frames behind the token pass while the drop is still held.
+    task test_stage_drop_commit();
+      sdr_stage_t marker = '0;
+      sdr_cdesc_t token;
+      set_rcvy(20, vector(8));
+      set_map(28, map_rcvy(20));
+      for (int g = 0; g < 61; g++) set_gen(g, 1000 + g);
+      marker.marker = 1'b1;
+      stage_queue.push_back(marker);
+      model.mark();
+      set_gen(100, 4321);
+      while (stage_queue.size() > 0) @(posedge clk);
+      @(posedge clk);
+      stage_drop <= 1'b1;
+      model.drop_staged();
+      token = frame(0, 1'b0, 0, 0, 1'b0);
+      token.desc.token = 1'b1;
+      in_queue.push_back(token);
+      send_seqs(28, '{1, 2, 2, 3});
+      set_gen(101, 77);
+      repeat (600) @(posedge clk);
+      if (stage_queue.size() != 1) error("staged write taken while the drop was held");
+      if (in_queue.size() != 0 || sent_desc.size() != 0) begin
+        error($sformatf(
+              "%0d frames queued and %0d in flight after 600 cycles of drop",
+              in_queue.size(),
+              sent_desc.size()
+              ));
+      end
+      stage_drop <= 1'b0;
+      commit();
+      for (int g = 0; g < 61; g++) check_gen(g);
+      check_gen(100);
+      check_gen(101);
+      check_state(20);
+    endtask
+
     // Mixed runs switch functions between vector and match recovery and add
     // individual recovery by a neighbouring function.
     function frer_rcvy_cfg_t pick_config(int f, bit mixed);
@@ -1322,34 +1362,35 @@ module sdr_frer_tb;
 
     tests = new();
     case (test_name)
-      "vector":        tests.test_vector();
-      "match":         tests.test_match();
-      "history":       tests.test_history();
-      "wrap":          tests.test_wrap();
-      "take_any":      tests.test_take_any();
-      "timeout":       tests.test_timeout();
-      "scan":          tests.test_scan();
-      "latent":        tests.test_latent();
-      "individual":    tests.test_individual();
-      "generate":      tests.test_generate();
-      "split":         tests.test_split();
-      "back_to_back":  tests.test_back_to_back();
-      "commit":        tests.test_commit();
-      "stage_drop":    tests.test_stage_drop();
-      "random":        tests.test_random();
-      "random_mixed":  tests.test_random(1'b1);
-      "match_switch":  tests.test_match_switch();
-      "vector_switch": tests.test_vector_switch();
-      "idle_take_any": tests.test_idle_take_any();
-      "remap":         tests.test_remap();
-      "lanes":         tests.test_lanes();
-      "same_function": tests.test_same_function();
-      "scan_race":     tests.test_scan_race();
-      "init":          tests.test_init();
-      "reset_mid":     tests.test_reset_mid();
-      "stat_catchup":  tests.test_stat_catchup();
-      "latent_first":  tests.test_latent_first();
-      default:         error($sformatf("unknown test %s", test_name));
+      "vector":            tests.test_vector();
+      "match":             tests.test_match();
+      "history":           tests.test_history();
+      "wrap":              tests.test_wrap();
+      "take_any":          tests.test_take_any();
+      "timeout":           tests.test_timeout();
+      "scan":              tests.test_scan();
+      "latent":            tests.test_latent();
+      "individual":        tests.test_individual();
+      "generate":          tests.test_generate();
+      "split":             tests.test_split();
+      "back_to_back":      tests.test_back_to_back();
+      "commit":            tests.test_commit();
+      "stage_drop":        tests.test_stage_drop();
+      "stage_drop_commit": tests.test_stage_drop_commit();
+      "random":            tests.test_random();
+      "random_mixed":      tests.test_random(1'b1);
+      "match_switch":      tests.test_match_switch();
+      "vector_switch":     tests.test_vector_switch();
+      "idle_take_any":     tests.test_idle_take_any();
+      "remap":             tests.test_remap();
+      "lanes":             tests.test_lanes();
+      "same_function":     tests.test_same_function();
+      "scan_race":         tests.test_scan_race();
+      "init":              tests.test_init();
+      "reset_mid":         tests.test_reset_mid();
+      "stat_catchup":      tests.test_stat_catchup();
+      "latent_first":      tests.test_latent_first();
+      default:             error($sformatf("unknown test %s", test_name));
     endcase
     tests.check_counters();
     finish();
