@@ -119,15 +119,16 @@ commit never change a verdict.
 
 The cell store owns the data RAM (16,384 words of 256 bits, one port, read
 latency 3) and its arbiter, which grants first beats of express frames first,
-then other express reads, then ingress writes, then all other reads. It also
-owns the link RAM with its own per-cycle arbiter, the allocation cache, the
-fresh-cell pointer that hands out cells 0 to 8,191 after reset before the
-free list is used, the release FIFO and one read engine per context. Read
-engines fetch the successor link when they start a cell and more of the frame
-remains, and they read against credits from the egress FIFO of their
-context, so a stalled context simply stops reading and resumes in place.
-Free plus used cells equal 8,192 in every cycle, which the cell store
-asserts.
+then other express reads, then ingress writes, then all other reads. A write
+that an express read has held back for one cycle takes the next cycle, so
+writes and express reads alternate while both wait. It also owns the link RAM
+with its own per-cycle arbiter, the allocation cache, the fresh-cell pointer
+that hands out cells 0 to 8,191 after reset before the free list is used, the
+release FIFO and one read engine per context. Read engines fetch the successor
+link when they start a cell and more of the frame remains, and they read
+against credits from the egress FIFO of their context, so a stalled context
+simply stops reading and resumes in place. Free plus used cells equal 8,192 in
+every cycle, which the cell store asserts.
 
 The queue manager owns admission, the usage counters per port and per (port,
 class), the frame metadata RAM indexed by head cell, the reference count RAM,
@@ -470,6 +471,28 @@ queue entry figures count four operations on the next RAM and two on the
 frame RAM per copy, and copies are bounded by the egress frame rate because
 no egress is oversubscribed.
 
+Transmit MACs that take beats ahead of the wire let every express read engine
+request in every cycle for as long as its credits and the MAC's own buffer
+last. Writes are therefore not left to the port's idle cycles. An ingress
+write waits at most one cycle at the buffer port, so writes get at least every
+second cycle (287.5 M/s) against at most 210.5 M/s in the backbone build, and
+so do express reads. The write merge of sdr_ingress serves the contexts round
+robin from a FIFO of 2 writes, so a context's write is taken at most 2n + 3
+cycles after it is offered, where n is the number of other contexts with a
+write waiting. At line rate at most one context of a 1 GbE port has a write
+waiting, because the two contexts of a port end words at least 20 byte times
+(92 cycles) apart. Meanwhile a 10 GbE context fills its second bank and
+rx_fifo_beats beats, and a 1 GbE context (one bank) its rx_fifo_beats_1g
+beats, at 3.68 and 36.8 cycles a beat, before tready falls. The wait bounds
+and these times are listed below.
+
+=========  ==================  ===========  ============  ==============
+Build      Other contexts (n)  Write wait   10 GbE cover  1 GbE cover
+=========  ==================  ===========  ============  ==============
+backbone   8                   19 cycles    29 cycles     -
+zone       12                  27 cycles    29 cycles     73 cycles
+=========  ==================  ===========  ============  ==============
+
 8.2 Latency
 -----------
 
@@ -489,12 +512,13 @@ total                                          47
 =============================================  ======
 
 From an eligible express queue to its first beat takes at most 15 cycles
-alone, and 15 + (E - 1) cycles when E express first beats are requested in
-one cycle. E is 11 in the zone build (ten MAC ports and the CPU port) and 5
-in the backbone build, giving 25 and 19 cycles. A minimum fragment at 10 GbE
-(64 bytes plus 8 bytes of preamble) lasts 57.6 ns or 33 cycles, so an express
-frame behind a preemptable one waits less than the minimum fragment plus 16
-cycles.
+alone, plus one cycle for a write that goes first. When E express first beats
+are requested in one cycle, held writes take at most every second cycle, so
+the last one takes at most 14 + 2E cycles. E is 11 in the zone build (ten MAC
+ports and the CPU port) and 5 in the backbone build, giving 36 and 24 cycles.
+A minimum fragment at 10 GbE (64 bytes plus 8 bytes of preamble) lasts 57.6 ns
+or 33 cycles, so an express frame behind a preemptable one waits less than the
+minimum fragment plus 16 cycles.
 
 8.3 Descriptor age
 ------------------

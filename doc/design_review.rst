@@ -130,7 +130,8 @@ findings are listed below.
      - First beats of express frames take the buffer port ahead of other
        express reads, and the preemptable dispatcher starts nothing while an
        express frame is eligible on the port. The express path is at most
-       15 + (E - 1) cycles, 25 in the zone build counting the CPU port.
+       14 + 2E cycles with ingress writes taking every second cycle, 36 in the
+       zone build counting the CPU port.
      - Top-level test gate_express_window (express windows opening in one cycle on every port with preemptable traffic running, wait measured against the minimum fragment plus 16 cycles, both builds).
 
 2 Second review of the plan

@@ -93,6 +93,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - reset in mid-traffic
    * - buf adm_rate
      - admission rate after every entry was recycled
+   * - buf write_share
+     - express reads with credits returned at once against back-to-back
+       writes; no write waits two cycles in a row at the buffer port
    * - sched priority
      - strict priority per side, queue order, CPU port
    * - sched fit

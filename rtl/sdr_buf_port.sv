@@ -74,20 +74,32 @@ module sdr_buf_port
   // Level choice
   // ===========================================================================
 
-  // A write is taken only in a cycle with no express request, and then owns
-  // the port in the next cycle, so an accepted write is never held back.
+  // Express reads go ahead of a write, but a write held back for one cycle
+  // takes the next one. Writes and express reads then share the port in
+  // turn, because transmit MACs that take beats ahead of the wire let the
+  // express engines request in every cycle for longer than a receive FIFO
+  // covers. An accepted write owns the port in the next cycle.
   logic exp_any;
   logic first_go;
   logic other_go;
   logic wr_go;
+  logic wr_held_q;
   logic pre_go;
 
   assign exp_any = (first_req != '0) || (other_req != '0);
-  assign wr_ready_o = run_q && !exp_any;
+  assign wr_ready_o = run_q && (!exp_any || wr_held_q);
   assign wr_go = wr_valid_i && wr_ready_o;
-  assign first_go = (first_req != '0);
-  assign other_go = !first_go && (other_req != '0);
+  assign first_go = !wr_go && (first_req != '0);
+  assign other_go = !wr_go && (first_req == '0) && (other_req != '0);
   assign pre_go = !exp_any && !wr_go && (pre_req != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_held_q <= 1'b0;
+    end else begin
+      wr_held_q <= wr_valid_i && !wr_ready_o;
+    end
+  end
 
   // ===========================================================================
   // Round robin within each level
@@ -326,11 +338,18 @@ module sdr_buf_port
   else $error("sdr_buf_port: write and read in one cycle");
   a_first_beat_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_req != '0 |-> (rd_gnt_o & rd_req_i & rd_first_i & EXP_MASK) != '0)
+      first_req != '0 && !wr_go |-> (rd_gnt_o & rd_req_i & rd_first_i & EXP_MASK) != '0)
   else $error("sdr_buf_port: express first beat not served first");
   a_express_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n) exp_any |-> !wr_ready_o && (rd_gnt_o != '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exp_any && !wr_held_q |-> !wr_ready_o && (rd_gnt_o != '0))
   else $error("sdr_buf_port: express read waiting behind another access");
+  a_write_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i && !wr_ready_o |=> wr_ready_o)
+  else $error("sdr_buf_port: write held back two cycles in a row");
+  a_express_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_any && wr_go |=> !(exp_any && wr_go))
+  else $error("sdr_buf_port: express read held back two cycles in a row");
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_i != '0 |-> rd_go || wr_go)
   else $error("sdr_buf_port: port idle with a read pending");

@@ -27,6 +27,7 @@ package sdr_buf_tb_env_pkg;
     int unsigned          writers_max;
     int unsigned          write_idle_pct;
     int unsigned          cell_wait_limit;
+    int unsigned          wr_hold_limit;
 
     // join
     bit                   join_enable;
@@ -60,6 +61,9 @@ package sdr_buf_tb_env_pkg;
     sdr_release_t         rel_fifo        [    $];
     sdr_buf_frame         rel_owner       [    $];
     int unsigned          ingress_cuts;
+    int unsigned          wr_hold_run;
+    int unsigned          wr_hold_max;
+    longint unsigned      wr_holds;
 
     bit                   vd_busy;
     sdr_verdict_t         vd;
@@ -93,6 +97,7 @@ package sdr_buf_tb_env_pkg;
       writers_max = 6;
       write_idle_pct = 0;
       cell_wait_limit = 400;
+      wr_hold_limit = 0;
       join_enable = 1'b1;
       join_budget = -1;
       gap_min = 1;
@@ -120,6 +125,7 @@ package sdr_buf_tb_env_pkg;
       rel_fifo.delete();
       rel_owner.delete();
       wr_busy = 1'b0;
+      wr_hold_run = 0;
       vd_busy = 1'b0;
       deq_busy = 1'b0;
       deq_follow = 1'b0;
@@ -459,6 +465,20 @@ package sdr_buf_tb_env_pkg;
       end
       vif.wr_valid = wr_busy;
       vif.wr = wr_beat;
+
+      // cycles a write waits at the buffer port, checked against a limit
+      if (wr_busy && !vif.wr_ready) begin
+        wr_hold_run++;
+        wr_holds++;
+        if (wr_hold_run > wr_hold_max) wr_hold_max = wr_hold_run;
+        if (wr_hold_limit != 0 && wr_hold_run > wr_hold_limit) begin
+          report.fail($sformatf("write held back %0d cycles in a row", wr_hold_run));
+          return;
+        end
+      end else begin
+        wr_hold_run = 0;
+      end
+
       if (wr_busy && vif.wr_ready) begin
         wr_frame.next_beat++;
         wr_busy = 1'b0;

@@ -37,6 +37,7 @@ package sdr_buf_tb_tests_pkg;
         "reset_mid":    reset_mid();
         "adm_rate":     adm_rate();
         "qentry":       qentry();
+        "write_share":  write_share();
         default:        report.fail($sformatf("unknown test %s", name));
       endcase
       if (!report.failed) final_checks();
@@ -639,6 +640,28 @@ package sdr_buf_tb_tests_pkg;
       if (rate < 0.9) report.fail($sformatf("admission ran at %0.2f copies per cycle", rate));
       for (int p = 0; p < NPORT; p++) env.deq_port_enable[p] = 1'b1;
       env.wait_idle(100000, "rate drain");
+    endtask
+
+    // Long unicast frames read on express contexts only, with every credit
+    // returned at once, keep express reads requesting in most cycles while
+    // writes go on. A write held back by them must take the next cycle.
+    task write_share();
+      env.wr_hold_limit = 1;
+      for (int x = 1; x < NCTX; x += 2) env.deq_ctx_enable[x] = 1'b0;
+      env.writers_max = 8;
+      repeat (400)
+        env.to_write.push_back(env.new_frame(
+                               pick(1000, 1522), random_mask(100, 0), $urandom_range(7)));
+      while ((!env.ingress_idle() || env.ready.size() != 0 || env.vd_busy) && !report.failed) begin
+        @(posedge vif.clk);
+      end
+      $display("FIGURE buf write share: writes held %0d cycles, at most %0d in a row",
+               env.wr_holds, env.wr_hold_max);
+      if (env.wr_holds < 100) begin
+        report.fail($sformatf("only %0d held writes, too few to test the turn", env.wr_holds));
+      end
+      calm_knobs();
+      env.wait_idle(100000, "drain after traffic");
     endtask
 
   endclass
