@@ -57,10 +57,12 @@ table says.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 73 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
-       (the first at 56 cycles) and seed 2 on one (59 cycles). The close
-       search of sdr_gcl reports a class close only about one longest frame
-       ahead, and the express guard of sdr_sched then waits for the
-       preemptable frame in flight. The backbone build passes. The overrun
+       (57 and 63 cycles) and seed 2 on one (60 cycles). The first of seed 1
+       and the one of seed 2 were 56 and 59 cycles before a held ingress
+       write took its turn at the buffer port ahead of express reads. The
+       close search of sdr_gcl reports a class close only about one
+       longest frame ahead, and the express guard of sdr_sched then waits
+       for the preemptable frame in flight. The backbone build passes. The overrun
        hold that replaces the guard is not in this tree (section 3).
 
 2 Targets and budgets missed
