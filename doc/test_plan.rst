@@ -347,6 +347,27 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        source sending a fixed rotation of destinations: the 1 GbE ports
        into an uplink and the uplink over the 1 GbE ports, the CPU port in
        both directions, multicast, and express and preemptable traffic
+   * - reset_host_commit
+     - a host reset of 4,500 cycles, with the AXI4-Lite master reset with
+       it, that meets a commit of a full FDB staging FIFO under traffic,
+       20 cycles and 1 to 6 cycles after the request's response: frames
+       forwarded during the reset, CONFIG_VERSION in the first read after
+       it, COMMIT_STATUS clear, the committed entries in force, frames that
+       arrive 4,096 cycles after the request forwarded by them, and a
+       stream identification entry staged behind the marker cleared
+   * - line_rate_ready
+     - 600-byte and then 1,522-byte frames back to back at exactly the
+       line rate on every port, all ports starting in one cycle, to a
+       permutation of ports of the same speed, with transmit MACs that
+       take beats while fewer than 256 bytes wait for their wire: receive
+       tready never low
+   * - gate_long_frame
+     - a class open 2,000 ns (1 GbE) or 1,000 ns (10 GbE) in a 10,000 ns
+       cycle, one frame of the class 100 bytes longer than the window's
+       wire time and five 60-byte frames behind it: the short frames leave
+       in their windows, the long frame is sent within a window or counted
+       once in a drop counter of the egress port, and FREE_CELLS returns
+       to its idle value
 
 2.1 Corner cases of the requirements
 ------------------------------------
@@ -400,7 +421,8 @@ dv/tests/list.txt as a known issue.
      - regs host_reset, regs core_reset, regs host_commit
    * - Line rate across speeds, 64 to 1,522-byte frames
      - throughput (ports of one speed), speeds (uplink fan-out at 70%),
-       speeds_full (every port at full rate)
+       speeds_full (every port at full rate), line_rate_ready (equal
+       frames in phase, receive tready)
      - buf mcast_burst, sched rate
 
 3 Cases without a test yet

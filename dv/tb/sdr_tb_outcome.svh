@@ -18,6 +18,24 @@ class sdr_tb_outcome;
   bit          [             15:0] seq;
   bit                              split;
 
+  function sdr_tb_outcome copy();
+    sdr_tb_outcome other = new();
+    other.dest         = dest;
+    other.deliver      = deliver;
+    other.cls          = cls;
+    other.reason       = reason;
+    other.drop         = drop;
+    other.refused      = refused;
+    other.handle_valid = handle_valid;
+    other.handle       = handle;
+    other.rtag_push    = rtag_push;
+    other.rtag_pop     = rtag_pop;
+    other.rtag_rewrite = rtag_rewrite;
+    other.seq          = seq;
+    other.split        = split;
+    return other;
+  endfunction
+
   function bit same(sdr_tb_outcome other);
     if (dest != other.dest || deliver != other.deliver || cls != other.cls) return 1'b0;
     if (reason != other.reason || drop != other.drop) return 1'b0;

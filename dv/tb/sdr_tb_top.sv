@@ -394,6 +394,21 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "reset_host_commit": begin
+        sdr_tb_test_reset_host_commit t;
+        t    = new(env);
+        test = t;
+      end
+      "line_rate_ready": begin
+        sdr_tb_test_line_rate_ready t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_long_frame": begin
+        sdr_tb_test_gate_long_frame t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end

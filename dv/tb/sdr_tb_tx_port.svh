@@ -29,6 +29,7 @@ class sdr_tb_tx_port;
   bit               check_express_wait;
   int               add_frag_size;
   int               cut_delay_max;
+  int               wire_lead_bytes;
 
   // frames in assembly
   byte unsigned     bytes             [2] [$];
@@ -431,7 +432,13 @@ class sdr_tb_tx_port;
     bit ready_exp;
     bit ready_pre;
 
-    room = wire_busy_ps <= now_ps + tx_latency_ps + 8 * ps_per_byte;
+    // A MAC with a lead takes beats while fewer than that many bytes wait
+    // for its wire, so it takes the head of a frame at up to a beat a cycle.
+    if (wire_lead_bytes > 0) begin
+      room = wire_busy_ps < now_ps + tx_latency_ps + longint'(wire_lead_bytes) * ps_per_byte;
+    end else begin
+      room = wire_busy_ps <= now_ps + tx_latency_ps + 8 * ps_per_byte;
+    end
     if (is_cpu) begin
       vif.cpu_tx_tready = !blocked && room &&
           !(backpressure > 0 && $urandom_range(99, 0) < backpressure);
