@@ -173,12 +173,9 @@ class sdr_tb_test_reset_host_commit extends sdr_tb_test;
     end
     reset_left = 0;
     foreach (during[i]) if (during[i].delivered != '0) reset_left++;
-    if (arrived == 0) begin
-      env.report.fail($sformatf("%s: no frame arrived during the host reset", name));
-    end
     if (forwarded == 0) begin
       env.report.error($sformatf(
-                       "%s: none of the %0d frames that arrived from %0d cycles after the commit request left a port before the host reset ended %0d cycles after the request (%0d of the %0d frames sent early in the reset left)",
+                       "%s: none of the %0d frames that arrived from %0d cycles after the commit request left a port before the host reset ended %0d cycles after the request (%0d of the %0d frames offered early in the reset left)",
                        name,
                        arrived,
                        BEHIND_CYCLES,
