@@ -223,6 +223,9 @@ class sdr_tb_test_gate_long_frame extends sdr_tb_test_sched;
                        ));
     end
     finish_gate_checks();
+
+    // a queue still blocked would only run the drain into its limit
+    if (waiting) env.report.fail("the queue of the gated class is still blocked, so the test ends here");
   endtask
 
 endclass
