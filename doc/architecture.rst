@@ -294,7 +294,9 @@ port gate engine finds it with a sequential shift-subtract unit of its own.
 The 256 stream gates share one change time unit, which forms R - B in
 carry-save form and the remainder (R - B) mod C two bits a cycle in six
 lanes, starting a gate every six cycles, so a commit of every stream gate
-has all change times about 1,600 cycles after it is done. Until the new
+has all change times about 1,600 cycles after it is done. The unit keeps R
+in one of four slots per commit and a slot index per gate, so a gate keeps
+the R of its own commit while later commits are done. Until the new
 list's first events are known, the time to close on a changing port is
 capped at the change time.
 

@@ -701,12 +701,12 @@ or by reasoning. None of them fails a test today.
      - Advancing one gate record costs about 22 cycles, so 256 gates at
        the 10,000 ns minimum interval nearly fill the walker, and during a
        realignment gates below about 15 us can run out of records (frames
-       dropped as GATE_REALIGN). The change time unit keeps the reference
-       of the jobs in flight and takes a new one only when they have ended,
-       so a gate of an earlier commit that has not started when a later
-       commit is done takes the later reference, one cycle of its list
-       later than 8.7 gives if the two boundaries differ. Only commits done
-       less than about 1,600 cycles apart can meet this (found by
+       dropped as GATE_REALIGN). The change time unit holds the reference
+       times of four commits. A commit that latched a stream gate bank
+       while all four are taken by commits whose gates still wait for
+       their change times (the slot of the last commit counts as taken)
+       holds its token in sdr_psfp until one is free, up to about 1,600
+       cycles, and the descriptors behind the token wait as long (found by
        reasoning, not simulated). A step or a cancel drops every change
        time in flight, and those gates start again. The unit starts a gate
        every 6 cycles when the host leaves the admin parameter RAM free,

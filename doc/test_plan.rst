@@ -289,6 +289,27 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        cancelled 400 cycles after commit done, while the change times are
        in flight. The other 255 must be known within 2,048 cycles and take
        over, and the cancelled gate must keep no change time
+   * - psfp status_edges
+     - GATE_STATUS of one gate with the list [open 13,156 ns] [closed
+       13,204 ns] [open 12,615 ns] and a cycle of 31,136 to 33,136 ns (by
+       seed), read back to back over 30 list cycles, must give the entry,
+       state and IPV in force at the read (11.14), also while the walker
+       has advanced the record ahead of the interval
+   * - psfp base_wrap
+     - a schedule time past 2^63 ns, with one commit of three gates whose
+       bases lie more than 2^63 ns before R (base 0), a few seconds before
+       R and after R. CHANGE_TIME of each must be B + N x C of 8.7, and
+       PENDING must hold until it and clear within 1,024 cycles after it
+   * - psfp ref_commits
+     - one commit of 200 gates with one- and two-entry lists, cycles of 10
+       to 24 us and bases up to 5 ms back, then a second commit of one more
+       gate 0 to 500 cycles later. CHANGE_TIME of every gate must come
+       from the R of its own commit
+   * - psfp cancel_late
+     - one gate running [open] [closed] of 10 to 12 us gets twelve changes,
+       each cancelled 100 to 4,000 ns before its change time at 4 or 8 ns
+       per cycle. The old list must run on for frames, PENDING must read 0,
+       and a_watch_known must hold
    * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
        same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
        latent_first

@@ -33,7 +33,9 @@ module sdr_psfp_gate
     input  ureg_req_t                         ureg_i,
     output logic                              ureg_rsp_valid_o,
     output ureg_rsp_t                         ureg_rsp_o,
-    output sdr_bank_stat_t                    stat_o
+    output sdr_bank_stat_t                    stat_o,
+    // a commit that latched a bank waits for a free reference slot
+    output logic                              commit_hold_o
 );
 
   localparam int unsigned GATES = CFG.num_stream_gates;
@@ -65,6 +67,7 @@ module sdr_psfp_gate
   logic [GATES-1:0] change_taken;
   logic [GATES-1:0] param_share_clr;
   logic [GATES-1:0] cp_done;
+  logic ref_free;
 
   // A latched bank stays pending until its takeover. The change
   // request waits for the walker, which clears it when it takes the change
@@ -110,6 +113,8 @@ module sdr_psfp_gate
       stat_o <= '{bad_bank: |(bad_q & written_q), realign: |stale_q, gate_change: |takeover};
     end
   end
+
+  assign commit_hold_o = (latched_q != '0) && !ref_free;
 
   // ===========================================================================
   // RAMs: admin and oper parameters, lists, change times
@@ -406,6 +411,7 @@ module sdr_psfp_gate
       .takeover_o    (takeover),
       .realigned_o   (realigned),
       .change_taken_o(change_taken),
+      .ref_free_o    (ref_free),
       .take_ready_o  (take_ready),
       .walk_gate_o   (walk_gate),
       .bulk_take_i   (bulk_take),

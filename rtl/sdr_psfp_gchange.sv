@@ -23,6 +23,7 @@ module sdr_psfp_gchange
     input  logic    [    GATE_W-1:0] pick_i,
     input  logic    [     GATES-1:0] want_i,
     input  logic    [     GATES-1:0] recalc_i,
+    output logic                     ref_free_o,
     output logic                     issue_o,
     output logic                     finish_o,
     output logic    [    GATE_W-1:0] finish_gate_o,
@@ -50,45 +51,106 @@ module sdr_psfp_gchange
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
   localparam int unsigned GROUP = 5;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
 
   typedef struct packed {
     logic step_ref;
+    logic [SLOT_W-1:0] slot;
     logic [GATE_W-1:0] gate;
   } tag_t;
 
   // ===========================================================================
-  // Reference time
+  // Reference times, one per commit
   // ===========================================================================
 
-  // A commit done or a step moves ref_i over the next two cycles. Jobs in
-  // flight finish on the reference they started with, then the copy takes
-  // the new one. A step, or a cancel, drops every job in flight instead,
-  // and the gates are started again. The cancel acts a cycle late, for the
-  // clock, which is safe because a cancelled gate wants no change time and
-  // cannot be latched again that soon.
-  logic [SDR_TIME_W-1:0] ref_q;
+  // A commit done or a step moves ref_i over the next two cycles, and the
+  // reload then writes it into a free slot. Every gate that the commit
+  // latched takes that slot, and each job carries its gate's slot, so a gate
+  // of an earlier commit keeps its own reference. A step writes the new
+  // reference into every slot, as every waiting gate then restarts from the
+  // schedule time after the step. A step, or a cancel, drops every job in
+  // flight, and the gates are started again. The cancel acts a cycle late,
+  // for the clock, which is safe because a cancelled gate wants no change
+  // time and cannot be latched again that soon.
+  logic [SDR_TIME_W-1:0] slot_ref_q[SLOTS];
+  logic [SLOT_W-1:0] gate_slot_q[GATES];
+  logic [GATES-1:0] tagged_q;
+  logic [SLOTS-1:0] slot_used_q;
+  logic [SLOT_W-1:0] last_slot_q;
+  logic [SLOTS-1:0] slot_free;
+  logic [SLOT_W-1:0] free_slot;
+  logic [SLOT_W-1:0] new_slot;
   logic [1:0] moved_q;
   logic ref_wait_q;
+  logic stepped_q;
   logic cancel_q;
-  logic empty;
   logic reload;
+  logic claim;
   logic flush;
 
   assign flush  = step_i || cancel_q;
-  assign reload = ref_wait_q && moved_q == '0 && !commit_done_i && !step_i && empty;
+  assign reload = ref_wait_q && moved_q == '0 && !commit_done_i && !step_i;
+  assign claim  = reload && !stepped_q && (want_i & ~tagged_q) != '0;
+
+  // the slot of the last commit stays reserved until the next one
+  always_comb begin
+    slot_free = ~slot_used_q;
+    slot_free[last_slot_q] = 1'b0;
+    free_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_free[s]) begin
+        free_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign ref_free_o = |slot_free;
+
+  // after a step every slot holds the same reference, so the gates that a
+  // step finds untagged take the reserved slot and leave the free ones free
+  assign new_slot = stepped_q ? last_slot_q : free_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_q      <= '0;
-      moved_q    <= '0;
-      ref_wait_q <= 1'b0;
-      cancel_q   <= 1'b0;
+      moved_q     <= '0;
+      ref_wait_q  <= 1'b0;
+      stepped_q   <= 1'b0;
+      cancel_q    <= 1'b0;
+      tagged_q    <= '0;
+      slot_used_q <= '0;
+      last_slot_q <= '0;
     end else begin
       cancel_q <= cancel_i;
       moved_q <= {moved_q[0], commit_done_i || step_i};
       ref_wait_q <= (ref_wait_q || commit_done_i || step_i) && !reload;
-      if (reload) begin
-        ref_q <= ref_i;
+      stepped_q <= (stepped_q || step_i) && !reload;
+      tagged_q <= (tagged_q | (reload ? want_i : '0)) & want_i;
+      for (int s = 0; s < SLOTS; s++) begin
+        logic used;
+        used = 1'b0;
+        for (int g = 0; g < GATES; g++) begin
+          used |= tagged_q[g] && (gate_slot_q[g] == SLOT_W'(s));
+        end
+        slot_used_q[s] <= used;
+      end
+      if (claim) begin
+        last_slot_q <= free_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reload) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (stepped_q || (claim && free_slot == SLOT_W'(s))) begin
+          slot_ref_q[s] <= ref_i;
+        end
+      end
+      for (int g = 0; g < GATES; g++) begin
+        if (want_i[g] && !tagged_q[g]) begin
+          gate_slot_q[g] <= new_slot;
+        end
       end
     end
   end
@@ -124,6 +186,9 @@ module sdr_psfp_gchange
   logic        [SDR_TIME_W-1:0] sum_out;
   logic        [SDR_TIME_W-1:0] carry_out;
   int unsigned                  group;
+  logic        [SDR_TIME_W-1:0] job_ref;
+
+  assign job_ref = front_tag_q.step_ref ? step_ref_i : slot_ref_q[front_tag_q.slot];
 
   always_comb begin
     unique case (front_q)
@@ -133,7 +198,7 @@ module sdr_psfp_gchange
     endcase
     sec_in   = (front_q == F_SUM0) ? ap_rdata_i.base_sec : sec_q;
     ns_in    = (front_q == F_SUM0) ? ap_rdata_i.base_ns : ns_q;
-    sum_in   = (front_q == F_SUM0) ? (front_tag_q.step_ref ? step_ref_i : ref_q) : sum_q;
+    sum_in   = (front_q == F_SUM0) ? job_ref : sum_q;
     carry_in = (front_q == F_SUM0) ? SDR_TIME_W'(SG_TERMS) : carry_q;
     sum_out  = sum_in;
     carry_out = carry_in;
@@ -194,6 +259,23 @@ module sdr_psfp_gchange
 
   assign hand_off = (front_q == F_ADD_HI) && free_any && !flush;
 
+  // B lies after R exactly when R - B modulo 2^64 exceeds R. The halves are
+  // compared a cycle after the hand-off, in the lane's first step.
+  logic after_low_q;
+  logic after_high_q;
+  logic equal_high_q;
+  logic after;
+
+  always_ff @(posedge clk) begin
+    if (hand_off) begin
+      after_low_q  <= low_q > job_ref[HALF_W-1:0];
+      after_high_q <= high_sum > job_ref[SDR_TIME_W-1:HALF_W];
+      equal_high_q <= high_sum == job_ref[SDR_TIME_W-1:HALF_W];
+    end
+  end
+
+  assign after = after_high_q || (equal_high_q && after_low_q);
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign lane_load[l] = hand_off && (free_pick == LANE_W'(l));
 
@@ -205,6 +287,7 @@ module sdr_psfp_gchange
         .flush_i (flush),
         .load_i  (lane_load[l]),
         .diff_i  (diff),
+        .after_i (after),
         .cycle_i (cycle_q),
         .cycle3_i(cycle3),
         .tag_i   (front_tag_q),
@@ -266,6 +349,7 @@ module sdr_psfp_gchange
     end
     if (front_q == F_READ) begin
       front_tag_q.step_ref <= recalc_i[front_tag_q.gate];
+      front_tag_q.slot     <= gate_slot_q[front_tag_q.gate];
     end
     if (front_q == F_SUM0) begin
       sec_q   <= ap_rdata_i.base_sec;
@@ -302,7 +386,7 @@ module sdr_psfp_gchange
   logic [HALF_W-1:0] back_high;
   logic keep;
 
-  assign back_ref = back_tag_q.step_ref ? step_ref_i : ref_q;
+  assign back_ref = back_tag_q.step_ref ? step_ref_i : slot_ref_q[back_tag_q.slot];
   assign back_low  = {1'b0, back_ref[HALF_W-1:0]} + {1'b0, back_value_q[HALF_W-1:0]} +
       (HALF_W + 1)'(back_carry_q);
   assign back_high = back_ref[SDR_TIME_W-1:HALF_W] + back_value_q[SDR_TIME_W-1:HALF_W] +
@@ -372,8 +456,6 @@ module sdr_psfp_gchange
     known_o[back_tag_q.gate] = finish_o && keep;
   end
 
-  assign empty = (front_q == F_IDLE) && (&lane_free) && (back_q == B_IDLE);
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -387,7 +469,7 @@ module sdr_psfp_gchange
   // B = sec x 10^9 + ns, so R - B as the front forms it
   logic [SDR_TIME_W-1:0] diff_model;
 
-  assign diff_model = (front_tag_q.step_ref ? step_ref_i : ref_q) -
+  assign diff_model = job_ref -
       (SDR_TIME_W'(sec_q) * SDR_TIME_W'(SG_NS_PER_SEC) + SDR_TIME_W'(ns_q));
 
   a_diff_exact :
@@ -400,12 +482,12 @@ module sdr_psfp_gchange
   logic [SDR_TIME_W-1:0] hand_ref;
   logic [SDR_TIME_W-1:0] hand_rem;
 
-  assign hand_ref = front_tag_q.step_ref ? step_ref_i : ref_q;
+  assign hand_ref = job_ref;
   assign hand_rem = (cycle_q == '0) ? '0 : diff % SDR_TIME_W'(cycle_q);
 
   always_ff @(posedge clk) begin
     if (hand_off) begin
-      if (diff[SDR_TIME_W-1]) begin
+      if (diff > hand_ref) begin
         expect_q[front_tag_q.gate] <= hand_ref - diff;
       end else if (hand_rem == '0) begin
         expect_q[front_tag_q.gate] <= hand_ref;
@@ -426,9 +508,14 @@ module sdr_psfp_gchange
         expect_q[back_tag_q.gate]
     );
 
-  a_reload_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) reload |-> empty)
-  else $error("sdr_psfp_gchange: reference reloaded under a job");
+  a_start_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> tagged_q[pick_i] || recalc_i[pick_i])
+  else $error("sdr_psfp_gchange: gate %0d started with no reference", pick_i);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> ref_free_o)
+  else $error("sdr_psfp_gchange: commit done with every reference slot in use");
 `endif
 
 endmodule

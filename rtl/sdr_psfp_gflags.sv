@@ -223,7 +223,9 @@ module sdr_psfp_gflags
       watch_pick_q <= '0;
       watch_last_q <= '0;
     end else begin
-      watch_q <= step_i ? '0 : (watch_q | watch_set_i) & ~watch_clr_i & ~cancel_i & ~take_i;
+      // a visit under way at a cancel may still set the watch afterwards
+      watch_q <= step_i ? '0 :
+          (watch_q | (watch_set_i & tc_valid_q)) & ~watch_clr_i & ~cancel_i & ~take_i;
       watch_any_q <= watch_first.any && !step_i;
       watch_pick_q <= watch_later.any ? watch_later.gate : watch_first.gate;
       if (watch_take_i) begin

@@ -194,6 +194,9 @@ module sdr_psfp_ghost
   logic h_high_ge_q;
   logic h_high_eq_q;
   logic h_low_ge_q;
+  logic h_cur_high_gt_q;
+  logic h_cur_high_eq_q;
+  logic h_cur_low_ge_q;
   kind_e dec_kind;
   logic [GATE_W-1:0] dec_gate;
   logic [4:0] dec_word;
@@ -408,10 +411,13 @@ module sdr_psfp_ghost
         default: begin
         end
       endcase
-      h_rec_q     <= rec_rdata_i;
-      h_high_ge_q <= sched_i[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
-      h_high_eq_q <= sched_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
-      h_low_ge_q  <= sched_i[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
+      h_rec_q         <= rec_rdata_i;
+      h_high_ge_q     <= sched_i[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
+      h_high_eq_q     <= sched_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_next[SDR_TIME_W-1:HALF_W];
+      h_low_ge_q      <= sched_i[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0];
+      h_cur_high_gt_q <= sched_i[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W];
+      h_cur_high_eq_q <= sched_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W];
+      h_cur_low_ge_q  <= sched_i[HALF_W-1:0] >= rec_rdata_i.t_cur[HALF_W-1:0];
     end
     if (h_state_q == H_STATUS) begin
       h_rdata_q <= status_word();
@@ -421,7 +427,14 @@ module sdr_psfp_ghost
   function automatic logic [31:0] status_word();
     gstate_t state;
     logic [31:0] value;
-    state = (h_high_ge_q || (h_high_eq_q && h_low_ge_q)) ? h_rec_q.s_next : h_rec_q.s_cur;
+    // the walker advances a record ahead of its current interval
+    if (h_high_ge_q || (h_high_eq_q && h_low_ge_q)) begin
+      state = h_rec_q.s_next;
+    end else if (h_cur_high_gt_q || (h_cur_high_eq_q && h_cur_low_ge_q)) begin
+      state = h_rec_q.s_cur;
+    end else begin
+      state = h_rec_q.s_prev;
+    end
     value = '0;
     value[0] = pending_i[h_gate_q];
     value[1] = stale_i[h_gate_q] || h_rec_q.stale;

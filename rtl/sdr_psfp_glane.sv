@@ -13,6 +13,7 @@ module sdr_psfp_glane
     input  logic                  flush_i,
     input  logic                  load_i,
     input  logic [SDR_TIME_W-1:0] diff_i,
+    input  logic                  after_i,
     input  logic [          31:0] cycle_i,
     input  logic [          33:0] cycle3_i,
     input  tag_t                  tag_i,
@@ -24,9 +25,9 @@ module sdr_psfp_glane
     output tag_t                  tag_o
 );
 
-  // A job holds D = R - B. A negative D leaves as its complement, so the
-  // back end forms R - D = B. Otherwise gap_o is (C - D mod C) mod C, and 0
-  // for a cycle time of 0.
+  // A job holds D = R - B. When B lies after R (after_i, in the first step)
+  // D leaves as its complement, so the back end forms R - D = B. Otherwise
+  // gap_o is (C - D mod C) mod C, and 0 for a cycle time of 0.
 
   localparam int unsigned STEPS = SDR_TIME_W / 2;
   localparam int unsigned COUNT_W = $clog2(STEPS);
@@ -72,12 +73,14 @@ module sdr_psfp_glane
         L_FREE: begin
           if (load_i) begin
             count_q <= '0;
-            state_q <= diff_i[SDR_TIME_W-1] ? L_DONE : L_RUN;
+            state_q <= L_RUN;
           end
         end
         L_RUN: begin
           count_q <= count_q + COUNT_W'(1);
-          if (count_q == COUNT_W'(STEPS - 1)) begin
+          if (count_q == '0 && after_i) begin
+            state_q <= L_DONE;
+          end else if (count_q == COUNT_W'(STEPS - 1)) begin
             state_q <= L_FIX;
           end
         end
@@ -100,8 +103,8 @@ module sdr_psfp_glane
     unique case (state_q)
       L_FREE: begin
         if (load_i) begin
-          diff_q   <= diff_i[SDR_TIME_W-1] ? ~diff_i : diff_i;
-          negate_q <= diff_i[SDR_TIME_W-1];
+          diff_q   <= diff_i;
+          negate_q <= 1'b0;
           rem_q    <= '0;
           cycle_q  <= cycle_i;
           cycle3_q <= cycle3_i;
@@ -109,8 +112,13 @@ module sdr_psfp_glane
         end
       end
       L_RUN: begin
-        rem_q  <= rem_next;
-        diff_q <= diff_q << 2;
+        if (count_q == '0 && after_i) begin
+          diff_q   <= ~diff_q;
+          negate_q <= 1'b1;
+        end else begin
+          rem_q  <= rem_next;
+          diff_q <= diff_q << 2;
+        end
       end
       L_FIX: begin
         diff_q <= (rem_q == '0 || cycle_q == '0) ? '0 : SDR_TIME_W'(cycle_q - rem_q);

@@ -1942,6 +1942,257 @@ module sdr_psfp_tb;
     end
   endtask
 
+
+  // ===========================================================================
+  // Gate status, change times and cancels
+  // ===========================================================================
+
+  // filter 0 with the gate of the model and nothing else
+  task automatic setup_gate_filter(input int unsigned gate);
+    filter_m f;
+    model_gate = gate;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = model_gate;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+  endtask
+
+  localparam longint unsigned SG_NS = 1_000_000_000;
+
+  task automatic write_base(input int unsigned gate, input logic [63:0] base);
+    logic [63:0] sec;
+    sec = base / 64'(SG_NS);
+    ureg_expect(1'b1, gate_reg(gate, 'h10), 32'(base % 64'(SG_NS)), SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(gate, 'h14), sec[31:0], SDR_UREG_OK, 1'b0, 1'b0, '0);
+    ureg_expect(1'b1, gate_reg(gate, 'h18), sec[63:32], SDR_UREG_OK, 1'b0, 1'b0, '0);
+  endtask
+
+  // the first boundary B + N x C at or after r
+  function automatic logic [63:0] change_time(input logic [63:0] base, input logic [63:0] cycle,
+                                              input logic [63:0] r);
+    if (base >= r) return base;
+    return base + ((r - base + cycle - 1) / cycle) * cycle;
+  endfunction
+
+  task automatic change_time_expect(input int unsigned gate, input logic [63:0] tc);
+    sdr_ureg_rsp_t lo;
+    sdr_ureg_rsp_t hi;
+    ureg_access(1'b0, gate_reg(gate, 'h44), '0, lo);
+    ureg_access(1'b0, gate_reg(gate, 'h48), '0, hi);
+    if ({hi.rdata, lo.rdata} !== tc) begin
+      $error("gate %0d CHANGE_TIME %0d, expected %0d", gate, {hi.rdata, lo.rdata}, tc);
+      errors++;
+    end
+  endtask
+
+  function automatic int unsigned list_entry(input gentry_m list[$], input logic [63:0] pos);
+    logic [63:0] start;
+    start = 0;
+    foreach (list[i]) begin
+      if (pos < start + list[i].interval || i == list.size() - 1) return i;
+      start += list[i].interval;
+    end
+    return 0;
+  endfunction
+
+  // GATE_STATUS read again and again across the list edges must show the
+  // state in force at the read, which the record may hold as its previous
+  // state while the walker has already advanced it. The cycle time varies
+  // by seed, so the walker's visits drift across the list.
+  task automatic status_edges_test();
+    gentry_m l[$];
+    sdr_ureg_rsp_t rsp;
+    logic [63:0] read_time;
+    int unsigned reads;
+    int unsigned wrong;
+
+    ns_per_cycle = 2;
+    setup_gate_filter(3);
+    l.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 2, interval: 13_156});
+    l.push_back('{open: 1'b0, ipv_valid: 1'b1, ipv: 5, interval: 13_204});
+    l.push_back('{open: 1'b1, ipv_valid: 1'b0, ipv: 0, interval: 12_615});
+    gate_list  = l;
+    gate_cycle = 64'(33_136 - $urandom_range(0, 2_000));
+    gate_ext   = 0;
+    write_list(l, gate_cycle, 0, 0);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_tc = next_boundary(now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns),
+                            gate_cycle);
+    gate_on = 1'b1;
+    while (now.sched < gate_tc + gate_cycle) gate_frames(1, 60);
+    wait_idle();
+
+    reads = 0;
+    wrong = 0;
+    while (now.sched < gate_tc + 30 * gate_cycle) begin
+      bit open;
+      bit ipv_valid;
+      int unsigned ipv;
+      int unsigned entry;
+      read_time = now.sched;
+      ureg_access(1'b0, gate_reg(model_gate, 'h40), '0, rsp);
+      gate_state(model_gate, read_time, open, ipv_valid, ipv);
+      entry = list_entry(l, (read_time - gate_tc) % gate_cycle);
+      // a read across an edge may see either side
+      if (entry != list_entry(l, (now.sched - gate_tc) % gate_cycle)) continue;
+      reads++;
+      if (rsp.rdata[8] !== open || rsp.rdata[12] !== ipv_valid ||
+          (ipv_valid && rsp.rdata[15:13] !== 3'(ipv)) || rsp.rdata[29:24] !== 6'(entry)) begin
+        if (wrong < 4) begin
+          $error("GATE_STATUS %h at %0d ns, expected entry %0d open %0b", rsp.rdata, read_time,
+                 entry, open);
+        end
+        wrong++;
+        errors++;
+      end
+      if ($urandom_range(0, 30) == 0) gate_frames(1, 0);
+    end
+    wait_idle();
+    $display("status_edges: %0d reads, %0d wrong", reads, wrong);
+  endtask
+
+  // Schedule times past 2^63 ns: a base of 0 lies more than 2^63 ns before
+  // R, one a few seconds back less, and one after R takes over at itself.
+  task automatic base_wrap_test();
+    logic [63:0] base[PEND_GATES];
+    logic [63:0] done_time;
+    logic [63:0] r;
+    int unsigned first_gate;
+
+    ns_per_cycle = 2;
+    first_gate = 4;
+    setup_gate_filter(3);
+    step_ns  = 64'h8000_0000_0000_0000 + 64'(5 * SG_NS) + 64'($urandom_range(0, SG_NS));
+    step_req = 1'b1;
+    repeat (2) @(posedge clk);
+    while (bank_stat.realign === 1'b1) @(posedge clk);
+    $display("base_wrap: schedule time %0d", now.sched);
+
+    base[0] = 0;
+    base[1] = (now.sched / 64'(SG_NS) - 3) * 64'(SG_NS) + 64'($urandom_range(0, SG_NS - 1));
+    base[2] = now.sched + 64'(CFG.config_change_lead_ns) + 64'd60_000;
+    for (int i = 0; i < PEND_GATES; i++) begin
+      write_still(first_gate + i, pend_cycle[i], 1'b0);
+      write_base(first_gate + i, base[i]);
+    end
+    model_gate = 3;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    done_time = now.sched - 64'(ns_per_cycle);
+    r = done_time + 64'(CFG.config_change_lead_ns);
+    for (int i = 0; i < PEND_GATES; i++) pend_tc[i] = change_time(base[i], pend_cycle[i], r);
+    $display("base_wrap: R %0d, change times %0d %0d %0d", r, pend_tc[0], pend_tc[1], pend_tc[2]);
+    repeat (2_100) @(posedge clk);
+    for (int i = 0; i < PEND_GATES; i++) change_time_expect(first_gate + i, pend_tc[i]);
+    pending_watch(first_gate);
+    gate_frames(20, 40);
+    wait_idle();
+  endtask
+
+  // A first commit latches many gates and a second one, done while their
+  // change times are still being formed, latches one more. Every gate takes
+  // the reference of the commit that latched it.
+  localparam int unsigned REF_GATES = 200;
+
+  task automatic ref_commits_test();
+    logic [63:0] base[REF_GATES + 1];
+    logic [63:0] cycle_time[REF_GATES + 1];
+    logic [63:0] r1;
+    logic [63:0] r2;
+    logic [255:0] known;
+
+    ns_per_cycle = 2;
+    setup_gate_filter(255);
+    repeat (3_000) @(posedge clk);
+    for (int g = 0; g <= REF_GATES; g++) begin
+      gentry_m l[$];
+      l.delete();
+      cycle_time[g] = 64'($urandom_range(10_000, 24_000));
+      l.push_back('{open: 1'b1, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+      if ($urandom_range(0, 1)) l.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 10_000});
+      model_gate = g;
+      if (g == REF_GATES) begin
+        commit_gate(now.sched + 64'(ns_per_cycle));
+        r1 = now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns);
+        repeat ($urandom_range(0, 500)) @(posedge clk);
+      end
+      write_list(l, cycle_time[g], 0, 0);
+      base[g] = now.sched - 64'($urandom_range(0, 5_000_000));
+      if (base[g] > now.sched) base[g] = 0;
+      write_base(g, base[g]);
+    end
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    r2 = now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns);
+    model_gate = 255;
+
+    known = '0;
+    for (int g = 0; g <= REF_GATES; g++) known[g] = 1'b1;
+    while ((u_dut.u_gate.u_walk.u_flags.tc_valid_q & known) != known) @(posedge clk);
+    for (int g = 0; g <= REF_GATES; g++) begin
+      change_time_expect(g, change_time(base[g], cycle_time[g], (g == REF_GATES) ? r2 : r1));
+    end
+    gate_frames(20, 40);
+    wait_idle();
+  endtask
+
+  // A change cancelled shortly before its change time leaves the old list
+  // running, also when a walker visit of the gate was under way.
+  task automatic cancel_late_test();
+    gentry_m l[$];
+    gentry_m other[$];
+    logic [63:0] tc;
+    logic [63:0] lead;
+
+    ns_per_cycle = $urandom_range(0, 1) ? 4 : 8;
+    setup_gate_filter(3);
+    l.push_back('{open: 1'b1, ipv_valid: 1'b1, ipv: 4, interval: $urandom_range(10_000, 12_000)});
+    l.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: $urandom_range(10_000, 12_000)});
+    gate_list  = l;
+    gate_cycle = l[0].interval + l[1].interval;
+    gate_ext   = 0;
+    write_list(l, gate_cycle, 0, 0);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_tc = next_boundary(now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns),
+                            gate_cycle);
+    gate_on = 1'b1;
+    while (now.sched < gate_tc + gate_cycle) gate_frames(1, 60);
+    wait_idle();
+
+    other.push_back('{open: 1'b0, ipv_valid: 1'b1, ipv: 1, interval: 10_000});
+    for (int k = 0; k < 12; k++) begin
+      write_list(other, 64'($urandom_range(10_000, 12_000)), 0, 0);
+      commit_gate(now.sched + 64'(ns_per_cycle));
+      lead = 64'($urandom_range(100, 4_000));
+      while (!u_dut.u_gate.u_walk.u_flags.tc_valid_q[model_gate]) gate_frames(1, 40);
+      begin
+        sdr_ureg_rsp_t lo;
+        sdr_ureg_rsp_t hi;
+        ureg_access(1'b0, gate_reg(model_gate, 'h44), '0, lo);
+        ureg_access(1'b0, gate_reg(model_gate, 'h48), '0, hi);
+        tc = {hi.rdata, lo.rdata};
+      end
+      while (now.sched + lead < tc) begin
+        if ($urandom_range(0, 20) == 0) gate_frames(1, 0);
+        else @(posedge clk);
+      end
+      free_from = now.sched - 64'(200 * ns_per_cycle);
+      free_to   = now.sched + 64'(2_200 * ns_per_cycle);
+      ureg_expect(1'b1, gate_reg(model_gate, 'h4C), 1, SDR_UREG_OK, 1'b0, 1'b0, '0);
+      while (now.sched < tc + 64'(4_000 * ns_per_cycle)) gate_frames(1, 60);
+      wait_idle();
+      free_from = '1;
+      free_to   = '0;
+      gate_status_expect(model_gate, 32'h0000_0001, 32'h0000_0000);
+    end
+    while (now.sched < tc + 2 * gate_cycle) gate_frames(1, 60);
+    wait_idle();
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -2018,6 +2269,10 @@ module sdr_psfp_tb;
       "mass": mass_test(1'b0);
       "mass_frames": mass_test(1'b1);
       "mass_cancel": mass_cancel_test();
+      "status_edges": status_edges_test();
+      "base_wrap": base_wrap_test();
+      "ref_commits": ref_commits_test();
+      "cancel_late": cancel_late_test();
       default: all_test(frames);
     endcase
 
