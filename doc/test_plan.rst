@@ -149,6 +149,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - regs ureg
      - forwarding to the port and stream gate owners, their errors and the
        change-time latch, commits refused for a bad admin bank
+   * - regs sg_copy_wait
+     - a stream gate list word 0 write whose owner answers after 1,032
+       cycles, as a write that waits for the admin list copy may (8.7),
+       completes with OKAY and no assertion, and a port gate access after it
+       keeps the ordinary bound of a_ureg_bound
    * - regs ts
      - timestamp FIFO order, latches, overflow and interrupts
    * - regs misc

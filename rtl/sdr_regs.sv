@@ -702,9 +702,14 @@ module sdr_regs
     ureg_wait <= (eng_q == ENG_UREG_RSP) ? ureg_wait + 1 : 0;
   end
 
+  // a stream gate list write may also wait for the copy of its admin list
+  localparam int unsigned UREG_WAIT_MAX = 60;
+  localparam int unsigned SG_COPY_WAIT = 1_024;
+
   a_ureg_bound :
-  assert property (@(posedge clk) disable iff (!core_rst_n) ureg_wait <= 60)
-  else $error("sdr_regs: unit register response later than 60 cycles");
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      ureg_wait <= UREG_WAIT_MAX + (ureg_gcl ? 0 : SG_COPY_WAIT))
+  else $error("sdr_regs: unit register response later than its bound");
   a_counter_rsp_expected :
   assert property (@(posedge clk) disable iff (!core_rst_n)
       cnt_rsp_valid |-> (eng_q == ENG_COUNTER))

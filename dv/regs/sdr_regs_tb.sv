@@ -297,6 +297,8 @@ module sdr_regs_tb;
   sdr_tbl_rd_req_t hrd_held     [4];
   bit              ureg_pend    [2];
   int              ureg_wait    [2];
+  // a fixed owner response time in cycles, random when negative
+  int              owner_delay = -1;
   bit              token_pend;
   int              token_wait;
 
@@ -344,7 +346,7 @@ module sdr_regs_tb;
       if (ureg_valid[u] && ureg_ready[u]) begin
         owner_seen[u].push_back(ureg[u]);
         ureg_pend[u] = 1'b1;
-        ureg_wait[u] = $urandom_range(20, 0);
+        ureg_wait[u] = (owner_delay >= 0) ? owner_delay : $urandom_range(20, 0);
       end
     end
 
@@ -407,7 +409,9 @@ module sdr_regs_tb;
     end
     while (!axil_rsp.b_valid) begin
       @(negedge clk);
-      if (cycle - start > TIMEOUT) fail($sformatf("write 0x%05h not answered", addr));
+      if (cycle - start > TIMEOUT + ((owner_delay > 0) ? owner_delay : 0)) begin
+        fail($sformatf("write 0x%05h not answered", addr));
+      end
     end
     resp = axil_rsp.b_resp;
     @(negedge clk);
@@ -627,6 +631,29 @@ module sdr_regs_tb;
     check_write(20'h10, 32'h1, E_BAD_VALUE);
     sg_stat.bad_bank = 1'b0;
     expect_eq("no latch after a refused commit", latch_pulses, 0);
+  endtask
+
+  // A list word 0 write to a stream gate whose admin copy runs may wait up
+  // to 1,024 cycles for the copy before its response.
+  task automatic test_sg_copy_wait();
+    logic [31:0] data;
+    longint unsigned start;
+    owner_err       = SDR_UREG_OK;
+    owner_bad_write = 1'b0;
+    owner_latch     = 1'b0;
+    owner_rdata     = 32'h0000_0001;
+    owner_delay     = 1_024 + 8;
+    start           = cycle;
+    check_write(20'hC0000, 32'h1, E_NONE);
+    expect_eq("forwarded list write", owner_seen[1].size(), 1);
+    void'(owner_seen[1].pop_front());
+    if (cycle - start < 1_024) fail($sformatf("list write answered after %0d cycles", cycle - start));
+    owner_delay = -1;
+    check_read(20'hC0000, E_NONE, data);
+    expect_eq("list word read after the wait", data, 32'h0000_0001);
+    void'(owner_seen[1].pop_front());
+    check_read(20'h80000, E_NONE, data);
+    void'(owner_seen[0].pop_front());
   endtask
 
   task automatic push_ts(input int port, input int cookie);
@@ -1117,6 +1144,7 @@ module sdr_regs_tb;
       "decode": test_decode();
       "staging": test_staging();
       "ureg": test_ureg();
+      "sg_copy_wait": test_sg_copy_wait();
       "ts": test_ts();
       "misc": test_misc();
       "port_regs": test_port_regs();
