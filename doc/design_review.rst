@@ -348,9 +348,10 @@ or in the reference model, and given a directed test.
        entry in force, and its skip flag also dropped the re-emitted hold,
        so hold_req_o stayed low.
      - high
-     - A waiting event that is still valid survives a truncation, and the
-       replay passes every event whose entry starts at or before the last
-       one taken.
+     - Waiting events that are still valid survive a truncation, and the
+       hold walker resumes past the newest of them. With none kept it
+       replays from the entry in force and passes every event whose entry
+       starts at or before the last one fired.
      - sdr_gcl unit tests hold_cut and hold_stretch (a hold kept over a
        stretched cycle); top-level test gate_change_lead (backbone).
    * - 3

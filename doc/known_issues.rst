@@ -677,12 +677,17 @@ or by reasoning. None of them fails a test today.
      - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
-       about 14 cycles then (not simulated). When a change time becomes
-       known, the hold walker starts again at the entry in force and passes
-       each entry up to the largest advance ahead in about ten cycles, so
-       with short entries and a large advance a hold or release can land
-       late for a few microseconds after the commit (found by reasoning,
-       not simulated). From commit done until the takeover no close counts
+       about 14 cycles then (not simulated). When no hold event waits in
+       its slots at a truncation, the hold walker replays from the entry in
+       force at about five cycles per entry, so with entries near the
+       32 ns minimum, a time increment near 4 ns and an advance near
+       5,000 ns the next hold or release can land late (found by
+       reasoning, not simulated). The two hold slots make the third of
+       three events due in consecutive cycles take effect up to four
+       cycles late. Such a chain needs two set-and-hold or two
+       set-and-release entries in a row, so the late event repeats the
+       level of the one before it and hold_req_o does not change (found by
+       reasoning). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time.
    * - sdr_sched

@@ -188,6 +188,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        its time, checked every cycle across the change, a list without
        hold entries that takes over inside a set-and-hold entry, and a hold
        of a cycle that the extension stretches over to the change time
+   * - gcl hold_close, hold_commit, short_takeover
+     - releases due from 60 ns ahead of their hold to 10 ns after it, a list
+       of up to 256 set-and-hold and set-and-release entries of 32 to 64 ns
+       across a commit with a change time 200 us ahead, each event checked
+       every cycle in list order (8.6), and lists of 160 entries replaced by
+       shorter ones on four ports at once
    * - psfp all
      - filters, meters and a stream gate against a model, with commits,
        register errors, a backward step and cancel
@@ -237,6 +243,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        frame in flight across a change, the cycle-time extension and time
        steps (one back to before the base), against the gate model and the
        gate_o probe
+   * - gate_hold_order, gate_short_takeover
+     - hold_req_o of every MAC port against a list-order model in every
+       cycle, with releases due up to 120 ns ahead of their hold, a long list
+       of short hold entries across a commit and its cancel, and lists of
+       160 entries replaced by lists of 12 to 40
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
        traffic, with no byte past a close

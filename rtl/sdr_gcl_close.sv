@@ -448,9 +448,11 @@ module sdr_gcl_close
   assert property (@(posedge clk) disable iff (!rst_n) ent_valid_q |-> ((track_q & wait_q) == '0))
   else $error("sdr_gcl_close: class both tracked and waiting");
 
+  // A read in the cycle of a restart may still carry an index of the old
+  // list, and its data is dropped.
   a_read_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_o |-> (GCL_LEN_W'(rd_idx_o) < len_i))
+      rd_req_o && !start |-> (GCL_LEN_W'(rd_idx_o) < len_i))
   else $error("sdr_gcl_close: read past the list length");
 
   a_known_grant :

@@ -299,6 +299,8 @@ module sdr_gcl_port
   logic [GCL_OFF_W-1:0] seek_off;
   logic seek_hold_seen;
   logic seek_hold_set;
+  gcl_pos_t hold_resume_pos;
+  logic hold_resume_emit;
 
   sdr_gcl_hold u_hold (
       .clk             (clk),
@@ -309,8 +311,7 @@ module sdr_gcl_port
       .ev_valid_i      (walk_ev_valid[W_HOLD]),
       .ev_at_i         (walk_ev[W_HOLD].at),
       .ev_op_i         (walk_ev[W_HOLD].op),
-      .ev_bank_i       (walk_ev[W_HOLD].pos.bank),
-      .ev_cycle_start_i(walk_ev[W_HOLD].pos.start),
+      .ev_pos_i        (walk_ev[W_HOLD].pos),
       .ev_ready_o      (walk_ev_ready[W_HOLD]),
       .walk_restart_i  (walk_restart[W_HOLD]),
       .walk_stop_i     (walk_stop[W_HOLD]),
@@ -319,7 +320,7 @@ module sdr_gcl_port
       .oper_cycle_i    (oper.cycle),
       .oper_ext_i      (oper.ext),
       .change_time_i   (change_time),
-      .current_start_i (current.start),
+      .current_i       (current),
       .cut_i           (cut),
       .cut_cancel_i    (cut_cancel),
       .realign_i       (realign_q),
@@ -330,6 +331,8 @@ module sdr_gcl_port
       .seek_hold_set_i (seek_hold_set),
       .takeover_i      (takeover),
       .drop_i          (takeover && !admin.enable),
+      .resume_pos_o    (hold_resume_pos),
+      .resume_emit_o   (hold_resume_emit),
       .hold_o          (hold),
       .settled_o       (hold_settled)
   );
@@ -393,12 +396,14 @@ module sdr_gcl_port
     walk_pos = {NWALK{current}};
     walk_emit = '1;
 
-    // truncation restarts the gate walker behind the events kept
+    // truncation restarts both walkers behind the events kept
     if (cut && !step_i) begin
       walk_restart[W_GATE] = 1'b1;
       walk_pos[W_GATE] = resume_pos;
       walk_emit[W_GATE] = 1'b0;
       walk_restart[W_HOLD] = 1'b1;
+      walk_pos[W_HOLD] = hold_resume_pos;
+      walk_emit[W_HOLD] = hold_resume_emit;
     end
 
     if (realign_start) begin

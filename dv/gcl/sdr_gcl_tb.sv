@@ -518,6 +518,9 @@ module sdr_gcl_tb;
       "hold_cut": test_hold_cut();
       "hold_takeover": test_hold_takeover();
       "hold_stretch": test_hold_stretch();
+      "hold_close": test_hold_close();
+      "hold_commit": test_hold_commit();
+      "short_takeover": test_short_takeover();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

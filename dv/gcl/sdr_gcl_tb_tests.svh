@@ -874,3 +874,198 @@ task automatic test_hold_stretch();
     wait_refill(3);
   end
 endtask
+
+// ============================================================================
+// Hold events in list order
+// ============================================================================
+
+// Hold and release events of one list in list order from the cycle that
+// holds t_from, as far as t_to: the time of each with its advance, and
+// whether it sets the hold.
+longint unsigned order_due[$];
+bit order_set[$];
+
+function automatic void order_events(input gcl_list list, input longint unsigned t_from,
+                                     input longint unsigned t_to, input longint unsigned tc);
+  longint unsigned cs, at;
+  order_due.delete();
+  order_set.delete();
+  cs = list.cycle_start(t_from);
+  while (cs < t_to + 6000) begin
+    for (int i = 0; i < list.len; i++) begin
+      if (list.start[i] >= list.cycle || list.entry_op[i] == 0) continue;
+      at = cs + list.start[i];
+      if (at >= tc) return;
+      order_due.push_back(at - ((list.entry_op[i] == 1) ? list.hold_adv : list.release_adv));
+      order_set.push_back(list.entry_op[i] == 1);
+    end
+    cs += list.cycle;
+  end
+endfunction
+
+// Each event takes effect in the first cycle at or after its time, and never
+// before the cycle after the event ahead of it in the list. The model runs
+// from t_from and the hold is compared from t_check until t_to.
+task automatic check_hold_order(input int port, input longint unsigned t_from,
+                                input longint unsigned t_check, input longint unsigned t_to,
+                                output int checked, output int missed);
+  int next;
+  bit level;
+  next = 0;
+  level = 0;
+  checked = 0;
+  missed = 0;
+  while (now.sched < t_from) @(negedge clk);
+  while (now.sched < t_to) begin
+    if (next < order_due.size() && order_due[next] <= now.sched) begin
+      level = order_set[next];
+      next++;
+    end
+    if (now.sched >= t_check) begin
+      checked++;
+      if (gate[port].hold !== level) begin
+        if (missed == 0)
+          $display("port %0d hold %0d, model %0d at %0d (event %0d due %0d)", port,
+                   gate[port].hold, level, now.sched, next - 1, order_due[next-1]);
+        missed++;
+      end
+    end
+    @(negedge clk);
+  end
+endtask
+
+// Pairs of a set-and-hold entry and a set-and-release entry whose release,
+// under a larger release advance, is due from 60 ns ahead of its hold to
+// 10 ns after it.
+task automatic test_hold_close();
+  gcl_list list;
+  longint unsigned tc, t_from;
+  int checked, missed, total;
+  total = 0;
+  for (int round = 0; round < 4; round++) begin
+    list = new();
+    list.enable = 1;
+    list.gates = 8'hFF;
+    list.len = 6;
+    for (int pair = 0; pair < 3; pair++) begin
+      longint delta;
+      delta = (round == 0) ? longint'(pair * 3) - 2 : longint'($urandom_range(0, 70)) - 60;
+      list.interval[2*pair] = 64'(2000 + delta);
+      list.entry_gates[2*pair] = 8'hFF;
+      list.entry_op[2*pair] = 2'd1;
+      list.interval[2*pair+1] = 8000;
+      list.entry_gates[2*pair+1] = 8'hFF;
+      list.entry_op[2*pair+1] = 2'd2;
+    end
+    list.finish();
+    list.cycle = list.start[6];
+    list.ext = 0;
+    list.hold_adv = 1000;
+    list.release_adv = 3000;
+    list.base = now.sched - 64'd1_000_000;
+    write_list(1, list);
+    check_on[1] = 1'b1;
+    commit_now(2, 2);
+    tc = model[1].lists[$].takeover;
+    list = model[1].lists[$];
+    t_from = tc + 2 * list.cycle;
+    order_events(list, t_from, t_from + 3 * list.cycle, NEVER);
+    check_hold_order(1, t_from, t_from + 6000, t_from + 3 * list.cycle, checked, missed);
+    total += checked;
+    if (missed != 0) fail($sformatf("hold off the model in %0d of %0d cycles", missed, checked));
+    wait_refill(1);
+  end
+  $display("FIGURE gcl hold_close checked %0d cycles", total);
+endtask
+
+// A long list of short set-and-hold and set-and-release entries runs, and a
+// commit of a new list with a change time 200 us ahead follows. Every hold
+// and release of the running list lands on its cycle until the change time.
+task automatic test_hold_commit();
+  gcl_list list, next_list;
+  longint unsigned tc, t_done;
+  int checked, missed, total;
+  total = 0;
+  for (int round = 0; round < 3; round++) begin
+    list = new();
+    list.enable = 1;
+    list.gates = 8'hFF;
+    list.len = $urandom_range(120, 256);
+    for (int i = 0; i < list.len; i++) begin
+      list.interval[i] = longint'($urandom_range(32, 64));
+      list.entry_gates[i] = 8'($urandom());
+      list.entry_op[i] = (i % 2 == 0) ? 2'd1 : 2'd2;
+    end
+    list.finish();
+    list.cycle = list.start[list.len];
+    list.ext = 0;
+    list.hold_adv = longint'($urandom_range(3500, 5000));
+    list.release_adv = longint'($urandom_range(3500, 5000));
+    list.base = now.sched - 64'd1_000_000;
+    write_list(2, list);
+    check_on[2] = 1'b1;
+    commit_now(4, 2);
+    tc = model[2].lists[$].takeover;
+    list = model[2].lists[$];
+    while (now.sched < tc + 20_000) @(negedge clk);
+    wait_refill(2);
+
+    next_list = random_list(8, 9000, 1'b1);
+    next_list.hold_adv = 1000;
+    next_list.release_adv = 1000;
+    next_list.base = now.sched + 64'd200_000;
+    write_list(2, next_list);
+    t_done = now.sched + 16_000;
+    order_events(list, t_done - 12_000, t_done + 20_000, next_list.base);
+    fork
+      begin
+        while (now.sched < t_done) @(negedge clk);
+        commit_now(4, 2);
+      end
+      begin
+        check_hold_order(2, t_done - 12_000, t_done - 6000, t_done + 20_000, checked, missed);
+      end
+    join
+    tc = model[2].lists[$].takeover;
+    total += checked;
+    if (missed != 0)
+      fail($sformatf("hold off the model in %0d of %0d cycles around the commit", missed, checked));
+    while (now.sched < tc + 10_000) @(negedge clk);
+    wait_refill(2);
+  end
+  $display("FIGURE gcl hold_commit checked %0d cycles", total);
+endtask
+
+// Lists of 160 short entries are replaced by shorter ones on four ports at
+// once, so the close search meets the takeover past the new length.
+task automatic test_short_takeover();
+  gcl_list list;
+  longint unsigned tc;
+  for (int round = 0; round < 4; round++) begin
+    for (int p = 0; p < 4; p++) begin
+      list = new();
+      list.enable = 1;
+      list.gates = 8'hFF;
+      list.len = (round % 2 == 0) ? 160 : $urandom_range(12, 40);
+      for (int i = 0; i < list.len; i++) begin
+        list.interval[i] = longint'($urandom_range(32, 140));
+        list.entry_gates[i] = 8'($urandom()) | 8'h01;
+        list.entry_op[i] = 2'($urandom_range(0, 2));
+      end
+      list.finish();
+      list.cycle = list.start[list.len];
+      list.ext = 0;
+      list.hold_adv = longint'($urandom_range(0, 2900));
+      list.release_adv = longint'($urandom_range(0, 2900));
+      list.base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 5000));
+      write_list(p, list);
+      check_on[p] = 1'b1;
+      ttc_on[p] = 1'b1;
+    end
+    commit_now(4'hF, 2);
+    tc = 0;
+    for (int p = 0; p < 4; p++) if (model[p].lists[$].takeover > tc) tc = model[p].lists[$].takeover;
+    while (now.sched < tc + 10_000) @(negedge clk);
+    for (int p = 0; p < 4; p++) wait_refill(p);
+  end
+endtask
