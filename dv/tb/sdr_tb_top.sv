@@ -234,6 +234,16 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_hold_order": begin
+        sdr_tb_test_gate_hold_order t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_short_takeover": begin
+        sdr_tb_test_gate_short_takeover t;
+        t    = new(env);
+        test = t;
+      end
       "egress_ts": begin
         sdr_tb_test_egress_ts t;
         t    = new(env);
