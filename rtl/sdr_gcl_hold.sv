@@ -242,6 +242,7 @@ module sdr_gcl_hold
   logic new_head;
   logic fired_ok;
   logic [NSLOT-1:0] slot_ok;
+  gcl_pos_t resume_place;
 
   assign slot_ok = place_ok[NSLOT-1:0];
 
@@ -253,10 +254,13 @@ module sdr_gcl_hold
     kept = '0;
     kept[head_q] = keep_head && !hold_fire;
     kept[!head_q] = keep_tail;
-    resume_pos_o = keep_tail ? slot_pos_q[!head_q] : keep_head ? slot_pos_q[head_q] :
-        fired_ok ? fired_pos_q : current_i;
+    resume_place = keep_tail ? slot_pos_q[!head_q] : keep_head ? slot_pos_q[head_q] : fired_pos_q;
     resume_emit_o = !keep_head && !fired_ok;
   end
+
+  // the entry in force comes from the gate event compares, so it takes the
+  // last multiplexer
+  assign resume_pos_o = resume_emit_o ? current_i : resume_place;
 
   assign new_head = hold_fire ? !head_q : head_q;
 
