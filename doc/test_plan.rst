@@ -289,6 +289,14 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        cancelled 400 cycles after commit done, while the change times are
        in flight. The other 255 must be known within 2,048 cycles and take
        over, and the cancelled gate must keep no change time
+   * - psfp min_interval
+     - all 256 stream gates run [open][closed] at the 10,000 ns minimum
+       interval from one base, so every record changes in the same cycle.
+       The lag from a record's t_next to the write that moves it on is held
+       to 2,048 cycles. Then one commit gives every gate a new list at one
+       change time, and the last PENDING clear and the state each record
+       gives at Tc are checked 1,024 cycles after Tc, with frames of one
+       gate throughout
    * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
        same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
        latent_first
@@ -320,6 +328,21 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        with any PENDING read later than 1,024 cycles failing, a refused
        write while PENDING, list words read back, and frames of three gates
        across the change
+   * - stream_gate_min_interval
+     - all 256 stream gates at the minimum interval from one base, so every
+       gate changes state in the same cycle, and 64-byte frames of 32 of
+       them from two 10 GbE ports for 80 us with no host access for the
+       first 50 us. No frame may be dropped as GATE_REALIGN
+   * - stream_gate_spread_change
+     - all 256 stream gates closed, then one commit opens 128 of them with
+       bases in the past, so their change times spread over up to 24 us.
+       Frames of 40 of them cross the changes and must be judged by the new
+       list from Tc, and no changed gate may read PENDING 1,024 cycles after
+       the latest change time
+   * - stream_gate_near_change
+     - one stream gate at a time base of 4 ns per cycle, given new lists
+       whose base lies 3 us after R and 200 to 900 ns after an edge of the
+       running list, with a frame every 200 to 500 ns across each change
    * - commit_hold
      - full 64-entry commits of stream identification and the FDB with the
        hold of each lookup stage measured against the descriptor age budget,

@@ -1943,6 +1943,158 @@ module sdr_psfp_tb;
   endtask
 
   // ===========================================================================
+  // Every gate at the minimum interval, then a change of every list at one Tc
+  // ===========================================================================
+
+  localparam int unsigned MIN_GATES = 256;
+  localparam int unsigned MIN_INTERVAL = 10_000;
+  localparam logic [63:0] MIN_CYCLE = 64'(2 * MIN_INTERVAL);
+  localparam int unsigned REFRESH_BOUND = 2_048;
+  localparam int unsigned MIN_IPV = 3;
+
+  // Records as the walker writes them. The refresh lag of a record is the
+  // time from its t_next, once passed, to the write that moves it on.
+  sdr_psfp_gate_pkg::grec_t rec_seen[MIN_GATES];
+  bit rec_watch = 1'b0;
+  int unsigned refresh_worst = 0;
+
+  always @(posedge clk) begin
+    if (rec_watch && u_dut.u_gate.rec_req && u_dut.u_gate.u_rec.wk_we_i) begin
+      int unsigned g;
+      g = int'(u_dut.u_gate.u_rec.wk_index_i);
+      if (rec_seen[g].t_next <= now.sched &&
+          int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle)) > int'(refresh_worst)) begin
+        refresh_worst = int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle));
+      end
+      rec_seen[g] = u_dut.u_gate.u_rec.wk_wdata_i;
+    end
+  end
+
+  function automatic int unsigned refresh_lag();
+    int unsigned worst;
+    worst = refresh_worst;
+    foreach (rec_seen[g]) begin
+      if (rec_seen[g].t_next <= now.sched &&
+          int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle)) > int'(worst)) begin
+        worst = int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle));
+      end
+    end
+    return worst;
+  endfunction
+
+  // the state a record gives at time t, or none outside it
+  function automatic bit rec_state(input sdr_psfp_gate_pkg::grec_t r, input logic [63:0] t,
+                                   output sdr_psfp_gate_pkg::gstate_t state);
+    if (t < r.t_prev || t >= r.t_after) return 1'b0;
+    state = (t >= r.t_next) ? r.s_next : (t >= r.t_cur) ? r.s_cur : r.s_prev;
+    return 1'b1;
+  endfunction
+
+  task automatic min_write(input bit second, input logic [63:0] base);
+    gentry_m list[$];
+    list.push_back('{open: 1'b1, ipv_valid: second, ipv: second ? MIN_IPV : 0,
+                     interval: MIN_INTERVAL});
+    list.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: MIN_INTERVAL});
+    for (int g = 0; g < MIN_GATES; g++) begin
+      model_gate = g;
+      write_list(list, MIN_CYCLE, 0, base);
+    end
+    if (second) gate_list2 = list;
+    else gate_list = list;
+  endtask
+
+  task automatic min_interval_test();
+    filter_m f;
+    logic [63:0] tc;
+    logic [63:0] run_end;
+    longint unsigned tc_cycle;
+    int unsigned clear_cycles;
+    int unsigned wrong;
+    int unsigned steady_lag;
+    sdr_psfp_gate_pkg::gstate_t state;
+
+    ns_per_cycle = 2;
+    f = '{default: '0};
+    f.valid = 1'b1;
+    f.gate_en = 1'b1;
+    f.gate = 77;
+    stage_put(1'b0, SDR_TBL_FILTER, 0, filter_data(f));
+    stage_put(1'b1, '0, 0, '0);
+    send_token();
+    mtr_before = mtr;
+    model_write_filter(0, f);
+    wait_idle();
+    foreach (rec_seen[g]) rec_seen[g] = sdr_psfp_gate_pkg::grec_still(sdr_psfp_gate_pkg::GSTATE_RESET);
+
+    // Every gate runs [open][closed] from one base, so all records change
+    // in the same cycle every 10 us. The base lies far enough ahead that
+    // every change is placed before it, and frames of one gate run beside
+    // from two cycles after it.
+    gate_tc = next_boundary(now.sched + 64'd100_000, MIN_CYCLE);
+    min_write(1'b0, gate_tc);
+    model_gate = 77;
+    gate_cycle = MIN_CYCLE;
+    gate_ext = 0;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_on = 1'b1;
+    while (now.sched < gate_tc + 2 * MIN_CYCLE) @(posedge clk);
+    rec_watch = 1'b1;
+    run_end = now.sched + 3 * MIN_CYCLE;
+    while (now.sched < run_end) gate_frames(1, 60);
+    steady_lag = refresh_lag();
+
+    // one commit gives every gate a new list at one change time
+    min_write(1'b1, 0);
+    model_gate = 77;
+    gate_cycle2 = MIN_CYCLE;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_done2 = now.sched - 64'(ns_per_cycle);
+    tc = next_boundary(gate_done2 + 64'(CFG.config_change_lead_ns), MIN_CYCLE);
+    gate_tc2 = tc;
+    gate2_on = 1'b1;
+    tc_cycle = 0;
+    while (u_dut.u_gate.pending_q != '0) begin
+      if (tc_cycle == 0 && now.sched >= tc) tc_cycle = cycle;
+      if (tc_cycle != 0 && cycle - tc_cycle > 64'(8 * TAKEOVER_BOUND)) break;
+      if ($urandom_range(0, 40) == 0) gate_frames(1, 0);
+      else @(posedge clk);
+    end
+    clear_cycles = (tc_cycle == 0) ? 0 : int'(cycle - tc_cycle);
+
+    // by the bound after Tc every record gives the new list from Tc
+    while (now.sched < tc + 64'(TAKEOVER_BOUND * ns_per_cycle)) gate_frames(1, 20);
+    wrong = 0;
+    foreach (rec_seen[g]) begin
+      if (!rec_state(rec_seen[g], tc, state) || !state.open || !state.ipv_valid ||
+          state.ipv != SDR_CLASS_W'(MIN_IPV)) begin
+        wrong++;
+      end
+    end
+    while (now.sched < tc + 2 * MIN_CYCLE) gate_frames(1, 60);
+    wait_idle();
+
+    $display("FIGURE psfp stream gate record refresh %0d cycles at most after a change, 256 gates at the minimum interval changing together (bound %0d)",
+             steady_lag, REFRESH_BOUND);
+    $display("FIGURE psfp stream gate takeover of 256 gates at one change time, last PENDING clear %0d cycles after it, %0d records without the new list at the bound (bound %0d)",
+             clear_cycles, wrong, TAKEOVER_BOUND);
+    if (steady_lag > REFRESH_BOUND) begin
+      $error("min_interval: a record refreshed %0d cycles after its change, bound %0d", steady_lag,
+             REFRESH_BOUND);
+      errors++;
+    end
+    if (tc_cycle == 0 || clear_cycles > TAKEOVER_BOUND) begin
+      $error("min_interval: PENDING cleared %0d cycles after the change time, bound %0d",
+             clear_cycles, TAKEOVER_BOUND);
+      errors++;
+    end
+    if (wrong != 0) begin
+      $error("min_interval: %0d records without the new list from Tc %0d cycles after it", wrong,
+             TAKEOVER_BOUND);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -2018,6 +2170,7 @@ module sdr_psfp_tb;
       "mass": mass_test(1'b0);
       "mass_frames": mass_test(1'b1);
       "mass_cancel": mass_cancel_test();
+      "min_interval": min_interval_test();
       default: all_test(frames);
     endcase
 

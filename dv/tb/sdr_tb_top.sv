@@ -374,6 +374,21 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_gate_min_interval": begin
+        sdr_tb_test_stream_gate_min_interval t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_spread_change": begin
+        sdr_tb_test_stream_gate_spread_change t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_near_change": begin
+        sdr_tb_test_stream_gate_near_change t;
+        t    = new(env);
+        test = t;
+      end
       "reset_commit_access": begin
         sdr_tb_test_reset_commit_access t;
         t    = new(env);
