@@ -52,7 +52,9 @@ module sdr_psfp_gflags
     output logic              realign_any_o,
     output logic [GATE_W-1:0] realign_pick_o,
     output logic              watch_any_o,
-    output logic [GATE_W-1:0] watch_pick_o
+    output logic [GATE_W-1:0] watch_pick_o,
+    output logic              new_any_o,
+    output logic [GATE_W-1:0] new_pick_o
 );
 
   // ===========================================================================
@@ -234,6 +236,25 @@ module sdr_psfp_gflags
 
   assign watch_any_o  = watch_any_q;
   assign watch_pick_o = watch_pick_q;
+
+  // ===========================================================================
+  // Lowest gate with a change time not yet placed
+  // ===========================================================================
+
+  // Registered like the watch choice, so a visit may go to a gate placed a
+  // cycle ago, which then passes as an ordinary visit.
+  pick_t new_pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_pick_q <= '0;
+    end else begin
+      new_pick_q <= step_i ? '0 : lowest(tc_new_q & tc_valid_q & ~recalc_q & ~taken_q & ~stale_i);
+    end
+  end
+
+  assign new_any_o  = new_pick_q.any;
+  assign new_pick_o = new_pick_q.gate;
 
   // ===========================================================================
   // Assertions

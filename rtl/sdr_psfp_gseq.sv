@@ -27,6 +27,8 @@ module sdr_psfp_gseq
     input  logic            [     GATES-1:0] taken_i,
     input  logic                             watch_any_i,
     input  logic            [    GATE_W-1:0] watch_pick_i,
+    input  logic                             new_any_i,
+    input  logic            [    GATE_W-1:0] new_pick_i,
     output logic            [     GATES-1:0] tc_new_set_o,
     output logic            [     GATES-1:0] tc_new_clr_o,
     output logic            [     GATES-1:0] walk_take_o,
@@ -68,6 +70,7 @@ module sdr_psfp_gseq
     input  logic                             near_tc_i,
     input  logic                             next_passed_i,
     input  logic                             t_stretch_i,
+    input  logic                             revisit_i,
     // RAM requests
     output logic                             ap_req_o,
     output logic            [    GATE_W-1:0] ap_addr_o,
@@ -106,16 +109,19 @@ module sdr_psfp_gseq
   logic [1:0] turn_q;
   logic watch_turn_q;
   logic watch_go;
+  logic new_go;
   logic tc_known_q;
   logic place_q;
   logic fsm_lr;
 
   assign watch_go   = watch_any_i && !watch_turn_q;
+  assign new_go     = new_any_i && !watch_turn_q;
   assign state_o    = state_q;
   assign gate_o     = gate_q;
   assign tc_known_o = tc_known_q;
   assign watch_take_o = (state_q == W_IDLE) && run_i && watch_go;
-  assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && ph_valid_i && (turn_q == '0);
+  assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && !new_go && ph_valid_i &&
+      (turn_q == '0);
 
   // ===========================================================================
   // RAM requests
@@ -142,12 +148,18 @@ module sdr_psfp_gseq
         rec_req_o = 1'b1;
         fr_req_o    = rec_gnt_i;
       end
-      W_A_PARAM, W_T_OPRD: begin
+      // parameters, entry and change time of an advance in one cycle
+      W_A_PARAM: begin
+        ap_req_o = param_admin_i;
+        op_req_o = !param_admin_i;
+        fsm_lr   = !front_i.still;
+        tc_req_o = 1'b1;
+      end
+      W_T_OPRD: begin
         ap_req_o = param_admin_i;
         op_req_o = !param_admin_i;
       end
-      W_A_ENTRD:                                fsm_lr = !front_i.still;
-      W_A_TCRD, W_T_READ:                       tc_req_o = 1'b1;
+      W_T_READ:                                 tc_req_o = 1'b1;
       W_A_NEWP, W_T_APRD:                       ap_req_o = 1'b1;
       W_A_WRITE, W_T_WRITE, W_R_WRITE: begin
         rec_req_o = !(state_q == W_R_WRITE && job_i.stepped);
@@ -249,6 +261,10 @@ module sdr_psfp_gseq
               watch_turn_q <= 1'b1;
               gate_q       <= watch_pick_i;
               state_q      <= W_V_READ;
+            end else if (new_go) begin
+              watch_turn_q <= 1'b1;
+              gate_q       <= new_pick_i;
+              state_q      <= W_V_READ;
             end else if (ph_valid_i && turn_q == '0) begin
               watch_turn_q <= 1'b0;
               turn_q       <= VISITS_PER_TURN;
@@ -299,43 +315,36 @@ module sdr_psfp_gseq
           end
 
           // advance: state and end of the interval that starts at t_after
+          // the three reads wait for one cycle that grants them all
           W_A_PARAM: begin
-            if (param_admin_i ? ap_gnt_i : op_gnt_i) begin
+            if ((param_admin_i ? ap_gnt_i : op_gnt_i) && (front_i.still || lr_gnt_i) && tc_gnt_i)
+                begin
               state_q <= W_A_ENTRY;
             end
           end
-          W_A_ENTRY: state_q <= W_A_ENTRD;
-          W_A_ENTRD: begin
-            if (front_i.still || lr_gnt_i) begin
-              state_q <= W_A_TC;
-            end
-          end
-          W_A_TC: state_q <= W_A_TCRD;
-          W_A_TCRD: begin
-            if (tc_gnt_i) begin
-              state_q <= W_A_CALC;
-            end
-          end
+          W_A_ENTRY: state_q <= W_A_CALC;
           W_A_CALC: begin
             if (front_i.still) begin
               state_q <= (tc_known_q && !front_i.fresh) ? W_A_NEWP : W_A_WRITE;
             end
           end
-          W_A_CAND: state_q <= W_A_END;
-          W_A_END: state_q <= W_A_FRONT;
+          // an advance with no change time to cut at is complete here
+          W_A_CAND: state_q <= W_A_WRITE;
           W_A_CUT: state_q <= alu_ge_i ? W_A_NEWP : W_A_FRONT;
           W_A_EXT: state_q <= t_stretch_i ? W_A_NEWP : W_A_FRONT;
-          W_A_FRONT, W_A_WRAP, W_A_NEWF: state_q <= W_A_WRITE;
+          W_A_FRONT, W_A_NEWF: state_q <= W_A_WRITE;
           W_A_NEWP: begin
             if (ap_gnt_i) begin
               state_q <= W_A_NEWC;
             end
           end
-          // a record written by any path is visited again at once, so a
-          // short one is filled and one that is behind catches up
+          // A record written by any path but a plain advance is visited
+          // again at once, so a short one is filled and the change time is
+          // followed. A plain advance is visited again only when it is
+          // still behind, and otherwise waits for its turn.
           W_A_WRITE: begin
             if (rec_gnt_i) begin
-              state_q <= W_V_READ;
+              state_q <= (revisit_i || place_q) ? W_V_READ : W_IDLE;
             end
           end
 

@@ -55,7 +55,8 @@ module sdr_psfp_gstep
     output logic                  take_now_o,
     output logic                  near_tc_o,
     output logic                  next_passed_o,
-    output logic                  t_stretch_o
+    output logic                  t_stretch_o,
+    output logic                  revisit_o
 );
 
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
@@ -73,7 +74,6 @@ module sdr_psfp_gstep
   gentry_t entry_q;
   gstate_t state_new_q;
   logic [SDR_TIME_W-1:0] tc_q;
-  logic [SDR_TIME_W-1:0] cand_q;
   logic [SDR_TIME_W-1:0] bound_q;
   logic [SDR_TIME_W-1:0] start_q;
   logic [SG_ENTRY_W-1:0] walk_entry_q;
@@ -93,6 +93,11 @@ module sdr_psfp_gstep
   logic entry_last;
   logic take_now;
   logic t_stretch;
+  logic [SDR_TIME_W-1:0] wrap_q;
+  logic plain_q;
+  logic behind_high_gt_q;
+  logic behind_high_eq_q;
+  logic behind_low_ge_q;
 
   // the list position at t_next, for a record cut back to end there and
   // filled again
@@ -121,9 +126,14 @@ module sdr_psfp_gstep
   // the schedule time at the visit was at or after t_next
   assign next_passed_o = vis_high_gt_q || (vis_high_eq_q && vis_low_ge_q);
 
-  // the change time is the next edge of the record and less than AHEAD_NS away
-  assign near_tc_o = (front_q.tc_at == 2'd1) && tc_known_i &&
-      (ahead_high_gt_q[2] || (ahead_high_eq_q[2] && ahead_low_ge_q[2]));
+  // The change time is the next or the last edge of the record and less
+  // than AHEAD_NS away. A record cut at Tc ends there, and the advance that
+  // puts the new list behind Tc must follow soon after it is allowed.
+  assign near_tc_o = tc_known_i &&
+      (((front_q.tc_at == 2'd1) &&
+        (ahead_high_gt_q[2] || (ahead_high_eq_q[2] && ahead_low_ge_q[2]))) ||
+       ((front_q.tc_at == 2'd2) &&
+        (ahead_high_gt_q[0] || (ahead_high_eq_q[0] && ahead_low_ge_q[0]))));
 
   // the current interval has ended, the record is short, or the record may
   // advance early
@@ -205,6 +215,56 @@ module sdr_psfp_gstep
   end
 
   // ===========================================================================
+  // Adders beside the ALU
+  // ===========================================================================
+
+  // An advance needs the distance from t_after to the cycle end and the end
+  // of the next cycle as well as the candidate end, so all three adds run
+  // together and the advance takes one add time.
+  logic side_go;
+  logic [SDR_TIME_W-1:0] span_sum;
+  logic span_ge;
+  logic [SDR_TIME_W-1:0] wrap_sum;
+  logic past_end;
+  logic reach_end;
+  logic [SDR_TIME_W-1:0] cand_bound;
+
+  assign side_go = (state_i == W_A_CALC) && !front_q.still;
+
+  sdr_psfp_galu u_span (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .go_i  (side_go),
+      .a_i   (front_q.cycle_end),
+      .b_i   (rec_q.t_after),
+      .sub_i (1'b1),
+      .done_o(),
+      .ge_o  (span_ge),
+      .sum_o (span_sum)
+  );
+
+  sdr_psfp_galu u_wrap (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .go_i  (side_go),
+      .a_i   (front_q.cycle_end),
+      .b_i   (SDR_TIME_W'(param_q.cycle)),
+      .sub_i (1'b0),
+      .done_o(),
+      .ge_o  (),
+      .sum_o (wrap_sum)
+  );
+
+  // t_after + interval >= cycle end, from the distance to the cycle end
+  assign past_end = !span_ge ||
+      ((span_sum[SDR_TIME_W-1:32] == '0) && (entry_q.interval >= span_sum[31:0]));
+  assign reach_end = entry_last || past_end;
+  assign cand_bound = reach_end ? front_q.cycle_end : alu_sum_i;
+
+  // A plain advance that is still behind the schedule time is visited again.
+  assign revisit_o = !plain_q || behind_high_gt_q || (behind_high_eq_q && behind_low_ge_q);
+
+  // ===========================================================================
   // ALU operands
   // ===========================================================================
 
@@ -222,15 +282,8 @@ module sdr_psfp_gstep
         alu_ret_o = W_A_CAND;
       end
       W_A_CAND: begin
-        alu_go_o  = 1'b1;
-        alu_a_o   = alu_sum_i;
-        alu_b_o   = front_q.cycle_end;
-        alu_sub_o = 1'b1;
-        alu_ret_o = W_A_END;
-      end
-      W_A_END: begin
         alu_go_o  = cut_ok_q;
-        alu_a_o   = (entry_last || alu_ge_i) ? front_q.cycle_end : cand_q;
+        alu_a_o   = cand_bound;
         alu_b_o   = tc_q;
         alu_sub_o = 1'b1;
         alu_ret_o = W_A_CUT;
@@ -241,12 +294,6 @@ module sdr_psfp_gstep
         alu_b_o   = front_q.cycle_end;
         alu_sub_o = 1'b1;
         alu_ret_o = W_A_EXT;
-      end
-      W_A_FRONT: begin
-        alu_go_o  = reach_end_q;
-        alu_a_o   = front_q.cycle_end;
-        alu_b_o   = SDR_TIME_W'(param_q.cycle);
-        alu_ret_o = W_A_WRAP;
       end
       W_A_NEWC: begin
         alu_go_o  = 1'b1;
@@ -341,11 +388,14 @@ module sdr_psfp_gstep
       end
 
       // advance
-      W_A_ENTRY: param_q <= param_rdata;
-      W_A_TC: entry_q <= lr_rdata_i;
+      W_A_ENTRY: begin
+        param_q <= param_rdata;
+        entry_q <= lr_rdata_i;
+        tc_q    <= tc_rdata_i;
+      end
       W_A_CALC: begin
-        tc_q <= tc_rdata_i;
         take_q <= 1'b0;
+        plain_q <= 1'b0;
         cut_ok_q <= tc_known_i && !front_q.fresh;
         state_new_q <= front_q.still ? ctrl_state(
             param_q
@@ -354,7 +404,7 @@ module sdr_psfp_gstep
         );
         if (front_q.still) begin
           if (tc_known_i && !front_q.fresh) begin
-            bound_q <= tc_rdata_i;
+            bound_q <= tc_q;
             take_q  <= 1'b1;
           end else begin
             bound_q     <= '1;
@@ -362,10 +412,23 @@ module sdr_psfp_gstep
           end
         end
       end
-      W_A_CAND: cand_q <= alu_sum_i;
-      W_A_END: begin
-        reach_end_q <= entry_last || alu_ge_i;
-        bound_q     <= (entry_last || alu_ge_i) ? front_q.cycle_end : cand_q;
+      W_A_CAND: begin
+        reach_end_q <= reach_end;
+        bound_q     <= cand_bound;
+        wrap_q      <= wrap_sum;
+        plain_q     <= !cut_ok_q && (front_q.tc_at == '0) && !short_q;
+        // now >= t_after, the next edge of the advanced record
+        behind_high_gt_q <= sched_i[SDR_TIME_W-1:HALF_W] > rec_q.t_after[SDR_TIME_W-1:HALF_W];
+        behind_high_eq_q <= sched_i[SDR_TIME_W-1:HALF_W] == rec_q.t_after[SDR_TIME_W-1:HALF_W];
+        behind_low_ge_q <= sched_i[HALF_W-1:0] >= rec_q.t_after[HALF_W-1:0];
+        front_new_q <= '{
+            still: 1'b0,
+            fresh: front_q.fresh,
+            tc_at: '0,
+            entry: reach_end ? '0 : front_q.entry + SG_ENTRY_W'(1),
+            cycle_end: reach_end ? wrap_sum : front_q.cycle_end,
+            default: '0
+        };
       end
       W_A_CUT: begin
         if (alu_ge_i) begin
@@ -385,18 +448,8 @@ module sdr_psfp_gstep
             still: 1'b0,
             fresh: front_q.fresh,
             tc_at: '0,
-            entry: front_q.entry + SG_ENTRY_W'(1),
-            cycle_end: front_q.cycle_end,
-            default: '0
-        };
-      end
-      W_A_WRAP: begin
-        front_new_q <= '{
-            still: 1'b0,
-            fresh: front_q.fresh,
-            tc_at: '0,
-            entry: '0,
-            cycle_end: alu_sum_i,
+            entry: reach_end_q ? '0 : front_q.entry + SG_ENTRY_W'(1),
+            cycle_end: reach_end_q ? wrap_q : front_q.cycle_end,
             default: '0
         };
       end

@@ -166,7 +166,9 @@ module sdr_psfp_gwalk
 
   // A gate whose next record edge is its change time, less than AHEAD_NS
   // away, is watched and gets every other visit, so the advance across the
-  // change time follows it closely.
+  // change time follows it closely. A gate whose change time is new takes
+  // those visits when no gate is watched, so the change enters its record
+  // long before Tc even when every gate changes at once.
   logic [GATES-1:0] tc_valid_q;
   logic [GATES-1:0] tc_new_q;
   logic [GATES-1:0] recalc_q;
@@ -182,6 +184,8 @@ module sdr_psfp_gwalk
   logic watch_take;
   logic watch_any;
   logic [GATE_W-1:0] watch_pick;
+  logic new_any;
+  logic [GATE_W-1:0] new_pick;
   logic cc_any;
   logic [GATE_W-1:0] cc_pick;
   logic cc_issue;
@@ -228,7 +232,9 @@ module sdr_psfp_gwalk
       .realign_any_o (realign_any),
       .realign_pick_o(realign_pick),
       .watch_any_o   (watch_any),
-      .watch_pick_o  (watch_pick)
+      .watch_pick_o  (watch_pick),
+      .new_any_o     (new_any),
+      .new_pick_o    (new_pick)
   );
 
   // a cancel after the change time is known rebuilds the record, which may
@@ -321,6 +327,7 @@ module sdr_psfp_gwalk
   logic near_tc;
   logic next_passed;
   logic t_stretch;
+  logic revisit;
 
   sdr_psfp_grealign #(
       .CFG(CFG)
@@ -404,7 +411,8 @@ module sdr_psfp_gwalk
       .take_now_o   (take_now),
       .near_tc_o    (near_tc),
       .next_passed_o(next_passed),
-      .t_stretch_o  (t_stretch)
+      .t_stretch_o  (t_stretch),
+      .revisit_o    (revisit)
   );
 
   sdr_psfp_gseq #(
@@ -425,6 +433,8 @@ module sdr_psfp_gwalk
       .taken_i       (taken_q),
       .watch_any_i   (watch_any),
       .watch_pick_i  (watch_pick),
+      .new_any_i     (new_any),
+      .new_pick_i    (new_pick),
       .tc_new_set_o  (walk_new_set),
       .tc_new_clr_o  (tc_new_clr),
       .walk_take_o   (walk_take),
@@ -458,6 +468,7 @@ module sdr_psfp_gwalk
       .near_tc_i     (near_tc),
       .next_passed_i (next_passed),
       .t_stretch_i   (t_stretch),
+      .revisit_i     (revisit),
       .ap_req_o      (ap_req_o),
       .ap_addr_o     (ap_addr_o),
       .ap_gnt_i      (ap_gnt_i),
