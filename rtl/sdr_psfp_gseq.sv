@@ -14,6 +14,7 @@ module sdr_psfp_gseq
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             run_i,
+    input  logic                             step_i,
     output walk_e                            state_o,
     output logic            [    GATE_W-1:0] gate_o,
     output logic                             tc_known_o,
@@ -290,8 +291,11 @@ module sdr_psfp_gseq
               state_q <= W_V_CAP;
             end
           end
+          // The stale flags follow a step by one cycle, so a visit captured
+          // in the step cycle ends too. It would see the stepped time with
+          // the change time still valid and could take the gate over early.
           W_V_CAP: begin
-            if (stale_i[gate_q]) begin
+            if (stale_i[gate_q] || step_i) begin
               state_q <= W_IDLE;
             end else begin
               state_q <= W_V_CMP;

@@ -421,6 +421,7 @@ module sdr_psfp_gwalk
       .clk           (clk),
       .rst_n         (rst_n),
       .run_i         (run_i),
+      .step_i        (now_i.step),
       .state_o       (state_q),
       .gate_o        (gate_q),
       .tc_known_o    (tc_known),
