@@ -295,8 +295,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        The lag from a record's t_next to the write that moves it on is held
        to 2,048 cycles. Then one commit gives every gate a new list at one
        change time, and the last PENDING clear and the state each record
-       gives at Tc are checked 1,024 cycles after Tc, with frames of one
-       gate throughout
+       gives at Tc are checked 1,024 cycles after Tc. Frames are sent only
+       before the lists, so the bounds are measured and not cut short by
+       the first GATE_REALIGN (the top-level tests send the frames)
    * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
        same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
        latent_first
