@@ -44,11 +44,12 @@ class sdr_tb_test_stream_gate_near_change extends sdr_tb_stream_test;
   // the first edge of the running list at or after t
   function longint next_edge(longint t);
     sdr_tb_stream_gate bank = env.model.stream.gate_oper[GATE];
-    longint            edge = bank.base_ns + ((t - bank.base_ns) / bank.cycle_ns) * bank.cycle_ns;
+    longint            boundary;
+    boundary = bank.base_ns + ((t - bank.base_ns) / bank.cycle_ns) * bank.cycle_ns;
     while (1) begin
       foreach (bank.entry_ns[i]) begin
-        if (edge >= t) return edge;
-        edge += bank.entry_ns[i];
+        if (boundary >= t) return boundary;
+        boundary += bank.entry_ns[i];
       end
     end
   endfunction
