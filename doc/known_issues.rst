@@ -31,6 +31,17 @@ table says.
        Whether the model or the stream gate walker is wrong was not traced.
        The run passed before the setup of the random test changed (below),
        which moves its random stimulus.
+   * - psfp min_interval (1, 2)
+     - All 256 stream gates at the 10,000 ns minimum interval changing in
+       one cycle are refreshed within 2,816 cycles, against the 2,048 of
+       6.3. One commit of all 256 gates at one Tc clears PENDING 332 to
+       354 cycles after Tc, but 87 records do not give the new list at Tc
+       1,024 cycles after it (8.7). The walker handles one record at a
+       time (section 2, sdr_psfp). An earlier form of the test, with frames
+       of one gate in the steady part, also dropped a frame as
+       GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
+       refresh lag measured without frames does not explain. It was not
+       traced.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
@@ -698,10 +709,15 @@ or by reasoning. None of them fails a test today.
        to ns by 1049 / 2^20, so T(L_e) can come out up to 0.04 % plus 1 ns
        long, which lowers the fit limit by as much.
    * - sdr_psfp
-     - Advancing one gate record costs about 22 cycles, so 256 gates at
-       the 10,000 ns minimum interval nearly fill the walker, and during a
-       realignment gates below about 15 us can run out of records (frames
-       dropped as GATE_REALIGN). The change time unit keeps the reference
+     - The walker handles one record at a time. An ordinary advance takes
+       11 cycles and a visit that does not advance takes 4, so 256 records
+       that change in one cycle are refreshed within 2,816 cycles, against
+       the 2,048 of 6.3, and a change placed in a record costs about 30
+       cycles, so when all 256 gates change at one Tc committed at the
+       lead, 87 records still lack the new list 1,024 cycles after Tc
+       (8.7). Both come from psfp min_interval (see section 1). Meeting
+       them needs a walker that overlaps records (a pipeline), which is
+       not built. The change time unit keeps the reference
        of the jobs in flight and takes a new one only when they have ended,
        so a gate of an earlier commit that has not started when a later
        commit is done takes the later reference, one cycle of its list
