@@ -570,9 +570,11 @@ class, and the side (express or preemptable) is chosen at dispatch (section
 8.9). A frame with no admitted copy is freed at once.
 
 Copies enter each queue in classification order, so frames of one stream from
-one receive context never reorder. Egress never drops a queued copy. Every
-accepted frame therefore reaches each port of its destination set once or is
-counted in exactly one drop counter per missing copy.
+one receive context never reorder. Egress drops a queued copy only when it is
+too long for every window of its class (section 8.5), and counts it as
+NO_WINDOW at the egress port. Every accepted frame therefore reaches each port
+of its destination set once or is counted in exactly one drop counter per
+missing copy.
 
 8 Transmission scheduling
 =========================
@@ -585,7 +587,9 @@ classes of its side under the class map in operation and starts the head
 frame of the highest eligible class. A class is eligible when its queue holds
 a frame, its gate is open, its credit is not negative where its shaper is
 enabled, and the head frame fits before the gate closes (section 8.5).
-Frames of one queue are sent in queue order.
+Frames of one queue are sent in queue order. A head frame that is too long
+for every window of its class is discarded instead (section 8.5), and the
+frames behind it move up.
 
 While pmac_active_i is low, the port starts one frame at a time, by strict
 priority across both sides. While it is high, the preemptable dispatcher
@@ -666,6 +670,23 @@ While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
 stops the rest. ADMIN_HOLD_ADVANCE must then be at least T(124) + TX_LATENCY,
 so that the MAC merge sublayer stops preemptable traffic before the close.
+
+The gate engine measures the longest window of every class in the oper list,
+the longest run of consecutive entries with the gate open, joined across the
+cycle end, with the entry lengths of section 8.4. It also measures the longest
+such run that ends at the start of a set-and-hold entry. The measurement ends
+within 1,024 cycles after each takeover, and until then, as for a gate that
+never closes, every window counts as unlimited. A head frame is too long when
+T(L_e) + 128 ns + TX_LATENCY + 64 ns exceeds the longest window of its class,
+and, where the class is preemptable and pmac_active_i is high,
+T(min(L_e, 124)) + 128 ns + TX_LATENCY + 64 ns also exceeds the longest window
+that ends at a set-and-hold entry. The 64 ns cover the age of the time to
+close, so a frame within 64 ns of the limit may be sent or discarded. A class
+whose gate never opens keeps its frames. A too-long head frame is discarded
+whatever its gate state, with no beat presented, its cells are released as
+after transmission, and it is counted in DROP_NO_WINDOW of the egress port.
+A list or class map change that shortens the windows applies to the frames
+already queued.
 
 The result seen at the ports is as follows. When the MAC starts each frame on
 the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, no
@@ -1145,7 +1166,7 @@ unit, the admission of a copy, or the last beat accepted by the MAC) by at most
 512 cycles.
 
 Port p has the counters at 0x10000 + p x 0x100 + id x 8 listed below. Ids 5 to
-8 and 26 to 31 are unmapped.
+8 and 27 to 31 are unmapped.
 
 ===============  ==============  ==========================================================
 Id               Name            Counts
@@ -1155,7 +1176,7 @@ Id               Name            Counts
 2                TX_FRAMES       frames transmitted (last beat accepted by the MAC)
 3                TX_BYTES        edited bytes of those frames, without FCS
 4                LEARN_FAIL      failed learning attempts with this source port
-8 + code         DROP_<reason>   drops with this reason (section 12), code 1 to 17
+8 + code         DROP_<reason>   drops with this reason (section 12), code 1 to 18
 ===============  ==============  ==========================================================
 
 Recovery function r has the counters at 0x14000 + r x 0x40 + id x 8 listed
@@ -1456,8 +1477,8 @@ CHANGE_TIME_LO read of any gate, or zero after a host reset.
 
 Every dropped frame or refused copy is counted once, in the port counter
 DROP_<reason> at id 8 + code (section 11.7). Ingress and classification drops
-count at the ingress port, and admission drops at the egress port. The drop
-reasons are listed below.
+count at the ingress port, and admission and dispatch drops at the egress
+port. The drop reasons are listed below.
 
 ====  ==============  ==============  =======  ==========================================
 Code  Reason          Where           Port     Condition
@@ -1480,10 +1501,11 @@ Code  Reason          Where           Port     Condition
 15    PORT_LIMIT      admission       egress   EGRESS_LIMIT would be exceeded
 16    CLASS_LIMIT     admission       egress   CLASS_LIMIT would be exceeded
 17    NO_QENTRY       admission       egress   no free queue entry
+18    NO_WINDOW       dispatch        egress   head frame too long for every window of
+                                               its class (section 8.5)
 ====  ==============  ==============  =======  ==========================================
 
-Egress never drops. Host errors are not frame drops and are reported in
-ERR_STATUS.
+Host errors are not frame drops and are reported in ERR_STATUS.
 
 13 Resets
 =========

@@ -213,6 +213,7 @@ module sdr_buf_queue
   logic d0_valid_q;
   logic [QIDX_W-1:0] d0_queue_q;
   logic [SDR_CTX_W-1:0] d0_ctx_q;
+  logic d0_discard_q;
   logic e_valid_q;
 
   // Free-list work gets the next RAM only when neither a dequeue nor a ready
@@ -380,6 +381,7 @@ module sdr_buf_queue
     if (deq_accept) begin
       d0_queue_q <= deq_queue;
       d0_ctx_q   <= deq_i.ctx;
+      d0_discard_q <= deq_i.discard;
     end
     f1_queue_q <= d0_queue_q;
     f2_queue_q <= f1_queue_q;
@@ -493,6 +495,7 @@ module sdr_buf_queue
           ncells: hc_rdata.rec.ncells,
           multi: hc_rdata.rec.multi,
           cls: hc_rdata.rec.cls,
+          discard: d0_discard_q,
           meta: hc_rdata.rec.meta
       };
 

@@ -125,7 +125,10 @@ module sdr_buf_rd
           succ_req_q[c] <= 1'b0;
         end
 
-        if (start_hit) begin
+        // a discarded copy reports done without a beat
+        if (start_hit && start_i.discard) begin
+          done_pend_q[c] <= 1'b1;
+        end else if (start_hit) begin
           busy_q[c]     <= 1'b1;
           pos_valid_q   <= 1'b1;
           first_q       <= 1'b1;

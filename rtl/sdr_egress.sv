@@ -30,6 +30,8 @@ module sdr_egress
     output cpu_beat_t                cpu_tx_o,
     input  logic                     cpu_tx_tready_i,
     output logic         [ NCTX-1:0] tx_done_o,
+    // head copies discarded by the dispatchers, counted as drops
+    input  logic         [NPORT-1:0] discarded_i,
     output sdr_cnt_evt_t [NPORT-1:0] cnt_o,
     output sdr_ts_evt_t  [ NMAC-1:0] ts_o
 );
@@ -333,9 +335,14 @@ module sdr_egress
 
   // Both contexts of a MAC port can finish a frame in the same cycle, so a
   // finished frame waits in a pending register until its lane is free. The
-  // context holds its length meanwhile.
+  // context holds its length meanwhile. Discards wait in a count and take
+  // the lane when neither context has a frame to count.
+  localparam int unsigned DROP_CNT_W = 3;
+
   logic [NCTX-1:0] count_pend_q;
   logic [NCTX-1:0] count_take;
+  logic [NPORT-1:0][DROP_CNT_W-1:0] drop_pend_q;
+  logic [NPORT-1:0] drop_take;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_lane
     localparam int unsigned EXP_CTX = 2 * p;
@@ -346,14 +353,30 @@ module sdr_egress
     if (HAS_PRE) begin : g_pre
       assign count_take[PRE_CTX] = count_pend_q[PRE_CTX] && !count_pend_q[EXP_CTX];
     end
+    assign drop_take[p] = (drop_pend_q[p] != '0) && !count_pend_q[EXP_CTX] && !count_pend_q[PRE_CTX];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_pend_q[p] <= '0;
+      end else begin
+        drop_pend_q[p] <= drop_pend_q[p] + DROP_CNT_W'(discarded_i[p]) - DROP_CNT_W'(drop_take[p]);
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_drop_room :
+    assert property (@(posedge clk) disable iff (!rst_n) discarded_i[p] |-> ~drop_pend_q[p] != '0)
+    else $error("sdr_egress: port %0d discard count full", p);
+`endif
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cnt_o[p] <= '0;
       end else begin
-        cnt_o[p].valid <= count_take[EXP_CTX] || count_take[PRE_CTX];
-        cnt_o[p].kind  <= SDR_EVT_TX;
-        cnt_o[p].drop  <= SDR_DROP_NONE;
+        cnt_o[p].valid <= count_take[EXP_CTX] || count_take[PRE_CTX] || drop_take[p];
+        cnt_o[p].kind  <= (count_take[EXP_CTX] || count_take[PRE_CTX]) ? SDR_EVT_TX : SDR_EVT_DROP;
+        cnt_o[p].drop  <= (count_take[EXP_CTX] || count_take[PRE_CTX]) ? SDR_DROP_NONE :
+            SDR_DROP_NO_WINDOW;
         cnt_o[p].port  <= SDR_PORT_W'(p);
         cnt_o[p].bytes <= count_take[EXP_CTX] ? done_bytes[EXP_CTX] : done_bytes[PRE_CTX];
       end
@@ -379,6 +402,7 @@ module sdr_egress
   a_count_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_done_o & count_pend_q & ~count_take) == '0)
   else $error("sdr_egress: frame finished before its count left");
+
 `endif
 
 endmodule

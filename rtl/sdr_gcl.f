@@ -8,6 +8,7 @@ rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
 rtl/sdr_gcl_seek.sv
 rtl/sdr_gcl_list.sv
+rtl/sdr_gcl_window.sv
 rtl/sdr_gcl_host.sv
 rtl/sdr_gcl_change.sv
 rtl/sdr_gcl_gate.sv

@@ -31,6 +31,9 @@ module sdr_gcl_list
     // refill of the admin bank from the new oper bank after a takeover
     input  logic                                        refill_i,
     output logic                                        refill_done_o,
+    // each oper entry as the refill reads it, on rdata_o
+    output logic                                        refill_valid_o,
+    output logic       [ GCL_IDX_W-1:0]                 refill_idx_o,
     output gcl_entry_t                                  rdata_o
 );
 
@@ -206,6 +209,8 @@ module sdr_gcl_list
   assign copy_rd_req   = (copy_q == COPY_READ);
   assign copy_wr_req   = (copy_q == COPY_WRITE) || (copy_q == COPY_CLEAR);
   assign refill_done_o = (copy_q == COPY_WRITE) && gnt[G_COPY] && (copy_idx_q == '1);
+  assign refill_valid_o = copy_first_q;
+  assign refill_idx_o = copy_idx_q;
 
   // ===========================================================================
   // Assertions

@@ -90,6 +90,8 @@ module sdr_gcl_port
   logic [GCL_ADDR_W-1:0] host_addr;
   gcl_entry_t host_entry;
   logic host_gnt;
+  logic refill_valid;
+  logic [GCL_IDX_W-1:0] refill_idx;
 
   logic realign_q;
   logic [NCLS-1:0] open;
@@ -214,7 +216,31 @@ module sdr_gcl_port
       .search_rd_gnt_o(search_rd_gnt),
       .refill_i       (takeover_q),
       .refill_done_o  (refill_done),
+      .refill_valid_o (refill_valid),
+      .refill_idx_o   (refill_idx),
       .rdata_o        (ram_rdata)
+  );
+
+  // ===========================================================================
+  // Longest windows
+  // ===========================================================================
+
+  logic [NCLS-1:0][SDR_WIN_W-1:0] window;
+  logic [NCLS-1:0][SDR_WIN_W-1:0] hold_window;
+
+  sdr_gcl_window u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (takeover_q),
+      .enable_i     (oper.enable),
+      .gates_i      (oper.gates),
+      .len_i        (oper.len),
+      .cycle_i      (oper.cycle),
+      .entry_valid_i(refill_valid),
+      .entry_idx_i  (refill_idx),
+      .entry_i      (ram_rdata),
+      .window_o     (window),
+      .hold_window_o(hold_window)
   );
 
   // ===========================================================================
@@ -492,11 +518,15 @@ module sdr_gcl_port
       gate_q.ttc <= '0;
       gate_q.hold_close <= '0;
       gate_q.hold <= 1'b0;
+      gate_q.window <= '1;
+      gate_q.hold_window <= '1;
     end else begin
       gate_q.open <= open;
       gate_q.ttc <= realign_q ? '0 : ttc;
       gate_q.hold_close <= realign_q ? '0 : hold_close;
       gate_q.hold <= hold;
+      gate_q.window <= window;
+      gate_q.hold_window <= hold_window;
     end
   end
 

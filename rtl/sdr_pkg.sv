@@ -61,6 +61,7 @@ package sdr_pkg;
   localparam int unsigned SDR_TIME_W = 64;
   localparam int unsigned SDR_TS_W = 32;
   localparam int unsigned SDR_TTC_W = 32;
+  localparam int unsigned SDR_WIN_W = 18;
 
   // host
   localparam int unsigned SDR_AXIL_ADDR_W = 20;
@@ -352,10 +353,11 @@ package sdr_pkg;
     SDR_DROP_POOL         = 5'd14,
     SDR_DROP_PORT_LIMIT   = 5'd15,
     SDR_DROP_CLASS_LIMIT  = 5'd16,
-    SDR_DROP_NO_QENTRY    = 5'd17
+    SDR_DROP_NO_QENTRY    = 5'd17,
+    SDR_DROP_NO_WINDOW    = 5'd18
   } sdr_drop_e;
 
-  localparam int unsigned SDR_NUM_DROPS = 18;
+  localparam int unsigned SDR_NUM_DROPS = 19;
 
   typedef enum logic [2:0] {
     SDR_EVT_RX         = 3'd0,
@@ -506,6 +508,7 @@ package sdr_pkg;
     logic [SDR_NCELL_W-1:0] ncells;
     logic multi;
     logic [SDR_CLASS_W-1:0] cls;
+    logic discard;
     sdr_meta_t meta;
   } sdr_rd_start_t;
 
@@ -527,9 +530,11 @@ package sdr_pkg;
     logic rtag_pop;
   } sdr_hoq_t;
 
+  // a discard releases the head copy without reading a beat
   typedef struct packed {
     logic [SDR_QUEUE_W-1:0] queue;
     logic [SDR_CTX_W-1:0]   ctx;
+    logic                   discard;
   } sdr_deq_t;
 
   // ===========================================================================
@@ -538,11 +543,16 @@ package sdr_pkg;
 
   // Time to close is a lower bound in ns, saturating at all ones. hold_close
   // marks a class whose next close is the start of a set-and-hold entry.
+  // window is the longest open run of each class in the oper list, and
+  // hold_window the longest that ends at a set-and-hold entry, in ns. All
+  // ones stands for a gate that never closes or a list not yet measured.
   typedef struct packed {
     logic [SDR_NUM_CLASSES-1:0] open;
     logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc;
     logic [SDR_NUM_CLASSES-1:0] hold_close;
     logic hold;
+    logic [SDR_NUM_CLASSES-1:0][SDR_WIN_W-1:0] window;
+    logic [SDR_NUM_CLASSES-1:0][SDR_WIN_W-1:0] hold_window;
   } sdr_gate_t;
 
   // ===========================================================================

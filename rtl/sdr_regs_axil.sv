@@ -189,7 +189,7 @@ module sdr_regs_axil
       end else if (addr[14]) begin
         d.mapped = (32'(addr[13:6]) < CFG.num_recovery);
       end else begin
-        d.mapped = (32'(port) < CFG.num_ports) && (id <= 5'd4 || (id >= 5'd9 && id <= 5'd25));
+        d.mapped = (32'(port) < CFG.num_ports) && (id <= 5'd4 || (id >= 5'd9 && id <= 5'd26));
       end
       d.read_only = 1'b1;
     end

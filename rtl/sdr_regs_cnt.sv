@@ -54,6 +54,8 @@ module sdr_regs_cnt
   localparam int unsigned SF_A = $clog2(CFG.num_filters);
   localparam int unsigned RF_A = $clog2(CFG.num_recovery);
   localparam int unsigned SF_CNT = 6;
+  localparam int unsigned EGR_CNT = 3;
+  localparam logic [ID_W-1:0] ID_NO_WINDOW = ID_W'(8 + int'(SDR_DROP_NO_WINDOW));
   localparam int unsigned RF_CNT = 8;
   localparam int unsigned LOST_W = 6;
 
@@ -104,7 +106,7 @@ module sdr_regs_cnt
   function automatic bank_e port_bank(input logic [ID_W-1:0] id, input logic odd_port);
     if (id <= ID_W'(1) || (id >= ID_W'(9) && id <= ID_W'(13))) begin
       return BANK_ING;
-    end else if (id <= ID_W'(3)) begin
+    end else if (id <= ID_W'(3) || id == ID_NO_WINDOW) begin
       return BANK_EGR;
     end else if (id <= ID_W'(21)) begin
       return BANK_CLS;
@@ -128,7 +130,7 @@ module sdr_regs_cnt
   logic [1:0][0:0] adm_incr_q;
   logic [NPORTS-1:0] egr_valid_q;
   logic [NPORTS-1:0][EGR_A-1:0] egr_row_q;
-  logic [NPORTS-1:0][1:0][SDR_LEN_W-1:0] egr_incr_q;
+  logic [NPORTS-1:0][EGR_CNT-1:0][SDR_LEN_W-1:0] egr_incr_q;
   logic sf_valid_q;
   logic [SF_A-1:0] sf_row_q;
   logic [SF_CNT-1:0][0:0] sf_incr_q;
@@ -203,10 +205,14 @@ module sdr_regs_cnt
     adm_row_q  <= ADM_A'(cnt_i[LANE_ADM].port[SDR_PORT_W-1:1] * ADM_RPP + adm_slot[3:1]);
     adm_incr_q <= adm_slot[0] ? 2'b10 : 2'b01;
 
-    // transmitted frames
+    // transmitted frames and discarded head copies
     for (int p = 0; p < NPORTS; p++) begin
-      egr_row_q[p]  <= EGR_A'(cnt_i[LANE_EGR+p].port);
-      egr_incr_q[p] <= {cnt_i[LANE_EGR+p].bytes, SDR_LEN_W'(1)};
+      egr_row_q[p] <= EGR_A'(cnt_i[LANE_EGR+p].port);
+      if (cnt_i[LANE_EGR+p].kind == SDR_EVT_TX) begin
+        egr_incr_q[p] <= {SDR_LEN_W'(0), cnt_i[LANE_EGR+p].bytes, SDR_LEN_W'(1)};
+      end else begin
+        egr_incr_q[p] <= {SDR_LEN_W'(1), SDR_LEN_W'(0), SDR_LEN_W'(0)};
+      end
     end
 
     // stream statistics, LOST adds its amount
@@ -335,7 +341,7 @@ module sdr_regs_cnt
   sdr_regs_cnt_bank #(
       .NSRC      (NPORTS),
       .ROWS      (NPORTS),
-      .NCNT      (2),
+      .NCNT      (EGR_CNT),
       .INC_W     (SDR_LEN_W),
       .WIDE      (1),
       .FIFO_DEPTH(2)
@@ -349,7 +355,7 @@ module sdr_regs_cnt
       .evt_room_o    (),
       .rd_req_i      (bank_rd[BANK_EGR]),
       .rd_row_i      (EGR_A'(rd_port)),
-      .rd_cnt_i      (rd_slot[0]),
+      .rd_cnt_i      ((rd_id == ID_NO_WINDOW) ? 2'd2 : {1'b0, rd_id[0]}),
       .rd_rsp_valid_o(bank_rsp_valid[BANK_EGR]),
       .rd_data_o     (bank_rsp[BANK_EGR])
   );
@@ -444,7 +450,8 @@ module sdr_regs_cnt
     if (l >= LANE_EGR) begin : g_egress
       a_egress_kind :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cnt_i[l].valid |-> (cnt_i[l].kind == SDR_EVT_TX) && (32'(cnt_i[l].port) == l - LANE_EGR))
+          cnt_i[l].valid |-> (cnt_i[l].kind == SDR_EVT_TX || (cnt_i[l].kind == SDR_EVT_DROP
+          && cnt_i[l].drop == SDR_DROP_NO_WINDOW)) && (32'(cnt_i[l].port) == l - LANE_EGR))
       else $error("sdr_regs_cnt: egress lane %0d event of another port or kind", l);
     end
   end

@@ -28,7 +28,9 @@ module sdr_sched
     output sdr_deq_t             deq_o,
     input  logic      [NCTX-1:0] ctx_idle_i,
     input  logic      [NCTX-1:0] tx_done_i,
-    output logic      [NMAC-1:0] hold_req_o
+    output logic      [NMAC-1:0] hold_req_o,
+    // a head copy of the port was discarded
+    output logic      [NPORT-1:0] discarded_o
 );
 
   localparam int unsigned PORT_IDX_W = (NPORT > 1) ? $clog2(NPORT) : 1;
@@ -60,6 +62,7 @@ module sdr_sched
   logic [NPORT-1:0] req_valid;
   logic [NPORT-1:0] req_pre;
   logic [NPORT-1:0][SDR_CLASS_W-1:0] req_class;
+  logic [NPORT-1:0] req_discard;
   logic [NPORT-1:0] grant;
   logic [NPORT-1:0] accept;
   // the CPU port has no MAC merge, so its hold output is left unused
@@ -79,7 +82,14 @@ module sdr_sched
       assign port_gate = gate_i[p];
       assign port_pmac = pmac_active_i[p];
     end else begin : g_cpu
-      assign port_gate = '{open: '1, ttc: '1, hold_close: '0, hold: 1'b0};
+      assign port_gate = '{
+              open: '1,
+              ttc: '1,
+              hold_close: '0,
+              hold: 1'b0,
+              window: '1,
+              hold_window: '1
+          };
       assign port_pmac = 1'b0;
     end
 
@@ -102,10 +112,12 @@ module sdr_sched
         .req_valid_o    (req_valid[p]),
         .req_pre_o      (req_pre[p]),
         .req_class_o    (req_class[p]),
+        .req_discard_o  (req_discard[p]),
         .grant_i        (grant[p]),
         .accept_i       (accept[p]),
         .accept_pre_i   (deq_o.ctx[0]),
-        .hold_o         (port_hold[p])
+        .hold_o         (port_hold[p]),
+        .discarded_o    (discarded_o[p])
     );
   end
 
@@ -145,6 +157,7 @@ module sdr_sched
       deq_valid_o <= 1'b1;
       deq_o.queue <= sdr_queue_of(SDR_PORT_W'(arb_idx), req_class[arb_idx]);
       deq_o.ctx   <= sdr_ctx_of(SDR_PORT_W'(arb_idx), req_pre[arb_idx]);
+      deq_o.discard <= req_discard[arb_idx];
       deq_port_q  <= arb_idx;
     end else if (deq_ready_i) begin
       deq_valid_o <= 1'b0;

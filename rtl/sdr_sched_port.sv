@@ -27,10 +27,12 @@ module sdr_sched_port
     output logic                            req_valid_o,
     output logic                            req_pre_o,
     output logic          [SDR_CLASS_W-1:0] req_class_o,
+    output logic                            req_discard_o,
     input  logic                            grant_i,
     input  logic                            accept_i,
     input  logic                            accept_pre_i,
-    output logic                            hold_o
+    output logic                            hold_o,
+    output logic                            discarded_o
 );
 
   // ===========================================================================
@@ -144,6 +146,7 @@ module sdr_sched_port
   logic [1:0] slot_valid_q;
   logic [1:0] slot_granted_q;
   logic [1:0][SDR_CLASS_W-1:0] slot_class_q;
+  logic [1:0] slot_discard_q;
   logic [NCLS-1:0] accepted_q;
   logic [NCLS-1:0] pending;
   logic [NCLS-1:0] map_q;
@@ -155,6 +158,8 @@ module sdr_sched_port
   logic [1:0] load;
   logic load_any;
   logic [SDR_CLASS_W-1:0] load_class;
+  logic [1:0] discard;
+  logic [SDR_CLASS_W-1:0] discard_class;
   logic [1:0][SDR_CLASS_W-1:0] done_class;
   logic [1:0][INFLIGHT_W-1:0] inflight;
   logic [1:0] inflight_ready;
@@ -227,8 +232,11 @@ module sdr_sched_port
       slot_valid_q   <= '0;
       slot_granted_q <= '0;
       slot_class_q   <= '0;
+      slot_discard_q <= '0;
       accepted_q     <= '0;
+      discarded_o    <= 1'b0;
     end else begin
+      discarded_o <= accept_i && slot_discard_q[accept_pre_i];
       for (int c = 0; c < NCLS; c++) begin
         if (!hoq_valid_i[c]) begin
           accepted_q[c] <= 1'b0;
@@ -244,8 +252,13 @@ module sdr_sched_port
       end
       for (int s = 0; s < 2; s++) begin
         if (load[s]) begin
-          slot_valid_q[s] <= 1'b1;
-          slot_class_q[s] <= load_class;
+          slot_valid_q[s]   <= 1'b1;
+          slot_class_q[s]   <= load_class;
+          slot_discard_q[s] <= 1'b0;
+        end else if (discard[s]) begin
+          slot_valid_q[s]   <= 1'b1;
+          slot_class_q[s]   <= discard_class;
+          slot_discard_q[s] <= 1'b1;
         end
       end
     end
@@ -253,15 +266,17 @@ module sdr_sched_port
 
   // request to the port arbiter, express first
   always_comb begin
-    req_valid_o = 1'b0;
-    req_pre_o   = 1'b0;
-    req_class_o = slot_class_q[EXP];
+    req_valid_o   = 1'b0;
+    req_pre_o     = 1'b0;
+    req_class_o   = slot_class_q[EXP];
+    req_discard_o = slot_discard_q[EXP];
     if (slot_valid_q[EXP] && !slot_granted_q[EXP]) begin
       req_valid_o = 1'b1;
     end else if (slot_valid_q[PRE] && !slot_granted_q[PRE]) begin
-      req_valid_o = 1'b1;
-      req_pre_o   = 1'b1;
-      req_class_o = slot_class_q[PRE];
+      req_valid_o   = 1'b1;
+      req_pre_o     = 1'b1;
+      req_class_o   = slot_class_q[PRE];
+      req_discard_o = slot_discard_q[PRE];
     end
   end
 
@@ -654,6 +669,31 @@ module sdr_sched_port
   end
 
   // ===========================================================================
+  // Heads too long for every window
+  // ===========================================================================
+
+  logic [NCLS-1:0] never;
+  logic [NCLS-1:0] discard_cand;
+
+  sdr_sched_window #(
+      .LAT_W(LAT_W)
+  ) u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .window_i     (gate_i.window),
+      .hold_window_i(gate_i.hold_window),
+      .pmac_active_i(pmac_active_q),
+      .pre_map_i    (map_q),
+      .lat_i        (lat_q),
+      .tx_valid_i   (tx_valid_q),
+      .tx_ns_i      (tx_ns_q),
+      .tail_ns_i    (tail_ns_q),
+      .never_o      (never)
+  );
+
+  assign discard_cand = never & hoq_valid_i & tx_valid_q & ~pending & ~elig_q;
+
+  // ===========================================================================
   // Selection
   // ===========================================================================
 
@@ -709,6 +749,21 @@ module sdr_sched_port
     load_class = load[PRE] ? top_class(pre_cand) : top_class(exp_cand);
   end
 
+  // A discard takes a free slot of its side when no frame is dispatched. It
+  // reads no beat, so it leaves the wire ends, shapers and in-flight counts
+  // alone.
+  always_comb begin
+    discard = '0;
+    if (!load_any) begin
+      if ((discard_cand & ~map_q) != '0 && side_free[EXP]) begin
+        discard[EXP] = 1'b1;
+      end else if ((discard_cand & map_q) != '0 && side_free[PRE]) begin
+        discard[PRE] = 1'b1;
+      end
+    end
+    discard_class = discard[PRE] ? top_class(discard_cand & map_q) : top_class(discard_cand & ~map_q);
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -717,6 +772,10 @@ module sdr_sched_port
   a_one_load :
   assert property (@(posedge clk) disable iff (!rst_n) !(load[EXP] && load[PRE]))
   else $error("sdr_sched_port: both sides loaded in one cycle");
+  a_discard_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard != '0 |-> !load_any && $onehot(discard) && !elig_q[discard_class])
+  else $error("sdr_sched_port: discard together with a dispatch or of an eligible class");
   if (!HAS_PRE) begin : g_no_pre_assert
     a_no_pre_side :
     assert property (@(posedge clk) disable iff (!rst_n) !load[PRE] && map_q == '0)

@@ -190,6 +190,7 @@ module sdr_switch
   sdr_rd_beat_t rd_beat;
   logic [NCTX-1:0] eg_credit;
   logic [NCTX-1:0] tx_done;
+  logic [CFG.num_ports-1:0] discarded;
   sdr_gate_t [NMAC-1:0] gate;
   logic [SDR_CELL_CNT_W-1:0] free_cells;
   logic pool_free;
@@ -460,7 +461,8 @@ module sdr_switch
       .deq_o        (deq),
       .ctx_idle_i   (ctx_idle),
       .tx_done_i    (tx_done),
-      .hold_req_o   (hold_req_o)
+      .hold_req_o   (hold_req_o),
+      .discarded_o  (discarded)
   );
 
   sdr_egress #(
@@ -482,6 +484,7 @@ module sdr_switch
       .cpu_tx_o       (cpu_tx_o),
       .cpu_tx_tready_i(cpu_tx_tready_i),
       .tx_done_o      (tx_done),
+      .discarded_i    (discarded),
       .cnt_o          (cnt_evt[NLANES-1:6]),
       .ts_o           (ts_evt)
   );

@@ -61,6 +61,7 @@ rtl/sdr_buf_rd.sv
 rtl/sdr_buf.sv
 rtl/sdr_sched_cbs.sv
 rtl/sdr_sched_guard.sv
+rtl/sdr_sched_window.sv
 rtl/sdr_sched_port.sv
 rtl/sdr_sched_txtime.sv
 rtl/sdr_sched.sv
@@ -82,6 +83,7 @@ rtl/sdr_gcl_walk.sv
 rtl/sdr_gcl_close.sv
 rtl/sdr_gcl_seek.sv
 rtl/sdr_gcl_list.sv
+rtl/sdr_gcl_window.sv
 rtl/sdr_gcl_host.sv
 rtl/sdr_gcl_change.sv
 rtl/sdr_gcl_gate.sv

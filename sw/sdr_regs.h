@@ -219,6 +219,7 @@
 #define SDR_DROP_PORT_LIMIT           15u
 #define SDR_DROP_CLASS_LIMIT          16u
 #define SDR_DROP_NO_QENTRY            17u
+#define SDR_DROP_NO_WINDOW            18u
 
 /* recovery function counter ids */
 #define SDR_CNT_FRER_PASSED           0u

@@ -518,6 +518,7 @@ module sdr_gcl_tb;
       "hold_cut": test_hold_cut();
       "hold_takeover": test_hold_takeover();
       "hold_stretch": test_hold_stretch();
+      "window": test_window();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

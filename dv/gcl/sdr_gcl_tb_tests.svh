@@ -874,3 +874,101 @@ task automatic test_hold_stretch();
     wait_refill(3);
   end
 endtask
+
+// ============================================================================
+// Longest windows
+// ============================================================================
+
+// Longest open run of class c over two cycles of the list, in ns, joined
+// across the cycle end. With hold_only set, only runs that a set-and-hold
+// entry closes count. A gate that never closes gives the saturated value.
+function automatic longint unsigned window_model(input gcl_list list, input int c,
+                                                 input bit hold_only);
+  longint unsigned run, best, span_end, limit;
+  bit closes;
+  limit = (64'd1 << SDR_WIN_W) - 1;
+  if (!list.enable) return list.gates[c] ? limit : 0;
+  closes = 1'b0;
+  for (int i = 0; i < list.len && list.start[i] < list.cycle; i++)
+  if (!list.entry_gates[i][c]) closes = 1'b1;
+  if (!closes) return limit;
+  run  = 0;
+  best = 0;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int i = 0; i < list.len && list.start[i] < list.cycle; i++) begin
+      span_end = (i == list.len - 1 || list.start[i+1] > list.cycle) ? list.cycle :
+          list.start[i+1];
+      if (list.entry_gates[i][c]) begin
+        run += span_end - list.start[i];
+      end else begin
+        if (run > best && (!hold_only || list.entry_op[i] == 2'd1)) best = run;
+        run = 0;
+      end
+    end
+  end
+  return (best > limit) ? limit : best;
+endfunction
+
+task automatic check_windows(input int port, input gcl_list list);
+  for (int c = 0; c < 8; c++) begin
+    longint unsigned full, hold;
+    full = window_model(list, c, 1'b0);
+    hold = window_model(list, c, 1'b1);
+    if (64'(gate[port].window[c]) != full || 64'(gate[port].hold_window[c]) != hold)
+      fail($sformatf(
+           "port %0d class %0d window %0d hold window %0d, model %0d and %0d",
+           port,
+           c,
+           gate[port].window[c],
+           gate[port].hold_window[c],
+           full,
+           hold
+           ));
+  end
+endtask
+
+// Random lists with cut and skipped entries, set-and-hold entries, classes
+// open throughout or never, and disabled lists. Windows read as unlimited
+// from the takeover until the refill has measured the new list.
+task automatic test_window();
+  for (int p = 0; p < NMAC; p++) check_windows(p, model[p].lists[$]);
+  for (int round = 0; round < 12; round++) begin
+    gcl_list lists[NMAC];
+    longint unsigned tc;
+    for (int p = 0; p < NMAC; p++) begin
+      lists[p] = random_list((round % 3 == 0) ? 200 : 16, 9000, 1'b1);
+      for (int i = 0; i < lists[p].len; i++) begin
+        if (round % 4 == 1) lists[p].entry_gates[i][0] = 1'b1;
+        if (round % 4 == 2) lists[p].entry_gates[i][1] = 1'b0;
+      end
+      if (round % 4 == 3 && p == 0) begin
+        lists[p].len = 2;
+        lists[p].interval[0] = 300_000;
+        lists[p].interval[1] = 1_000;
+        lists[p].entry_gates[0] = 8'h0F;
+        lists[p].entry_gates[1] = 8'hF0;
+        lists[p].cycle = 301_000;
+        lists[p].finish();
+      end
+      if (round == 5 && p == 1) begin
+        lists[p].enable = 1'b0;
+        lists[p].gates = 8'($urandom());
+      end
+      lists[p].base = now.sched - longint'($urandom_range(0, 100_000));
+      write_list(p, lists[p]);
+    end
+    commit_now('1, $urandom_range(1, 20));
+    tc = model[0].lists[$].takeover;
+    for (int p = 0; p < NMAC; p++)
+    if (model[p].lists[$].takeover > tc) tc = model[p].lists[$].takeover;
+    while (now.sched < tc + 20) @(negedge clk);
+    for (int p = 0; p < NMAC; p++) begin
+      if (model[p].lists[$].enable && model[p].lists[$].takeover + 20 > now.sched &&
+          gate[p].window != '1)
+        fail($sformatf("port %0d window not unlimited at the takeover", p));
+    end
+    for (int p = 0; p < NMAC; p++) wait_refill(p);
+    repeat (REFILL_CYCLES + 8) @(negedge clk);
+    for (int p = 0; p < NMAC; p++) check_windows(p, model[p].lists[$]);
+  end
+endtask

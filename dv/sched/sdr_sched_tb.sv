@@ -43,6 +43,7 @@ module sdr_sched_tb;
   logic      [NCTX-1:0] ctx_idle;
   logic      [NCTX-1:0] tx_done;
   logic      [NMAC-1:0] hold_req;
+  logic      [NPORT-1:0] discarded;
 
   initial begin
     clk = 1'b0;
@@ -68,7 +69,8 @@ module sdr_sched_tb;
       .deq_o        (deq),
       .ctx_idle_i   (ctx_idle),
       .tx_done_i    (tx_done),
-      .hold_req_o   (hold_req)
+      .hold_req_o   (hold_req),
+      .discarded_o  (discarded)
   );
 
   // A class is settled while it is quiet after a dispatch with its charge
@@ -163,6 +165,16 @@ module sdr_sched_tb;
   bit                         windows_pre_only;
   bit                         check_pre_close;
   longint                     win_reopen       [ NMAC];
+
+  // longest windows given to the design, -1 for a gate that never closes,
+  // and the discards seen
+  longint                     win_in           [ NMAC] [8];
+  longint                     win_hold_in      [ NMAC] [8];
+  int unsigned                discards;
+  int unsigned                discard_pulses;
+  int unsigned                discard_either;
+  bit                         periodic_on;
+  longint                     periodic_open    [ NMAC] [8];
 
   // set-and-hold closes and the hold level
   bit                         hold_close_in    [ NMAC] [8];
@@ -288,6 +300,7 @@ module sdr_sched_tb;
     ctx  = int'(deq.ctx);
     if (port >= NPORT || ctx >= NCTX)
       fail($sformatf("dequeue out of range q=%0d ctx=%0d", port, ctx));
+    if (deq.discard) return;
 
     // context of the queue
     if (port == CPU) begin
@@ -454,6 +467,15 @@ module sdr_sched_tb;
     if (frames[queue].size() == 0) fail($sformatf("dequeue of empty queue %0d", queue));
     frame = frames[queue].pop_front();
     side = (port == CPU) ? 0 : ctx % 2;
+    if (deq.discard) begin
+      check_discard(port, cls, side, frame);
+      head_visible[queue] = 1'b0;
+      head_wait[queue] = model_rand(2, 5);
+      return;
+    end
+    if (window_verdict(port, cls, side, edited_len(frame, rcfg.port[port].vlan_strip)) == TOO_LONG)
+      fail($sformatf("port %0d class %0d frame %0d dispatched, longer than every window", port,
+                     cls, frame.id));
 
     // gate and fit at the handshake
     rec.len_e = edited_len(frame, rcfg.port[port].vlan_strip);
@@ -524,6 +546,64 @@ module sdr_sched_tb;
     head_wait[queue] = model_rand(2, 5);
     dispatched++;
     if (trial_on && queue == trial_queue) trial_done = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Discards
+  // ===========================================================================
+
+  // A head is too long when the dispatch latency, TX_LATENCY, 64 ns for the
+  // age of the time to close and its transmission exceed the longest window
+  // of its class. It must be discarded when it is too long even without the
+  // 64 ns, and may go either way in between. A band of 4 ns covers the
+  // rounding of the transmission time.
+  localparam longint WINDOW_AGE_NS = 64;
+  localparam longint WINDOW_BAND_NS = 4;
+
+  typedef enum int {
+    FITS,
+    TOO_LONG,
+    EITHER
+  } window_verdict_e;
+
+  function automatic window_verdict_e window_verdict(input int port, input int cls, input int side,
+                                                     input int unsigned len_e);
+    longint base, need, part;
+    window_verdict_e full, partial;
+    if (port == CPU || win_in[port][cls] < 0 || win_in[port][cls] == 0) return FITS;
+    base = DISPATCH_NS + longint'(rcfg.port[port].tx_latency_ns) + WINDOW_AGE_NS;
+    need = base + tx_ns(len_e, ps_per_byte(port));
+    if (need - WINDOW_AGE_NS > win_in[port][cls] + WINDOW_BAND_NS) full = TOO_LONG;
+    else if (need >= win_in[port][cls] - WINDOW_BAND_NS) full = EITHER;
+    else full = FITS;
+    if (full == FITS || !pmac_active[port] || side != 1) return full;
+    if (win_hold_in[port][cls] < 0) return FITS;
+    part = base + tx_ns((len_e < NONBLOCK_BYTES) ? len_e : NONBLOCK_BYTES, ps_per_byte(port));
+    if (part - WINDOW_AGE_NS > win_hold_in[port][cls] + WINDOW_BAND_NS) partial = TOO_LONG;
+    else if (part >= win_hold_in[port][cls] - WINDOW_BAND_NS) partial = EITHER;
+    else partial = FITS;
+    if (partial == FITS) return FITS;
+    return (full == TOO_LONG && partial == TOO_LONG) ? TOO_LONG : EITHER;
+  endfunction
+
+  task automatic check_discard(input int port, input int cls, input int side,
+                               input sdr_sched_tb_frame_t frame);
+    int unsigned len_e;
+    window_verdict_e verdict;
+    len_e = edited_len(frame, rcfg.port[port].vlan_strip);
+    verdict = window_verdict(port, cls, side, len_e);
+    if (trace) $display("%0d discard port %0d class %0d L_e %0d", cycle, port, cls, len_e);
+    if (verdict == FITS)
+      fail($sformatf(
+           "port %0d class %0d frame %0d of L_e %0d discarded, fits a window of %0d ns",
+           port,
+           cls,
+           frame.id,
+           len_e,
+           win_in[port][cls]
+           ));
+    if (verdict == EITHER) discard_either++;
+    discards++;
   endtask
 
   // ===========================================================================
@@ -713,6 +793,8 @@ module sdr_sched_tb;
         if (ttc < 0) g.ttc[c] = TTC_NONE;
         else if (ttc >= longint'(TTC_NONE)) g.ttc[c] = TTC_NONE - 1;
         else g.ttc[c] = SDR_TTC_W'(ttc);
+        g.window[c] = (win_in[p][c] < 0) ? '1 : SDR_WIN_W'(win_in[p][c]);
+        g.hold_window[c] = (win_hold_in[p][c] < 0) ? '1 : SDR_WIN_W'(win_hold_in[p][c]);
       end
       gate[p] <= g;
     end
@@ -756,6 +838,8 @@ module sdr_sched_tb;
       pend_deq   = deq;
     end
 
+    if (running) for (int p = 0; p < NPORT; p++) discard_pulses += int'(discarded[p]);
+
     // model of the next cycle
     time_ps += CLK_PS;
     now_ns = SCHED_BASE + time_ps / 1000;
@@ -769,6 +853,7 @@ module sdr_sched_tb;
       end
     end
     if (gate_cycling) step_windows();
+    if (periodic_on) step_periodic();
     update_map();
     if (trial_on && !trial_done && cycle == trial_offer + REACT)
       trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
@@ -786,8 +871,14 @@ module sdr_sched_tb;
     int waited;
     waited = 0;
     gates_all_open();
-    for (int p = 0; p < NMAC; p++) hold_in[p] = 1'b0;
-    while (completed != pushed) begin
+    for (int p = 0; p < NMAC; p++) begin
+      hold_in[p] = 1'b0;
+      for (int c = 0; c < 8; c++) begin
+        win_in[p][c] = -1;
+        win_hold_in[p][c] = -1;
+      end
+    end
+    while (completed + discards != pushed) begin
       tick();
       waited++;
       if (waited > limit) begin
@@ -809,11 +900,16 @@ module sdr_sched_tb;
                 wire_ctx[x/2]
             )
           };
-        fail($sformatf("%0d of %0d frames left after drain:%s", pushed - completed, pushed, where));
+        fail($sformatf(
+             "%0d of %0d frames left after drain:%s", pushed - completed - discards, pushed, where
+             ));
       end
     end
     run(20);
-    if (dispatched != pushed) fail($sformatf("%0d dispatched of %0d", dispatched, pushed));
+    if (dispatched + discards != pushed)
+      fail($sformatf("%0d dispatched and %0d discarded of %0d", dispatched, discards, pushed));
+    if (discard_pulses != discards)
+      fail($sformatf("%0d discard reports for %0d discards", discard_pulses, discards));
     for (int x = 0; x < NCTX; x++) if (flight[x].size() != 0) fail("frame left in flight");
   endtask
 
@@ -878,6 +974,11 @@ module sdr_sched_tb;
     end
     pre_held_starts = 0;
     pre_free_starts = 0;
+    discards = 0;
+    discard_pulses = 0;
+    discard_either = 0;
+    periodic_on = 1'b0;
+    for (int p = 0; p < NMAC; p++) for (int c = 0; c < 8; c++) periodic_open[p][c] = 0;
     cbs_checked = 0;
     cbs_compared = 0;
     cbs_prev_ns = SCHED_BASE;
@@ -894,6 +995,10 @@ module sdr_sched_tb;
       hold_in[p]   = 1'b0;
       hold_drv1[p] = 1'b0;
       for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
+      for (int c = 0; c < 8; c++) begin
+        win_in[p][c] = -1;
+        win_hold_in[p][c] = -1;
+      end
       hold_run[p] = 0;
       map_seen[p] = rcfg.port[p].preempt_map;
       for (int c = 0; c < 8; c++) begin
@@ -1300,6 +1405,106 @@ module sdr_sched_tb;
   endtask
 
   // ===========================================================================
+  // Test: window
+  // ===========================================================================
+
+  localparam longint PERIOD_NS = 10_000;
+
+  // Classes with a window open at the start of every 10 us cycle.
+  task automatic step_periodic();
+    longint phase;
+    phase = (now_ns - SCHED_BASE) % PERIOD_NS;
+    for (int p = 0; p < NMAC; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        if (periodic_open[p][c] == 0) continue;
+        gate_enable[p][c] = phase < periodic_open[p][c];
+        gate_close[p][c]  = gate_enable[p][c] ? now_ns - phase + periodic_open[p][c] : -1;
+      end
+    end
+  endtask
+
+  task automatic window_class(input int port, input int cls, input longint open_ns);
+    periodic_open[port][cls] = open_ns;
+    win_in[port][cls] = open_ns;
+    win_hold_in[port][cls] = hold_close_in[port][cls] ? open_ns : 0;
+  endtask
+
+  // Heads longer than every window of their class are discarded and the
+  // frames behind them leave in their windows. A head that fits stays,
+  // including one whose gate never opens, until a shorter window makes it
+  // too long.
+  task automatic test_window();
+    int wait_start;
+    watchdog  = 200_000;
+    ready_pct = 90;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].tx_latency_ns = (p < 2 || p == 8) ? 16'd0 : 16'($urandom_range(0, 150));
+      rcfg.port[p].preempt_map = 8'h00;
+      pmac_active[p] = 1'b0;
+    end
+    rcfg.port[2].preempt_map = 8'h02;
+    rcfg.port[3].preempt_map = 8'h02;
+    pmac_active[2] = 1'b1;
+    reset_all();
+    gates_all_open();
+    hold_close_in[2][1] = 1'b1;
+    hold_close_in[3][1] = 1'b1;
+    window_class(0, 5, 2000);
+    window_class(8, 3, 1000);
+    window_class(1, 6, 2000);
+    window_class(2, 1, 2000);
+    window_class(3, 1, 2000);
+    gate_enable[4][7] = 1'b0;
+    win_in[4][7] = 0;
+    gate_enable[5][7] = 1'b0;
+    win_in[5][7] = 8000;
+    periodic_on = 1'b1;
+    run(10);
+
+    // a long head, then five short frames
+    push_frame(8 * 0 + 5, 350, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 8 + 3, 1350, 1'b0, 1'b0, 1'b0);
+    repeat (5) begin
+      push_frame(8 * 0 + 5, 60, 1'b0, 1'b0, 1'b0);
+      push_frame(8 * 8 + 3, 60, 1'b0, 1'b0, 1'b0);
+    end
+
+    // lengths about the limit, and a long preemptable frame that fits in
+    // part where preemption is active
+    push_frame(8 * 1 + 6, 150, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 1 + 6, 240, 1'b0, 1'b0, 1'b0);
+    repeat (3) push_random(8 * 1 + 6, 60, 300);
+    push_frame(8 * 2 + 1, 1000, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 2 + 1, 60, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 3 + 1, 1000, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 3 + 1, 60, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 4 + 7, 100, 1'b0, 1'b0, 1'b0);
+    push_frame(8 * 5 + 7, 700, 1'b0, 1'b0, 1'b0);
+
+    // six list cycles
+    run(int'(6 * PERIOD_NS * 1000 / CLK_PS));
+    for (int q = 0; q < NQ; q++) begin
+      int expect_left;
+      expect_left = (q == 8 * 4 + 7 || q == 8 * 5 + 7) ? 1 : 0;
+      if (frames[q].size() != expect_left)
+        fail($sformatf("queue %0d holds %0d frames after six list cycles", q, frames[q].size()));
+    end
+
+    // a shorter window makes the waiting head too long
+    win_in[5][7] = 2000;
+    wait_start = int'(cycle);
+    while (frames[8*5+7].size() != 0) begin
+      tick();
+      if (int'(cycle) - wait_start > 100) fail("head not discarded after its window shrank");
+    end
+    if (frames[8*4+7].size() != 1) fail("head of a gate that never opens left its queue");
+    periodic_on = 1'b0;
+    drain(20_000);
+    if (discards < 5) fail($sformatf("only %0d discards", discards));
+    $display("window: %0d discards, %0d within the band", discards, discard_either);
+  endtask
+
+  // ===========================================================================
   // Test: class_map
   // ===========================================================================
 
@@ -1553,6 +1758,7 @@ module sdr_sched_tb;
       "class_map": test_class_map();
       "pre_close": test_pre_close();
       "rate": test_rate();
+      "window": test_window();
       default: fail("unknown test");
     endcase
     pass();

@@ -57,7 +57,7 @@ class sdr_tb_stream_balance;
                      ));
       end
       counted = seen[p][TB_CNT_TX_FRAMES];
-      for (int d = int'(SDR_DROP_POOL); d <= int'(SDR_DROP_NO_QENTRY); d++) begin
+      for (int d = int'(SDR_DROP_POOL); d <= int'(SDR_DROP_NO_WINDOW); d++) begin
         counted += seen[p][TB_CNT_DROP+d];
       end
       if (counted != copies[p]) begin
