@@ -521,6 +521,7 @@ module sdr_gcl_tb;
       "hold_close": test_hold_close();
       "hold_commit": test_hold_commit();
       "short_takeover": test_short_takeover();
+      "window": test_window();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);
