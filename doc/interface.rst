@@ -588,6 +588,16 @@ copy's last beat has been read for transmission. A queue serves one port and
 class, and the side (express or preemptable) is chosen at dispatch (section
 8.9). A frame with no admitted copy is freed at once.
 
+A frame's cells stay in use, and out of FREE_CELLS, until the frame is
+released after the last beat of its last copy has been read. The release
+passes the read engines' done reports and the release FIFOs, and it reaches
+the free list only in a link RAM cycle that no link write, successor read or
+allocation cache refill takes. No bound is given for this wait. Under the
+traffic of the budgets those other users take about half of the link RAM
+cycles on average and the releases about a tenth, so releases keep up over
+time, but a single release can wait behind a burst of buffer writes and
+reads. POOL may therefore still count cells of copies that have been read.
+
 Copies enter each queue in classification order, so frames of one stream from
 one receive context never reorder. Egress never drops a queued copy. Every
 accepted frame therefore reaches each port of its destination set once or is

@@ -747,7 +747,13 @@ or by reasoning. None of them fails a test today.
      - Free queue entries come back at one every two cycles. The cell
        allocator takes its size from the package constant, not from the
        configuration. Address and write data fan out to 64 macros without
-       buffering.
+       buffering. A release reaches the free list only in a link RAM cycle
+       that no link write, successor read or cache refill takes, so the
+       design gives no bound from a frame's last read to its cells on the
+       free list (Interface Specification, section 7). Every port at line
+       rate, the longest wait measured was 4 cycles with minimum frames
+       and 12 cycles with mixed sizes (make test, throughput, zone seeds 1
+       and 2, release_wait_cycles).
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the

@@ -70,7 +70,8 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - reset_fence
      - each reset alone around host writes, time base rate kept
    * - throughput
-     - every port at line rate, minimum and mixed sizes, no drop
+     - every port at line rate, minimum and mixed sizes, no drop, and the
+       longest wait from a frame's last read to its release (release probe)
    * - latency
      - 64-byte express frame on an idle path, every port
    * - buf random

@@ -4,3 +4,4 @@ dv/frer/sdr_frer_tb_pkg.sv
 dv/tb/sdr_tb_pkg.sv
 dv/tb/sdr_tb_top.sv
 dv/tb/sdr_tb_gate_probe.sv
+dv/tb/sdr_tb_release_probe.sv

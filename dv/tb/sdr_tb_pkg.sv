@@ -103,6 +103,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_reconf_hook.svh"
   `include "sdr_tb_scoreboard.svh"
   `include "sdr_tb_gate_probe_log.svh"
+  `include "sdr_tb_release_log.svh"
   `include "sdr_tb_gate_list.svh"
   `include "sdr_tb_gate_model.svh"
   `include "sdr_tb_stream_balance.svh"

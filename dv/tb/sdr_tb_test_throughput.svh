@@ -18,8 +18,10 @@ class sdr_tb_test_throughput extends sdr_tb_test;
     longint delivered;
     longint bound;
     int     overruns;
+    longint released;
 
     start_cycle = env.cycle;
+    void'(sdr_tb_release_log::take_worst());
     for (int p = 0; p < TB_NPORTS; p++) begin
       longint span = 0;
       while (span < SPAN_NS * 1000) begin
@@ -50,6 +52,12 @@ class sdr_tb_test_throughput extends sdr_tb_test;
                       real'(delivered) * 8.0 / (real'(env.sb.last_tx_cycle - start_cycle) *
                                                  real'(TB_PERIOD_PS) / 1000.0));
     env.report.figure({"throughput_drain_cycles_", name}, real'(drain));
+
+    // last beat of a frame's last copy read to its cells on the free list
+    released = sdr_tb_release_log::count;
+    if (!sdr_tb_release_log::bound || released == 0)
+      env.report.error($sformatf("%s: the release probe on sdr_buf saw no release", name));
+    env.report.figure({"release_wait_cycles_", name}, real'(sdr_tb_release_log::take_worst()));
     if (overruns != 0)
       env.report.error($sformatf("%s: receive beats held %0d times", name, overruns));
     if (drain > bound)
