@@ -486,10 +486,12 @@ total                                          47
 From an eligible express queue to its first beat takes at most 15 cycles
 alone, and 15 + (E - 1) cycles when E express first beats are requested in
 one cycle. E is 11 in the zone build (ten MAC ports and the CPU port) and 5
-in the backbone build, giving 25 and 19 cycles. A minimum fragment at 10 GbE
-(64 bytes plus 8 bytes of preamble) lasts 57.6 ns or 33 cycles, so an express
-frame behind a preemptable one waits less than the minimum fragment plus 16
-cycles.
+in the backbone build, giving 25 and 19 cycles. A queue whose class gate
+has just opened becomes eligible only once the close search covers its head
+frame, and Interface Specification section 8.1 bounds that case from the
+opening. A minimum fragment at 10 GbE (64 bytes plus 8 bytes of preamble)
+lasts 57.6 ns or 33 cycles, so an express frame behind a preemptable one
+waits less than the minimum fragment plus 16 cycles.
 
 8.3 Descriptor age
 ------------------

@@ -622,6 +622,34 @@ starts no frame while an express frame is eligible or being fetched on the
 port, or while hold_req_o is high. The CPU port has one dispatcher with strict
 priority and shapers, and its gates are always open.
 
+A frame that waits at the opening of its class gate is presented within a
+bound counted from the cycle in which the gate opens (section 8.4). The frame
+must be at the head of its queue and fit before the close, its class must be
+the highest eligible one on the port, no frame may be in flight on the port,
+and on the preemptable side hold_req_o must stay low. Its first beat is then
+presented at most 31 + (E - 1) + N + A cycles after the opening, where:
+
+* E is 11 in the zone build and 5 in the backbone build, the ports that can
+  request an express first beat in one cycle;
+* N is the number of list entries that start within 128 ns + TX_LATENCY +
+  T(L_e) after the opening, which the close search reads one per cycle;
+* A is the number of list RAM cycles taken meanwhile by the gate and hold
+  walkers (one each per entry they pass), by host accesses to the port's
+  list words and by the seek after a step.
+
+The 31 cycles are the close search up to its first time to close (10), the
+fit check and dispatch (6) and the path from the queue to the first beat
+(15). The close search gets only list RAM cycles that no one else wants. In
+the 1,024 cycles after a takeover the admin refill takes every cycle until
+it ends (section 8.7), so the bound then counts from the end of the refill.
+Every opening of a class on the port restarts the close search from the
+entry in force, and a class still being searched keeps the span it had
+covered until the new search passes it. When classes of the port open at
+entry boundaries less than about N + 6 cycles apart, the search can fall
+back at each of them and no bound holds. While a config change is pending,
+a frame that does not fit before the change time waits for it (section
+8.7).
+
 8.2 Transmission time
 ---------------------
 

@@ -684,7 +684,17 @@ or by reasoning. None of them fails a test today.
        late for a few microseconds after the commit (found by reasoning,
        not simulated). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
-       must fit whole for that time.
+       must fit whole for that time. Every opening of a class restarts the
+       close search from the entry in force, so a class that stays open
+       across short entries while other classes open at their boundaries
+       gets no bound from the opening to its first beat (Interface
+       Specification, section 8.1). On the 10 GbE ports of gate_dense_list
+       (49 ns entries, a random class opening at most boundaries) a
+       1,518-byte frame waited up to 311 and 395 cycles after its opening
+       (make test, zone seeds 1 and 2, opening_first_beat_restarted_cycles),
+       against 63 cycles on the 1 GbE ports with 488 ns entries. A frame
+       waiting at an opening on the takeover itself waited 543 cycles for
+       the refill (gate_random, zone seed 2).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. With two long preemptable frames in flight the express guard can

@@ -240,7 +240,9 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        gate_o probe
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
-       traffic, with no byte past a close
+       traffic, with no byte past a close. gate_dense_list and gate_random
+       also check the first beat of every frame that waited at its gate's
+       opening on an idle port against the bound of interface section 8.1
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold

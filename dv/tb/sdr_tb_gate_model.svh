@@ -46,6 +46,9 @@ class sdr_tb_gate_model;
   // a change time is known at most this long after commit done or after
   // the realignment of a step
   localparam longint CHANGE_KNOWN_CYCLES = 140;
+  // opening to first beat (8.1), and the admin refill after a takeover (8.7)
+  localparam longint OPENING_BASE_CYCLES = 31;
+  localparam longint REFILL_CYCLES = 1024;
 
   sdr_tb_report             report;
   sdr_tb_scoreboard         sb;
@@ -95,6 +98,18 @@ class sdr_tb_gate_model;
   int                       sent_class        [NMAC] [$];
   longint                   sent_cycle        [NMAC] [$];
   int                       sent_length       [NMAC] [$];
+  longint                   sent_present      [NMAC] [$];
+  longint                   sent_arrival      [NMAC] [$];
+  longint                   sent_end          [NMAC] [$];
+  longint                   sent_need_ns      [NMAC] [$];
+  bit                       sent_pre          [NMAC] [$];
+  longint                   host_from         [NMAC] [$];
+  longint                   host_to           [NMAC] [$];
+  int                       openings_measured;
+  int                       openings_skipped;
+  longint                   opening_restart_worst;
+  longint                   opening_worst;
+  longint                   opening_takeover_worst;
 
   function new(sdr_tb_report report, sdr_tb_scoreboard sb);
     this.report      = report;
@@ -495,6 +510,12 @@ class sdr_tb_gate_model;
       sent_class[port].push_back(cls);
       sent_cycle[port].push_back(first_cycle);
       sent_length[port].push_back(length);
+      sent_present[port].push_back(present);
+      sent_arrival[port].push_back(frame.last_cycle);
+      sent_end[port].push_back(ends.size() > 0 ? longint'(ends[$] / TB_MONO_PS) : present);
+      sent_need_ns[port].push_back(ends.size() > 0 ?
+                                   (ends[$] - longint'(real'(present) * TB_MONO_PS)) / 1000 : 0);
+      sent_pre[port].push_back(preemptable);
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
     if (frame.cls_open) begin
@@ -568,6 +589,153 @@ class sdr_tb_gate_model;
                      ));
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Opening to first beat
+  // ===========================================================================
+
+  // list entries that start in (from, to] under the list in force at from
+  function int entries_between(int port, longint from, longint to);
+    sdr_tb_gate_span span = span_at(port, from);
+    longint          cycle_start;
+    int              count = 0;
+    if (!span.list.enable || from < span.list.first_start()) return 0;
+    cycle_start = span.list.cycle_start_at(from);
+    while (cycle_start <= to) begin
+      for (int i = 0; i < span.list.length(); i++) begin
+        longint offset = span.list.entry_start(i);
+        if (offset < 0) break;
+        if (cycle_start + offset > from && cycle_start + offset <= to) count++;
+      end
+      cycle_start += span.list.cycle_time;
+    end
+    return count;
+  endfunction
+
+  function bit hold_between(int port, longint first, longint last);
+    if (hold_at(port, first)) return 1'b1;
+    foreach (hold_cycle[port][i]) begin
+      if (hold_cycle[port][i] >= first && hold_cycle[port][i] <= last) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A frame that was queued before its class gate opened, on a port with
+  // nothing in flight, is presented within the bound of 8.1 after gate_o
+  // rises. Openings while the host writes the port's list are not judged,
+  // and those within the admin refill after a takeover get the refill time.
+  function void measure_openings(longint first, longint last, longint arrival_cycles);
+    for (int p = 0; p < NMAC; p++) begin
+      for (int i = 1; i < sdr_tb_gate_probe_log::change_cycle[p].size(); i++) begin
+        longint   open_cycle = sdr_tb_gate_probe_log::change_cycle[p][i];
+        bit [7:0] rose = sdr_tb_gate_probe_log::change_gates[p][i] &
+            ~sdr_tb_gate_probe_log::change_gates[p][i-1];
+        if (open_cycle < first || open_cycle > last) continue;
+        for (int cls = 0; cls < 8; cls++) begin
+          longint close_cycle = last;
+          int     pick = -1;
+          bit     busy = 1'b0;
+          longint delay;
+          longint taken;
+          longint bound;
+          int     entries;
+          if (!rose[cls]) continue;
+          for (int j = i + 1; j < sdr_tb_gate_probe_log::change_cycle[p].size(); j++) begin
+            if (!sdr_tb_gate_probe_log::change_gates[p][j][cls]) begin
+              close_cycle = sdr_tb_gate_probe_log::change_cycle[p][j];
+              break;
+            end
+          end
+          foreach (sent_present[p][k]) begin
+            if (sent_present[p][k] >= open_cycle &&
+                (pick < 0 || sent_present[p][k] < sent_present[p][pick]))
+              pick = k;
+            if (sent_present[p][k] < open_cycle && sent_end[p][k] >= open_cycle - 1) busy = 1'b1;
+          end
+          if (pick < 0 || busy || sent_class[p][pick] != cls) continue;
+          if (sent_present[p][pick] >= close_cycle) continue;
+          if (sent_arrival[p][pick] == 0 || sent_arrival[p][pick] > open_cycle - arrival_cycles)
+            continue;
+          if (sent_pre[p][pick] && hold_between(p, open_cycle - 1, sent_present[p][pick])) continue;
+          if (exempt_range(open_cycle - 4, sent_present[p][pick] + 4)) continue;
+          delay = sent_present[p][pick] - open_cycle;
+          if (host_between(p, open_cycle - 4, sent_present[p][pick]) ||
+              capped_between(p, open_cycle, sent_present[p][pick])) begin
+            openings_skipped++;
+            continue;
+          end
+
+          // another class opening restarts the close search, which has no bound then
+          if (opened_between(p, i, sent_present[p][pick])) begin
+            if (delay > opening_restart_worst) opening_restart_worst = delay;
+            continue;
+          end
+          taken = -1;
+          foreach (spans[p][s]) begin
+            longint c;
+            if (s == 0) continue;
+            c = cycle_of_sched(spans[p][s].start, open_cycle);
+            if (c <= open_cycle && (taken < 0 || c > taken)) taken = c;
+          end
+          entries = entries_between(p, sched_of_cycle(open_cycle),
+                                    sched_of_cycle(open_cycle) + 128 + sent_need_ns[p][pick]);
+          // the walkers read at most once each per entry, and entries last 18 cycles or more
+          bound = OPENING_BASE_CYCLES + longint'(TB_NPORTS - 1) + longint'(entries) +
+              2 * ((delay + 17) / 18);
+          if ($test$plusargs("opening_log")) begin
+            $display("OPENING port %0d class %0d at %0d: delay %0d bound %0d entries %0d need %0d ns, takeover %0d cycles before, pre %0b, %0d bytes",
+                     p, cls, open_cycle, delay, bound, entries, sent_need_ns[p][pick],
+                     taken < 0 ? -1 : open_cycle - taken, sent_pre[p][pick], sent_length[p][pick]);
+          end
+          if (taken >= 0 && open_cycle - taken <= REFILL_CYCLES) begin
+            bound += REFILL_CYCLES - (open_cycle - taken);
+            if (delay > opening_takeover_worst) opening_takeover_worst = delay;
+          end else if (delay > opening_worst) begin
+            opening_worst = delay;
+          end
+          openings_measured++;
+          if (delay > bound) begin
+            report.error($sformatf(
+                         "port %0d: first beat of a class %0d frame %0d cycles after its gate opened at schedule time %0d ns (bound %0d)",
+                         p,
+                         cls,
+                         delay,
+                         sched_of_cycle(open_cycle),
+                         bound
+                         ));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // a gate of the port opened after change i and up to last
+  function bit opened_between(int port, int i, longint last);
+    for (int j = i + 1; j < sdr_tb_gate_probe_log::change_cycle[port].size(); j++) begin
+      if (sdr_tb_gate_probe_log::change_cycle[port][j] > last) break;
+      if ((sdr_tb_gate_probe_log::change_gates[port][j] &
+           ~sdr_tb_gate_probe_log::change_gates[port][j-1]) != '0)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a commit capped the closes of the port at a change time after first
+  function bit capped_between(int port, longint first, longint last);
+    foreach (spans[port][s]) begin
+      if (spans[port][s].commit_sched >= 0 && spans[port][s].commit_sched <= sched_of_cycle(last) &&
+          spans[port][s].start > sched_of_cycle(first))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit host_between(int port, longint first, longint last);
+    foreach (host_from[port][i]) begin
+      if (last >= host_from[port][i] && first <= host_to[port][i]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================

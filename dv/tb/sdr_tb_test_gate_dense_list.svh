@@ -48,6 +48,7 @@ class sdr_tb_test_gate_dense_list extends sdr_tb_test_sched;
     delivered = env.sb.tx_copies;
     env.wait_drain();
     finish_gate_checks();
+    report_opening_wait();
     env.report.figure("dense_list_frames", real'(env.sb.tx_copies - delivered));
   endtask
 

@@ -47,6 +47,7 @@ class sdr_tb_test_gate_random extends sdr_tb_test_sched;
     env.wait_drain();
     finish_gate_checks();
     report_express_wait();
+    report_opening_wait();
   endtask
 
 endclass

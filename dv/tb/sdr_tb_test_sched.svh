@@ -66,9 +66,11 @@ class sdr_tb_test_sched extends sdr_tb_test;
   // ===========================================================================
 
   task write_bank(int port, sdr_tb_gate_list list);
+    env.gm.host_from[port].push_back(env.cycle);
     write_params(port, list);
     for (int i = 0; i < list.length(); i++) write_entry(port, i, list.gates[i], list.op[i],
                                                          list.interval[i]);
+    env.gm.host_to[port].push_back(env.cycle + 16);
     env.gm.admin[port] = list.copy();
     env.gm.bank_written(port);
   endtask
@@ -301,6 +303,18 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.report.figure("gate_early_first_beats", real'(env.gm.early_starts));
     env.report.figure("gate_ttc_errors", real'(env.gm.ttc_errors));
     env.report.figure("gate_close_margin_ns", env.gm.worst_margin_ns);
+  endfunction
+
+  // openings where a frame waited, with the first beat within the bound of 8.1
+  function void report_opening_wait();
+    env.gm.measure_openings(env.gm.check_from, env.cycle - 4, 256);
+    if (env.gm.openings_measured == 0)
+      env.report.error("no frame waited at a gate opening on an idle port, so 8.1 was not checked");
+    env.report.figure("opening_waits_checked", real'(env.gm.openings_measured));
+    env.report.figure("opening_waits_skipped", real'(env.gm.openings_skipped));
+    env.report.figure("opening_first_beat_cycles", real'(env.gm.opening_worst));
+    env.report.figure("opening_first_beat_takeover_cycles", real'(env.gm.opening_takeover_worst));
+    env.report.figure("opening_first_beat_restarted_cycles", real'(env.gm.opening_restart_worst));
   endfunction
 
   function void report_express_wait();
