@@ -643,10 +643,11 @@ fit check and dispatch (6) and the path from the queue to the first beat
 the 1,024 cycles after a takeover the admin refill takes every cycle until
 it ends (section 8.7), so the bound then counts from the end of the refill.
 Every opening of a class on the port restarts the close search from the
-entry in force, and a class still being searched keeps the span it had
-covered until the new search passes it. When classes of the port open at
-entry boundaries less than about N + 6 cycles apart, the search can fall
-back at each of them and no bound holds. While a config change is pending,
+entry in force, so the bound holds only while no other class of the port
+opens. A class still being searched keeps the span it had covered until the
+new search passes it, and when classes of the port open at entry boundaries
+less than about N + 6 cycles apart, the search can fall back at each of
+them and no bound holds. While a config change is pending,
 a frame that does not fit before the change time waits for it (section
 8.7).
 
