@@ -691,8 +691,11 @@ or by reasoning. None of them fails a test today.
        Specification, section 8.1). On the 10 GbE ports of gate_dense_list
        (49 ns entries, a random class opening at most boundaries) a
        1,518-byte frame waited up to 311 and 395 cycles after its opening
-       (make test, zone seeds 1 and 2, opening_first_beat_restarted_cycles),
-       against 63 cycles on the 1 GbE ports with 488 ns entries. A frame
+       in the zone build and 423 and 254 in the backbone build (make test,
+       seeds 1 and 2, opening_first_beat_restarted_cycles), against 63
+       cycles on the 1 GbE ports with 488 ns entries. The backbone run of
+       seed 1 has no opening without such a restart, so the bound of 8.1
+       is not checked there. A frame
        waiting at an opening on the takeover itself waited 543 cycles for
        the refill (gate_random, zone seed 2).
    * - sdr_sched
@@ -762,8 +765,9 @@ or by reasoning. None of them fails a test today.
        design gives no bound from a frame's last read to its cells on the
        free list (Interface Specification, section 7). Every port at line
        rate, the longest wait measured was 4 cycles with minimum frames
-       and 12 cycles with mixed sizes (make test, throughput, zone seeds 1
-       and 2, release_wait_cycles).
+       in both builds, and 12 cycles (zone) and 16 cycles (backbone) with
+       mixed sizes (make test, throughput, seeds 1 and 2,
+       release_wait_cycles).
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the

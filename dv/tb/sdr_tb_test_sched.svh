@@ -305,10 +305,12 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.report.figure("gate_close_margin_ns", env.gm.worst_margin_ns);
   endfunction
 
-  // openings where a frame waited, with the first beat within the bound of 8.1
+  // Openings where a frame waited, with the first beat within the bound of
+  // 8.1. On a list whose classes open at most entry boundaries every wait
+  // may see another opening, which 8.1 leaves without a bound.
   function void report_opening_wait();
     env.gm.measure_openings(env.gm.check_from, env.cycle - 4, 256);
-    if (env.gm.openings_measured == 0)
+    if (env.gm.openings_measured == 0 && env.gm.opening_restart_worst == 0)
       env.report.error("no frame waited at a gate opening on an idle port, so 8.1 was not checked");
     env.report.figure("opening_waits_checked", real'(env.gm.openings_measured));
     env.report.figure("opening_waits_skipped", real'(env.gm.openings_skipped));
