@@ -522,6 +522,9 @@ alone, plus one cycle for a write that goes first. When E express first beats
 are requested in one cycle, held writes take at most every second cycle, so
 the last one takes at most 14 + 2E cycles. E is 11 in the zone build (ten MAC
 ports and the CPU port) and 5 in the backbone build, giving 36 and 24 cycles.
+A queue whose class gate has just opened becomes eligible only once the close
+search covers its head frame, and Interface Specification section 8.1 bounds
+that case from the opening.
 A minimum fragment at 10 GbE (64 bytes plus 8 bytes of preamble) lasts 57.6 ns
 or 33 cycles, so an express frame behind a preemptable one waits less than the
 minimum fragment plus 16 cycles.

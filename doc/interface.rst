@@ -588,6 +588,16 @@ copy's last beat has been read for transmission. A queue serves one port and
 class, and the side (express or preemptable) is chosen at dispatch (section
 8.9). A frame with no admitted copy is freed at once.
 
+A frame's cells stay in use, and out of FREE_CELLS, until the frame is
+released after the last beat of its last copy has been read. The release
+passes the read engines' done reports and the release FIFOs, and it reaches
+the free list only in a link RAM cycle that no link write, successor read or
+allocation cache refill takes. No bound is given for this wait. Under the
+traffic of the budgets those other users take about half of the link RAM
+cycles on average and the releases about a tenth, so releases keep up over
+time, but a single release can wait behind a burst of buffer writes and
+reads. POOL may therefore still count cells of copies that have been read.
+
 Copies enter each queue in classification order, so frames of one stream from
 one receive context never reorder. Egress drops a queued copy only when it is
 too long for every window of its class (section 8.5), and counts it as
@@ -615,6 +625,35 @@ priority across both sides. While it is high, the preemptable dispatcher
 starts no frame while an express frame is eligible or being fetched on the
 port, or while hold_req_o is high. The CPU port has one dispatcher with strict
 priority and shapers, and its gates are always open.
+
+A frame that waits at the opening of its class gate is presented within a
+bound counted from the cycle in which the gate opens (section 8.4). The frame
+must be at the head of its queue and fit before the close, its class must be
+the highest eligible one on the port, no frame may be in flight on the port,
+and on the preemptable side hold_req_o must stay low. Its first beat is then
+presented at most 31 + (E - 1) + N + A cycles after the opening, where:
+
+* E is 11 in the zone build and 5 in the backbone build, the ports that can
+  request an express first beat in one cycle;
+* N is the number of list entries that start within 128 ns + TX_LATENCY +
+  T(L_e) after the opening, which the close search reads one per cycle;
+* A is the number of list RAM cycles taken meanwhile by the gate and hold
+  walkers (one each per entry they pass), by host accesses to the port's
+  list words and by the seek after a step.
+
+The 31 cycles are the close search up to its first time to close (10), the
+fit check and dispatch (6) and the path from the queue to the first beat
+(15). The close search gets only list RAM cycles that no one else wants. In
+the 1,024 cycles after a takeover the admin refill takes every cycle until
+it ends (section 8.7), so the bound then counts from the end of the refill.
+Every opening of a class on the port restarts the close search from the
+entry in force, so the bound holds only while no other class of the port
+opens. A class still being searched keeps the span it had covered until the
+new search passes it, and when classes of the port open at entry boundaries
+less than about N + 6 cycles apart, the search can fall back at each of
+them and no bound holds. While a config change is pending,
+a frame that does not fit before the change time waits for it (section
+8.7).
 
 8.2 Transmission time
 ---------------------

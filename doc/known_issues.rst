@@ -704,7 +704,20 @@ or by reasoning. None of them fails a test today.
        level of the one before it and hold_req_o does not change (found by
        reasoning). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
-       must fit whole for that time.
+       must fit whole for that time. Every opening of a class restarts the
+       close search from the entry in force, so a class that stays open
+       across short entries while other classes open at their boundaries
+       gets no bound from the opening to its first beat (Interface
+       Specification, section 8.1). On the 10 GbE ports of gate_dense_list
+       (49 ns entries, a random class opening at most boundaries) a
+       1,518-byte frame waited up to 311 and 395 cycles after its opening
+       in the zone build and 423 and 254 in the backbone build (make test,
+       seeds 1 and 2, opening_first_beat_restarted_cycles), against 63
+       cycles on the 1 GbE ports with 488 ns entries. The backbone run of
+       seed 1 has no opening without such a restart, so the bound of 8.1
+       is not checked there. A frame
+       waiting at an opening on the takeover itself waited 543 cycles for
+       the refill (gate_random, zone seed 2).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. With two long preemptable frames in flight the express guard can
@@ -772,7 +785,14 @@ or by reasoning. None of them fails a test today.
      - Free queue entries come back at one every two cycles. The cell
        allocator takes its size from the package constant, not from the
        configuration. Address and write data fan out to 64 macros without
-       buffering.
+       buffering. A release reaches the free list only in a link RAM cycle
+       that no link write, successor read or cache refill takes, so the
+       design gives no bound from a frame's last read to its cells on the
+       free list (Interface Specification, section 7). Every port at line
+       rate, the longest wait measured was 4 cycles with minimum frames
+       in both builds, and 12 cycles (zone) and 16 cycles (backbone) with
+       mixed sizes (make test, throughput, seeds 1 and 2,
+       release_wait_cycles).
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the
