@@ -631,7 +631,7 @@ bound counted from the cycle in which the gate opens (section 8.4). The frame
 must be at the head of its queue and fit before the close, its class must be
 the highest eligible one on the port, no frame may be in flight on the port,
 and on the preemptable side hold_req_o must stay low. Its first beat is then
-presented at most 31 + (E - 1) + N + A cycles after the opening, where:
+presented at most 30 + 2E + N + A cycles after the opening, where:
 
 * E is 11 in the zone build and 5 in the backbone build, the ports that can
   request an express first beat in one cycle;
@@ -641,9 +641,9 @@ presented at most 31 + (E - 1) + N + A cycles after the opening, where:
   walkers (one each per entry they pass), by host accesses to the port's
   list words and by the seek after a step.
 
-The 31 cycles are the close search up to its first time to close (10), the
-fit check and dispatch (6) and the path from the queue to the first beat
-(15). The close search gets only list RAM cycles that no one else wants. In
+The 30 + 2E cycles are the close search up to its first time to close (10),
+the fit check and dispatch (6) and the path from the queue to the first beat
+(14 + 2E, with the buffer port's write turn). The close search gets only list RAM cycles that no one else wants. In
 the 1,024 cycles after a takeover the admin refill takes every cycle until
 it ends (section 8.7), so the bound then counts from the end of the refill.
 Every opening of a class on the port restarts the close search from the

@@ -47,7 +47,7 @@ class sdr_tb_gate_model;
   // the realignment of a step
   localparam longint CHANGE_KNOWN_CYCLES = 140;
   // opening to first beat (8.1), and the admin refill after a takeover (8.7)
-  localparam longint OPENING_BASE_CYCLES = 31;
+  localparam longint OPENING_BASE_CYCLES = 30;
   localparam longint REFILL_CYCLES = 1024;
 
   sdr_tb_report             report;
@@ -681,7 +681,7 @@ class sdr_tb_gate_model;
           entries = entries_between(p, sched_of_cycle(open_cycle),
                                     sched_of_cycle(open_cycle) + 128 + sent_need_ns[p][pick]);
           // the walkers read at most once each per entry, and entries last 18 cycles or more
-          bound = OPENING_BASE_CYCLES + longint'(TB_NPORTS - 1) + longint'(entries) +
+          bound = OPENING_BASE_CYCLES + 2 * longint'(TB_NPORTS) + longint'(entries) +
               2 * ((delay + 17) / 18);
           if ($test$plusargs("opening_log")) begin
             $display("OPENING port %0d class %0d at %0d: delay %0d bound %0d entries %0d need %0d ns, takeover %0d cycles before, pre %0b, %0d bytes",
