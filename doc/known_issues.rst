@@ -89,8 +89,14 @@ architecture. Each names the make target that measured it.
    * - Target or budget
      - Figure
    * - Express wait behind a preemptable frame
-     - Up to 73 cycles against 55 on zone port 9 (gate_express_window,
-       ``make test``). The backbone build waits at most 45 cycles.
+     - Up to 63 cycles against 55 on zone port 9 (gate_express_window,
+       ``make test``). The backbone build waits at most 45 cycles there.
+       The wait is far longer when a preemptable class closes shortly after
+       an express class opens: with 1,500-byte class 0 frames running and
+       class 0 closing 1,300 ns after class 7 opens, the express guard holds
+       the first express frame until the whole preemptable frame has ended,
+       519 cycles (backbone) to 564 cycles (zone port 9) later than on an
+       idle port. That case was run by hand and is not in the test list.
    * - Reconfiguration under full traffic, 1,000 commits
      - Missed in both builds: every seed of ``make reconfig`` fails
        (section 1). The short runs of ``make test`` pass in the backbone
@@ -559,7 +565,31 @@ The items below are specified or required but not complete.
        class's windows sent nothing (backbone), an overrun hold that
        chattered for 28 ns after rising, express frames past their close
        with pmac_active toggled in mid-frame, and the backbone reconfig
-       test failing on both seeds.
+       test failing on both seeds. A third, smaller form (a port hold of its
+       own, raised when an express frame would push the preemptable frame
+       on the wire past its close, with the end of that frame estimated
+       from its start, its preemptions and the hold) kept a held remainder
+       back until its class reopened, but was not taken either: on its
+       branch gate_shared_close (both builds) sent a preemptable fragment
+       600 ns past its close, the sched unit test fit_pmac no longer
+       reached its trials, and the port held its preemptable side idle
+       under back-to-back express traffic after the frame had left.
+   * - Preemptable frames against gate closes
+     - The express guard checks an express frame against the close of the
+       preemptable frame in flight only until the core has handed over that
+       frame's last beat. A MAC merge sublayer that takes preemptable beats
+       ahead of its wire (up to 256 bytes) still preempts the bytes it
+       holds, so an express frame dispatched after that pushes the rest past
+       the close: a 1,500-byte class 0 frame preempted three times ran
+       760 ns past its class close at 10 GbE, and random lists of short
+       windows showed up to 6.4 us. A preemptable frame started before a
+       set-and-hold close with T(min(L_e, 124)) of room has its remainder
+       stopped by the hold and sent at the release, whatever its class gate
+       shows. Both were run by hand with a MAC model that buffers ahead of
+       its wire and are not in the test list. The testbench's MAC model
+       takes beats ahead of its wire only in line_rate_ready, which has no
+       preemption, and the close checks skip fragments sent after a hold
+       (below).
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16
