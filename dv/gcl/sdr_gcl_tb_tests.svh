@@ -1067,7 +1067,10 @@ task automatic test_short_takeover();
     for (int p = 0; p < 4; p++) if (model[p].lists[$].takeover > tc) tc = model[p].lists[$].takeover;
     while (now.sched < tc + 10_000) @(negedge clk);
     for (int p = 0; p < 4; p++) wait_refill(p);
+  end
+endtask
 
+// ============================================================================
 // Longest windows
 // ============================================================================
 
