@@ -117,6 +117,13 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        kept full or running empty between frames
    * - sched cbs_limit
      - a charge beyond the credit range saturates the credit
+   * - sched window
+     - head frames longer than every window of their class at 1 GbE and
+       10 GbE, frames near the limit, a preemptable frame whose first part
+       fits a window closed by set-and-hold with and without pmac_active, a
+       class that never opens and a window shortened while a frame waits:
+       each frame that can never fit is discarded and reported once, and
+       the frames behind it leave
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
@@ -197,6 +204,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        its time, checked every cycle across the change, a list without
        hold entries that takes over inside a set-and-hold entry, and a hold
        of a cycle that the extension stretches over to the change time
+   * - gcl window
+     - the longest window of each class, and of windows closed by
+       set-and-hold, after takeovers of random lists, against an
+       independent model of the open runs joined across the cycle end
    * - gcl hold_close, hold_commit, short_takeover
      - releases due from 60 ns ahead of their hold to 10 ns after it, a list
        of up to 256 set-and-hold and set-and-release entries of 32 to 64 ns
