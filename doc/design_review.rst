@@ -414,3 +414,83 @@ or in the reference model, and given a directed test.
        the range. The switch was right.
      - Top-level test reconfig with +fixed_stream_gates (backbone, seed
        3, 1,000 commits).
+
+5 Faults found by directed cases at the top level
+=================================================
+
+The cases below were worked through the design at its ports, each against a
+rule of the specification. Each fault was fixed in the design and given a
+test that fails without the fix. The discard of a frame that fits no window
+changes the architecture and has not been reviewed by anyone apart from its
+designer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A host reset that met a running commit held the staging FIFOs' drop
+       input for the whole reset, which also held their reads, so the
+       commit stopped, the lookup stayed held by its token and no frame
+       left any port until the host domain was back.
+     - high
+     - While the fence is up no entry is pushed and the entries behind the
+       last marker are removed, and the owner keeps reading the entries
+       ahead of it.
+     - Top-level test reset_host_commit (both builds); frer stage_drop_commit;
+       the sdr_stage_fifo proofs with a_owned_served.
+   * - 2
+     - With every port at exactly its line rate and frames in phase, the
+       express read engines requested in every cycle and the buffer port
+       never took an ingress write, so receive tready fell for up to 57
+       cycles.
+     - high
+     - A write held back one cycle by an express read takes the next cycle,
+       which bounds a context's write wait within what its FIFO covers.
+     - Top-level test line_rate_ready (both builds); buf write_share.
+   * - 3
+     - A head frame longer than every window of its class was never
+       eligible, was neither sent nor counted and blocked its queue.
+     - high
+     - The gate engine gives each class its longest window after each
+       takeover, and the scheduler discards a head frame that cannot fit it,
+       counted as DROP_NO_WINDOW at the egress port.
+     - Top-level test gate_long_frame (both builds); sched window; gcl
+       window.
+   * - 4
+     - Hold and release events due within about six cycles of each other
+       landed late, events of the running list were missed after a commit
+       to the port, and a_read_index fired on a legal takeover of a shorter
+       list.
+     - medium
+     - Two hold events in flight, the hold walker resumed behind the newest
+       valid event at a truncation, and the assertion allows the restart
+       cycle.
+     - gcl hold_close, hold_commit, short_takeover; top-level tests
+       gate_hold_order and gate_short_takeover (both builds).
+   * - 5
+     - Stream gate records fell behind the state in force with all 256
+       gates at the minimum interval or changing together, so frames were
+       dropped as GATE_REALIGN or judged by the old list after Tc.
+     - high
+     - A faster advance and first visits for gates with a new change time.
+       The bounds of 6.3 and 8.7 are still missed for all 256 gates at once
+       (known issues).
+     - Top-level tests stream_gate_min_interval, stream_gate_spread_change
+       and stream_gate_near_change (both builds); psfp min_interval
+       (listed known).
+   * - 6
+     - GATE_STATUS showed the next interval early, a base 2^63 ns or more
+       before R gave a change time in the past, a gate took the reference
+       time of a later commit, and two assertions fired on legal input.
+     - medium
+     - The state before t_cur, an unsigned compare of R - B, one reference
+       slot per commit, the walker's late watch set masked, and the
+       register response bound widened for the list copy wait.
+     - psfp status_edges, base_wrap, ref_commits, cancel_late; regs
+       sg_copy_wait.
