@@ -61,7 +61,8 @@ feature has failing tests or missed figures, the known issues name them.
   close, and realignment after a time step.
 - Dispatch per port on an express and a preemptable side by strict priority
   and credit-based shapers within open gates, with transmission-overrun
-  prevention, preemption and resumption, tag editing and padding.
+  prevention, preemption and resumption, tag editing and padding. A head
+  frame that fits no window of its class is discarded and counted.
 - The AXI4-Lite register file, versioned commits of every table and admin
   bank, 64-bit counters in RAM banks (port, stream filter and recovery
   function counters), egress timestamp FIFOs, interrupts and the PTP time
@@ -99,9 +100,11 @@ misses in the test listed in the known issues.
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
-and the 1,000 random commits). On this tree three of the six runs were made,
-with the same binaries and arguments as the target; the commits and the
-frames and copies checked by the scoreboard are listed below.
+and the 1,000 random commits). Three of the six runs were made on an earlier
+tree, before the changes to the buffer port arbitration, the staging FIFOs,
+the hold events of the gate engine, the window discard and the stream gate
+units, with the same binaries and arguments as the target. The commits and
+the frames and copies checked by the scoreboard are listed below.
 
 | Build | Seed | Commits | Frames checked | Copies checked | Result |
 |---|---|---|---|---|---|
@@ -109,8 +112,8 @@ frames and copies checked by the scoreboard are listed below.
 | zone | 2 | 1,001 | 15,886 | 15,542 | fails: a preemptable fragment past its class close, one gate_o sample |
 | backbone | 3 | 1,001 | 20,765 | 22,006 | passes |
 
-Zone seed 3 and backbone seeds 1 and 2 were not run on this tree. The known
-issues give the cases.
+No run of `make reconfig` was made on this tree. The known issues give the
+cases.
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
