@@ -52,18 +52,19 @@ table says.
        close (cycle 1,375,691), in the express check with a preemptable
        frame in flight that the overrun hold rework replaces (section 3),
        and on one gate_o sample of port 0 (69 where the list gives fb,
-       cycle 1,732,773). None was traced. Seed 3 was not run on this tree.
+       cycle 1,732,773). None was traced. Seed 3 was not run. These runs are of
+       an earlier tree and were not repeated on this one.
        Earlier runs of this test lost numbers of one listener stream to
        rogue drops; that was a fault of the test, whose setup mapped the
        spare handle of each listener to the moving handle's function, so
        the function never lost its last handle and kept its history by
        10.3. The setup now leaves the spare handle without recovery.
    * - make reconfig (backbone, 1 and 2, 1,000 commits)
-     - Not run on this tree. Before the fix of the listener setup, seed 2
+     - Not run on this tree or the one before. Before the fix of the listener setup, seed 2
        stopped at cycle 1,241,638 on a 327-byte frame of a filtered stream,
        which the model gives class 2 by the IPV of its stream gate, sent on
        the preemptable side of port 3. Whether the model or sdr_psfp took
-       the wrong IPV was not traced. Seed 3 passes on this tree (20,765
+       the wrong IPV was not traced. Seed 3 passed on an earlier tree (20,765
        frames checked).
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 73 cycles to the first express beat, against 55
@@ -517,7 +518,7 @@ The items below are specified or required but not complete.
    * - Item
      - State
    * - Top-level runs of the register shadow and the receive context split
-     - On this tree the zone and backbone benches were built without
+     - On the tree that added them the zone and backbone benches were built without
        coverage, and smoke, lengths, limits, preempt_rx_limit, runt_flood,
        reset_cut, throughput, cpu, reset_host, commit_reset,
        reset_commit_access and commit_hold passed on seeds 1 and 2, and
@@ -531,7 +532,7 @@ The items below are specified or required but not complete.
        one before it, with the shadow RAMs cut out, and every output was
        proved equal except the read data of those RAMs and the timestamp
        status of a port number past the build. The rest of the test list
-       was not run on this tree.
+       was not run on that tree.
    * - Coverage
      - ``make coverage`` runs in CI over the 342 runs of the list that
        write coverage data (a known failure stopped by an assertion writes
