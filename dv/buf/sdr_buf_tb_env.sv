@@ -591,6 +591,7 @@ package sdr_buf_tb_env_pkg;
           foreach (ctxs[j])
           if (vif.ctx_idle[ctxs[j]] && deq_ctx_enable[ctxs[j]]) idle.push_back(ctxs[j]);
           if (idle.size() > 0) begin
+            deq_cur = '0;
             deq_cur.queue = SDR_QUEUE_W'(q);
             deq_cur.ctx = SDR_CTX_W'(idle[$urandom_range(idle.size()-1)]);
             deq_busy = 1'b1;

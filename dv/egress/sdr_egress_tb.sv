@@ -53,6 +53,7 @@ module sdr_egress_tb;
       .cpu_tx_o       (cpu_tx),
       .cpu_tx_tready_i(cpu_tx_tready),
       .tx_done_o      (tx_done),
+      .discarded_i    ('0),
       .cnt_o          (cnt),
       .ts_o           (ts)
   );
