@@ -120,12 +120,13 @@ class sdr_tb_test_gate_long_frame extends sdr_tb_test_sched;
   endtask
 
   // The discard becomes the outcome of the long frame, so the end checks
-  // balance it. An admission reason is a refused copy, any other id is
-  // taken as a copy that was not due.
+  // balance it. An admission reason or NO_WINDOW (section 12) is a refused
+  // copy, any other id is taken as a copy that was not due.
   function void account(int port, int id);
     sdr_tb_outcome outcome = long_frame[port].outcomes[$];
     int            code = id - TB_CNT_DROP;
-    if (code >= int'(SDR_DROP_POOL) && code <= int'(SDR_DROP_NO_QENTRY)) begin
+    if ((code >= int'(SDR_DROP_POOL) && code <= int'(SDR_DROP_NO_QENTRY)) ||
+        code == int'(SDR_DROP_NO_WINDOW)) begin
       outcome.refused[port] = sdr_drop_e'(code);
       return;
     end
