@@ -81,7 +81,11 @@ that measured them.
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
 | Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
 | Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
-| Express wait behind a preemptable frame, worst port | 73 cycles (port 9) | 45 cycles | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Hold and release events off their cycle, events in list order on every port | 4,590 and 4,608 of 263,770 cycles checked (known issues) | 1,798 and 1,810 of about 104,600 cycles checked (known issues) | 0 | `make test` (gate_hold_order) |
+| Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
+| First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
+| Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
 | Stream gate realignment, 256 gates of 64 entries | 19,080 to 19,108 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
