@@ -81,7 +81,7 @@ table says.
        the wrong IPV was not traced. Seed 3 passed on an earlier tree (20,765
        frames checked).
    * - gate_express_window (zone, 1 and 2)
-     - Port 9 takes up to 73 cycles to the first express beat, against 55
+     - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
        (57 and 63 cycles) and seed 2 on one (60 cycles). The first of seed 1
        and the one of seed 2 were 56 and 59 cycles before a held ingress
@@ -105,7 +105,7 @@ architecture. Each names the make target that measured it.
      - Figure
    * - Express wait behind a preemptable frame
      - Up to 63 cycles against 55 on zone port 9 (gate_express_window,
-       ``make test``). The backbone build waits at most 45 cycles there.
+       ``make test``). The backbone build waits at most 55 cycles there.
        The wait is far longer when a preemptable class closes shortly after
        an express class opens: with 1,500-byte class 0 frames running and
        class 0 closing 1,300 ns after class 7 opens, the express guard holds
