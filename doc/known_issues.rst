@@ -34,8 +34,8 @@ table says.
    * - psfp min_interval (1, 2)
      - All 256 stream gates at the 10,000 ns minimum interval changing in
        one cycle are refreshed within 2,816 cycles, against the 2,048 of
-       6.3. One commit of all 256 gates at one Tc clears PENDING 332 to
-       354 cycles after Tc, but 87 records do not give the new list at Tc
+       6.3. One commit of all 256 gates at one Tc clears PENDING 277 to
+       285 cycles after Tc, but 80 to 83 records do not give the new list at Tc
        1,024 cycles after it (8.7). The walker handles one record at a
        time (section 2, sdr_psfp). An earlier form of the test, with frames
        of one gate in the steady part, also dropped a frame as
@@ -781,7 +781,7 @@ or by reasoning. None of them fails a test today.
        that change in one cycle are refreshed within 2,816 cycles, against
        the 2,048 of 6.3, and a change placed in a record costs about 30
        cycles, so when all 256 gates change at one Tc committed at the
-       lead, 87 records still lack the new list 1,024 cycles after Tc
+       lead, 80 to 83 records still lack the new list 1,024 cycles after Tc
        (8.7). Both come from psfp min_interval (see section 1). Meeting
        them needs a walker that overlaps records (a pipeline), which is
        not built. The change time unit holds the reference

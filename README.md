@@ -91,7 +91,7 @@ that measured them.
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
 | Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 269 to 284 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
 | Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 2,816 cycles | unit testbench, zone configuration | 2,048 cycles, unmet (known issues) | `make test` (psfp min_interval) |
-| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 332 to 354 cycles, 87 records | unit testbench, zone configuration | 1,024 cycles and every record, unmet (known issues) | `make test` (psfp min_interval) |
+| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 277 to 285 cycles, 80 to 83 records | unit testbench, zone configuration | 1,024 cycles and every record, unmet (known issues) | `make test` (psfp min_interval) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
 | Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 841 frames, passes | 51 commits each, 1,136 and 1,158 frames, seed 1 fails (known issues) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
