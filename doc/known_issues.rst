@@ -548,9 +548,9 @@ The items below are specified or required but not complete.
        status of a port number past the build. The rest of the test list
        was not run on that tree.
    * - Coverage
-     - ``make coverage`` runs in CI over the 342 runs of the list that
+     - ``make coverage`` runs in CI over the runs of the list that
        write coverage data (a known failure stopped by an assertion writes
-       none). On this tree it reports 96.16% of the line points and 98.03%
+       none). On this tree it reports 96.67% of the line points and 98.52%
        of the branch points of rtl/, against 90%, and every cover point bin
        of the test plan is hit except cg_drop NO_QENTRY in both builds, which
        no test reaches (the 8,192 queue entries outlast the cells).
@@ -690,11 +690,11 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Missed. One run of .ci/run on a clean clone of this tree took 59
-       minutes 44 seconds on 8 cores, against 30, and 14,754 s of CPU, so a
-       2-core machine needs at least about 123 minutes, above the limit of
-       120 (README, CI time). The mutants took 4,308 s of CPU, where about
-       2,000 had been estimated: the seven zone rows rebuild the zone bench
+     - Missed. One run of .ci/run on a clean clone of this tree took 64
+       minutes 39 seconds on 8 cores, against 30, and 18,583 s of CPU, so a
+       2-core machine needs at least about 155 minutes, above the limit of
+       120 (README, CI time). On the tree before, the mutants took 4,308 s
+       of CPU, where about 2,000 had been estimated: the seven zone rows rebuild the zone bench
        one after another in one copy and form the tail of the target, and
        M05 and M33 recompile almost the whole bench. The test runs take
        about half of the CPU time. Splitting the zone rows over several

@@ -159,16 +159,15 @@ same way, and fails on any other miss.
 ### CI time
 
 One run of `.ci/run` on a clean clone of this tree with an empty HOME took
-59 minutes 44 seconds of wall time on the 8-core development host (with a
-few unrelated simulations at low priority beside it for its first half) and
-14,754 s of CPU time (13,847 s user, 907 s system). `make test` gave 350
-passed, 0 failed and 3 listed known failures, `make mutants` 44 killed, 4
+64 minutes 39 seconds of wall time on the 8-core development host and
+18,583 s of CPU time (17,852 s user, 732 s system). `make test` gave 397
+passed, 0 failed and 13 listed known failures, `make mutants` 44 killed, 4
 proved equivalent, 2 waived, 0 not killed and 0 not run on the 50 rows of
-the table (4,308 s of CPU, the zone rows one after another in one copy
-forming the tail), and `make coverage` 96.13% of the line and 98.10% of the
-branch points of rtl/. On 2 cores the same CPU time needs at least 7,377 s,
-about 123 minutes, so both targets are missed: 30 minutes on 8 cores and a
-finish well within 120 minutes on 2 (known issues).
+the table (the zone rows one after another in one copy forming the tail),
+and `make coverage` 96.67% of the line and 98.52% of the branch points of
+rtl/. On 2 cores the same CPU time needs at least 9,292 s, about 155
+minutes, so both targets are missed: 30 minutes on 8 cores and a finish
+well within 120 minutes on 2 (known issues).
 
 The CPU time of each stage was also measured one piece at a time on a tree
 just before this one, under the load of other jobs:
