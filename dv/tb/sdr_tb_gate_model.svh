@@ -103,6 +103,8 @@ class sdr_tb_gate_model;
   longint                   sent_end          [NMAC] [$];
   longint                   sent_need_ns      [NMAC] [$];
   bit                       sent_pre          [NMAC] [$];
+  bit                       sent_pmac         [NMAC] [$];
+  longint                   sent_wire_start   [NMAC] [$];
   longint                   host_from         [NMAC] [$];
   longint                   host_to           [NMAC] [$];
   int                       openings_measured;
@@ -110,6 +112,14 @@ class sdr_tb_gate_model;
   longint                   opening_restart_worst;
   longint                   opening_worst;
   longint                   opening_takeover_worst;
+
+  // express waits behind a preemptable frame, set by the MAC models
+  bit                       pmac_now          [NMAC];
+  longint                   fragment_wait     [NMAC];
+  longint                   tail_wait         [NMAC];
+  longint                   latency_ps        [NMAC];
+  int                       express_waits_checked;
+  longint                   express_wait_worst;
 
   function new(sdr_tb_report report, sdr_tb_scoreboard sb);
     this.report      = report;
@@ -443,6 +453,17 @@ class sdr_tb_gate_model;
     return close;
   endfunction
 
+  // the close in force at t, for a fragment that starts behind it
+  function longint last_close(int port, int cls, longint t);
+    longint times[$];
+    change_times(port, t - 1_000_000, t + 1, times);
+    for (int i = times.size() - 1; i >= 0; i--) begin
+      if (times[i] <= t && !gates_at(port, times[i])[cls] && gates_at(port, times[i] - 1)[cls])
+        return times[i];
+    end
+    return t;
+  endfunction
+
   // hold request rises and falls, each a programmed time and a level
   function void hold_events(int port, longint from, longint to, ref longint times[$],
                             ref bit levels[$]);
@@ -516,6 +537,8 @@ class sdr_tb_gate_model;
       sent_need_ns[port].push_back(ends.size() > 0 ?
                                    (ends[$] - longint'(real'(present) * TB_MONO_PS)) / 1000 : 0);
       sent_pre[port].push_back(preemptable);
+      sent_pmac[port].push_back(pmac_now[port]);
+      sent_wire_start[port].push_back(starts.size() > 0 ? longint'(starts[0] / TB_MONO_PS) : present);
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
     if (frame.cls_open) begin
@@ -562,16 +585,11 @@ class sdr_tb_gate_model;
         skipped++;
         continue;
       end
-      // The rest of a frame stopped by hold goes out at the release, and no
-      // rule of 8.5 bounds it against a close that follows the release.
-      if (i > 0 && hold_at(port, longint'(starts[i] / TB_MONO_PS) - 8)) begin
-        skipped++;
-        continue;
-      end
       fragments_checked++;
       from = longint'($floor(start_ns)) + 1;
       if (i == 0 && !gates_at(port, from)[cls] && gates_at(port, from + 4)[cls]) from += 4;
       close = next_close(port, cls, from, longint'(end_ns - start_ns) + 16);
+      if (close == from) close = last_close(port, cls, from);
       margin = real'(close) - end_ns;
       if (close != NEVER && (margin < worst_margin_ns || frames_checked == 1)) worst_margin_ns = margin;
       if (margin < -OVERRUN_SLACK_NS) begin
@@ -698,6 +716,90 @@ class sdr_tb_gate_model;
           if (delay > bound) begin
             report.error($sformatf(
                          "port %0d: first beat of a class %0d frame %0d cycles after its gate opened at schedule time %0d ns (bound %0d)",
+                         p,
+                         cls,
+                         delay,
+                         sched_of_cycle(open_cycle),
+                         bound
+                         ));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // An express frame queued before its class opened, with only preemptable
+  // frames in flight on the port, reaches the wire within the bound of 8.1,
+  // the MAC latency and the wait for a cut. The wait is that of a frame that
+  // ends too soon to be cut where the preemptable frame in flight ends
+  // within that time of the opening.
+  function void check_express_waits(longint first, longint last);
+    for (int p = 0; p < NMAC; p++) begin
+      bit any_pmac = 1'b0;
+      foreach (sent_pmac[p][k]) any_pmac |= sent_pmac[p][k];
+      if (!any_pmac) continue;
+      for (int i = 1; i < sdr_tb_gate_probe_log::change_cycle[p].size(); i++) begin
+        longint   open_cycle = sdr_tb_gate_probe_log::change_cycle[p][i];
+        bit [7:0] rose = sdr_tb_gate_probe_log::change_gates[p][i] &
+            ~sdr_tb_gate_probe_log::change_gates[p][i-1];
+        if (open_cycle < first || open_cycle > last) continue;
+        for (int cls = 0; cls < 8; cls++) begin
+          longint close_cycle = last;
+          int     pick = -1;
+          bit     busy_pre = 1'b0;
+          bit     busy_other = 1'b0;
+          longint busy_end = 0;
+          longint delay;
+          longint need_ns;
+          longint bound;
+          longint allowance;
+          if (!rose[cls]) continue;
+          for (int j = i + 1; j < sdr_tb_gate_probe_log::change_cycle[p].size(); j++) begin
+            if (!sdr_tb_gate_probe_log::change_gates[p][j][cls]) begin
+              close_cycle = sdr_tb_gate_probe_log::change_cycle[p][j];
+              break;
+            end
+          end
+          foreach (sent_present[p][k]) begin
+            if (sent_present[p][k] >= open_cycle &&
+                (pick < 0 || sent_present[p][k] < sent_present[p][pick]))
+              pick = k;
+            if (sent_present[p][k] < open_cycle && sent_end[p][k] >= open_cycle - 1) begin
+              if (sent_pre[p][k] && sent_pmac[p][k]) begin
+                busy_pre = 1'b1;
+                if (sent_end[p][k] > busy_end) busy_end = sent_end[p][k];
+              end else begin
+                busy_other = 1'b1;
+              end
+            end
+          end
+          if (pick < 0 || !busy_pre || busy_other) continue;
+          if (sent_pre[p][pick] || !sent_pmac[p][pick] || sent_class[p][pick] != cls) continue;
+          if (sent_present[p][pick] >= close_cycle) continue;
+          if (sent_arrival[p][pick] == 0 || sent_arrival[p][pick] > open_cycle - 256) continue;
+          if (exempt_range(open_cycle - 4, sent_wire_start[p][pick] + 4)) continue;
+          if (host_between(p, open_cycle - 4, sent_present[p][pick]) ||
+              capped_between(p, open_cycle, sent_present[p][pick]) ||
+              opened_between(p, i, sent_present[p][pick]))
+            continue;
+
+          // the walkers read at most once each per entry they pass
+          delay = sent_wire_start[p][pick] - open_cycle;
+          need_ns = (longint'(sent_length[p][pick] + SDR_WIRE_OVERHEAD) *
+                     (TB_CFG.port_10g[p] ? 800 : 8000) + 999) / 1000;
+          allowance = busy_end - open_cycle <= tail_wait[p] - 16 ? tail_wait[p] : fragment_wait[p];
+          bound = OPENING_BASE_CYCLES + 2 * longint'(TB_NPORTS) +
+              longint'(entries_between(p, sched_of_cycle(open_cycle),
+                                       sched_of_cycle(open_cycle) + 128 + latency_ps[p] / 1000 +
+                                       need_ns)) +
+              2 * longint'(entries_between(p, sched_of_cycle(open_cycle),
+                                           sched_of_cycle(sent_present[p][pick]))) +
+              (latency_ps[p] + TB_PERIOD_PS - 1) / TB_PERIOD_PS + allowance;
+          express_waits_checked++;
+          if (delay > express_wait_worst) express_wait_worst = delay;
+          if (delay > bound) begin
+            report.error($sformatf(
+                         "port %0d: class %0d frame on the wire %0d cycles after its gate opened at schedule time %0d ns behind a preemptable frame (bound %0d)",
                          p,
                          cls,
                          delay,

@@ -272,6 +272,15 @@ class sdr_tb_test_sched extends sdr_tb_test;
     end
   endfunction
 
+  // the next MAC port of the same speed, never the CPU port
+  function int mac_peer(int port);
+    for (int step = 1; step < TB_NMAC; step++) begin
+      int other = (port + step) % TB_NMAC;
+      if (TB_CFG.port_10g[other] == TB_CFG.port_10g[port]) return other;
+    end
+    return port;
+  endfunction
+
   // frames needed to fill a span at a share of the line rate
   function int frames_for(int port, longint span_ns, int load_percent, int mean_length);
     longint per_frame = frame_ns(port, mean_length) * 100 / load_percent;
@@ -296,6 +305,7 @@ class sdr_tb_test_sched extends sdr_tb_test;
       env.report.error("the gate probe on sdr_gcl gate_o is not bound, so gate timing cannot be checked");
     end
     env.gm.check_range(env.gm.epoch_from, env.cycle - 4);
+    env.gm.check_express_waits(env.gm.check_from, env.cycle - 4);
     if (env.gm.frames_checked == 0) env.report.error("no frame was checked against the gate lists");
     env.report.figure("gate_frames_checked", real'(env.gm.frames_checked));
     env.report.figure("gate_change_errors", real'(env.gm.gate_error_cycles));
@@ -303,6 +313,8 @@ class sdr_tb_test_sched extends sdr_tb_test;
     env.report.figure("gate_early_first_beats", real'(env.gm.early_starts));
     env.report.figure("gate_ttc_errors", real'(env.gm.ttc_errors));
     env.report.figure("gate_close_margin_ns", env.gm.worst_margin_ns);
+    env.report.figure("express_opening_waits_checked", real'(env.gm.express_waits_checked));
+    env.report.figure("express_opening_wait_cycles", real'(env.gm.express_wait_worst));
   endfunction
 
   // Openings where a frame waited, with the first beat within the bound of

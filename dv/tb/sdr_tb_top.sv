@@ -209,6 +209,21 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_preempt_push": begin
+        sdr_tb_test_gate_preempt_push t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_express_close": begin
+        sdr_tb_test_gate_express_close t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_hold_rest": begin
+        sdr_tb_test_gate_hold_rest t;
+        t    = new(env);
+        test = t;
+      end
       "gate_change_lead": begin
         sdr_tb_test_gate_change_lead t;
         t    = new(env);

@@ -36,6 +36,7 @@ class sdr_tb_tx_port;
   bit               open              [2];
   longint           first_cycle       [2];
   longint           present_cycle     [2];
+  longint           frame_present     [2];
   longint           frag_start        [2] [$];
   longint           frag_end          [2] [$];
   sdr_cpu_tx_user_t user;
@@ -46,6 +47,8 @@ class sdr_tb_tx_port;
   int               underruns;
 
   // MAC merge state of the preemptable side
+  bit               pre_in_mac;
+  bit               pre_last_taken;
   bit               pre_stopped;
   bit               fragment_open;
   int               fragment_bytes;
@@ -89,7 +92,7 @@ class sdr_tb_tx_port;
   endfunction
 
   function bit idle();
-    return !open[EXP] && !open[PRE];
+    return !open[EXP] && !open[PRE] && !pre_in_mac;
   endfunction
 
   function string state_text();
@@ -97,7 +100,7 @@ class sdr_tb_tx_port;
         "port %0d MAC: express %s, preemptable %s with %0d bytes, fragment %s at %0d bytes, cut at %0d, expected %0d, held %0b, hold_req %0b",
         port,
         open[EXP] ? "open" : "idle",
-        open[PRE] ? "open" : "idle",
+        open[PRE] ? "open" : (pre_in_mac ? "in the MAC" : "idle"),
         bytes[PRE].size(),
         fragment_open ? "open" : "closed",
         fragment_bytes,
@@ -109,8 +112,10 @@ class sdr_tb_tx_port;
   endfunction
 
   function void core_reset();
-    open          = '{1'b0, 1'b0};
-    pre_stopped   = 1'b0;
+    open           = '{1'b0, 1'b0};
+    pre_in_mac     = 1'b0;
+    pre_last_taken = 1'b0;
+    pre_stopped    = 1'b0;
     fragment_open = 1'b0;
     carry         = 0;
     cut_at        = -1;
@@ -201,16 +206,20 @@ class sdr_tb_tx_port;
       open[side]          = 1'b1;
       underrun_seen[side] = 1'b0;
       first_cycle[side]   = cycle;
-      if (present_cycle[side] < 0 || is_cpu) present_cycle[side] = cycle;
+      frame_present[side] = present_cycle[side] < 0 || is_cpu ? cycle : present_cycle[side];
+      present_cycle[side] = -1;
       bytes[side].delete();
       frag_start[side].delete();
       frag_end[side].delete();
       if (is_cpu) user = vif.cpu_tx_seen.tuser;
       if (side == PRE) begin
-        carry        = 0;
-        cut_at       = -1;
-        expected_len = -1;
-        pre_frame    = null;
+        if (pre_in_mac) report.error($sformatf("port %0d: preemptable frame started behind one still in the MAC", port));
+        pre_in_mac     = 1'b1;
+        pre_last_taken = 1'b0;
+        carry          = 0;
+        cut_at         = -1;
+        expected_len   = -1;
+        pre_frame      = null;
       end
       open_fragment(side, now_ps);
       if (side == EXP && !is_cpu) express_starts.push_back(cycle - 1);
@@ -250,20 +259,32 @@ class sdr_tb_tx_port;
       if (resumed) check_prefix("resumed");
     end
     if (last) begin
-      if (side == PRE && (carry != 0 || !fragment_open)) begin
-        report.error($sformatf("port %0d: preemptable frame ended outside a fragment", port));
-      end
-      wire_busy_ps += CRC * ps_per_byte;
-      frag_end[side].push_back(wire_busy_ps);
-      wire_busy_ps += GAP * ps_per_byte;
       open[side] = 1'b0;
       if (side == PRE) begin
-        fragment_open = 1'b0;
-        cut_at        = -1;
+        if (carry != 0 || !fragment_open) begin
+          report.error($sformatf("port %0d: preemptable frame ended outside a fragment", port));
+        end
+        pre_last_taken = 1'b1;
+        if (!pmac || !cut_possible(now_ps)) close_frame(PRE);
+      end else begin
+        close_frame(EXP);
       end
-      frames_out++;
-      finish_frame(side);
     end
+  endfunction
+
+  // the last fragment of a frame leaves with its FCS
+  function void close_frame(int side);
+    wire_busy_ps += CRC * ps_per_byte;
+    frag_end[side].push_back(wire_busy_ps);
+    wire_busy_ps += GAP * ps_per_byte;
+    if (side == PRE) begin
+      fragment_open  = 1'b0;
+      cut_at         = -1;
+      pre_in_mac     = 1'b0;
+      pre_last_taken = 1'b0;
+    end
+    frames_out++;
+    finish_frame(side);
   endfunction
 
   function void finish_frame(int side);
@@ -275,11 +296,16 @@ class sdr_tb_tx_port;
       ts_cycle.push_back(first_cycle[side]);
       ts_preemptable.push_back(side == PRE);
     end
+    if (frame != null && gm != null && port < TB_NMAC) begin
+      gm.pmac_now[port]      = pmac;
+      gm.fragment_wait[port] = min_fragment_cycles() + 16;
+      gm.tail_wait[port]     = tail_cycles() + 16;
+      gm.latency_ps[port]    = tx_latency_ps;
+    end
     if (frame != null && gm != null) begin
       gm.frame_on_wire(port, frame, side == PRE, frag_start[side], frag_end[side],
-                       first_cycle[side], present_cycle[side], bytes[side].size());
+                       first_cycle[side], frame_present[side], bytes[side].size());
     end
-    present_cycle[side] = -1;
   endfunction
 
   // ===========================================================================
@@ -331,20 +357,37 @@ class sdr_tb_tx_port;
     return int'(on_wire);
   endfunction
 
+  // the earliest byte of the open fragment at which it may still be cut
+  function int first_legal_cut(longint now_ps);
+    int first_legal = min_fragment();
+    if (sent_in_fragment(now_ps) > first_legal) first_legal = sent_in_fragment(now_ps);
+    return first_legal;
+  endfunction
+
+  function bit cut_possible(longint now_ps);
+    int offset = bytes[PRE].size() - fragment_bytes;
+    if (!fragment_open || expected_len <= 0) return 1'b0;
+    return expected_len - (offset + first_legal_cut(now_ps)) >= LAST_FRAGMENT;
+  endfunction
+
+  // The MAC merge may cut bytes that it took ahead of its wire, so a frame
+  // whose last beat is taken stays open until no legal cut is left.
   function void merge(longint now_ps);
     bit express_wants = vif.tx_exp[port].tvalid || open[EXP];
     bit hold = vif.hold_req[port];
     int offset;
     int first_legal;
 
-    if (!pmac) return;
+    if (!pmac) begin
+      if (pre_in_mac && pre_last_taken && fragment_open) close_frame(PRE);
+      return;
+    end
 
     // pick a cut at a legal byte, then stop once the bytes up to it are taken
-    if ((express_wants || hold) && open[PRE] && fragment_open && cut_at < 0 &&
+    if ((express_wants || hold) && pre_in_mac && fragment_open && cut_at < 0 &&
         expected_len > 0) begin
       offset      = bytes[PRE].size() - fragment_bytes;
-      first_legal = min_fragment();
-      if (sent_in_fragment(now_ps) > first_legal) first_legal = sent_in_fragment(now_ps);
+      first_legal = first_legal_cut(now_ps);
       if (cut_delay_max > 0) first_legal += $urandom_range(cut_delay_max, 0);
       if (expected_len - (offset + first_legal) >= LAST_FRAGMENT) cut_at = first_legal;
     end
@@ -361,6 +404,17 @@ class sdr_tb_tx_port;
       check_prefix("preempted");
     end
     if (pre_stopped && !express_wants && !hold) pre_stopped = 1'b0;
+
+    // resume the bytes already in the MAC without waiting for a beat
+    if (pre_in_mac && !fragment_open && !pre_stopped && carry > 0) begin
+      open_fragment(PRE, now_ps);
+      check_prefix("resumed");
+    end
+
+    // end the frame once no cut is left
+    if (pre_in_mac && pre_last_taken && fragment_open && cut_at < 0 && !cut_possible(now_ps)) begin
+      close_frame(PRE);
+    end
   endfunction
 
   // ===========================================================================
@@ -373,7 +427,7 @@ class sdr_tb_tx_port;
       exp_waiting = 1'b0;
       return;
     end
-    if (!exp_waiting && open[PRE] && fragment_open) begin
+    if (!exp_waiting && pre_in_mac && fragment_open) begin
       exp_waiting       = 1'b1;
       exp_wait_cut      = 1'b0;
       exp_present_cycle = cycle;
@@ -447,17 +501,17 @@ class sdr_tb_tx_port;
 
     watch_express();
     express_wants = vif.tx_exp[port].tvalid || open[EXP];
-    if (vif.tx_exp[port].tvalid && open[PRE]) express_behind++;
+    if (vif.tx_exp[port].tvalid && pre_in_mac) express_behind++;
     hold = vif.hold_req[port];
 
     // A new preemptable fragment starts only with no express frame and no
     // hold, so the two sides never take a first beat in the same cycle.
     if (pmac) begin
-      ready_exp = room && !(open[PRE] && fragment_open);
-      ready_pre = room && !open[EXP] &&
+      ready_exp = room && !(pre_in_mac && fragment_open);
+      ready_pre = room && !open[EXP] && (open[PRE] || !pre_in_mac) &&
           ((open[PRE] && fragment_open) || (!pre_stopped && !express_wants && !hold));
     end else begin
-      ready_exp = room && !open[PRE];
+      ready_exp = room && !pre_in_mac;
       ready_pre = room && !open[EXP] && !(express_wants && !open[PRE]);
     end
     if (blocked || (backpressure > 0 && $urandom_range(99, 0) < backpressure)) begin
