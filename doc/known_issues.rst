@@ -90,6 +90,26 @@ table says.
        longest frame ahead, and the express guard of sdr_sched then waits
        for the preemptable frame in flight. The backbone build passes. The overrun
        hold that replaces the guard is not in this tree (section 3).
+   * - gate_preempt_push (zone and backbone, 1 and 2)
+     - Every 1,500-byte class 0 frame is preempted twice by class 6 frames,
+       and the third class 6 frame pushes its last fragment past the class 0
+       close, from 568 ns to 760 ns after it, on every frame (8 in the zone
+       build and 16 in the backbone build). The MAC merge model holds up to
+       256 bytes ahead of its wire and cuts them after sdr_sched has handed
+       over the last beat (section 3).
+   * - gate_express_close (zone and backbone, 1 and 2)
+     - With a class 0 frame in flight at the class 7 opening, the class 7
+       frame reaches the wire up to 649 cycles (zone) and 657 cycles
+       (backbone) after the opening, 613 and 621 cycles more than in the
+       cycles without class 0 traffic (36), against 55. Ten of 14 loaded
+       openings fail in the zone build and 20 of 28 in the backbone build.
+   * - gate_hold_rest (zone and backbone, 1 and 2)
+     - The remainder of the class 2 frame stopped by the hold goes at the
+       release with class 2 closed, and a frame presented just before the
+       hold rose but not yet taken by the MAC merge goes whole at the
+       release. In the zone build 13 and 12 fragments (seeds 1 and 2) end
+       up to 1,134 ns past the class 2 close, and in the backbone build 25
+       and 23 fragments up to 1,126 ns.
 
 2 Targets and budgets missed
 ============================
@@ -110,8 +130,8 @@ architecture. Each names the make target that measured it.
        an express class opens: with 1,500-byte class 0 frames running and
        class 0 closing 1,300 ns after class 7 opens, the express guard holds
        the first express frame until the whole preemptable frame has ended,
-       519 cycles (backbone) to 564 cycles (zone port 9) later than on an
-       idle port. That case was run by hand and is not in the test list.
+       613 cycles (zone) and 621 cycles (backbone) later than on an idle
+       port (gate_express_close, ``make test``).
    * - Reconfiguration under full traffic, 1,000 commits
      - Missed in both builds: every seed of ``make reconfig`` fails
        (section 1). The short runs of ``make test`` pass in the backbone
@@ -593,24 +613,27 @@ The items below are specified or required but not complete.
      - The express guard checks an express frame against the close of the
        preemptable frame in flight only until the core has handed over that
        frame's last beat. A MAC merge sublayer that takes preemptable beats
-       ahead of its wire (up to 256 bytes) still preempts the bytes it
-       holds, so an express frame dispatched after that pushes the rest past
-       the close: a 1,500-byte class 0 frame preempted three times ran
-       760 ns past its class close at 10 GbE, and random lists of short
-       windows showed up to 6.4 us. A preemptable frame started before a
+       ahead of its wire still preempts the bytes it holds, so an express
+       frame dispatched after that pushes the rest past the close
+       (gate_preempt_push). While the guard applies, it holds the express
+       frame until the whole preemptable frame has ended
+       (gate_express_close). A preemptable frame started before a
        set-and-hold close with T(min(L_e, 124)) of room has its remainder
        stopped by the hold and sent at the release, whatever its class gate
-       shows. Both were run by hand with a MAC model that buffers ahead of
-       its wire and are not in the test list. The testbench's MAC model
-       takes beats ahead of its wire only in line_rate_ready, which has no
-       preemption, and the close checks skip fragments sent after a hold
-       (below).
+       shows (gate_hold_rest). Random lists of short windows with a MAC
+       that buffers 256 bytes showed fragments up to 6.4 us past their
+       close in a run by hand. No listed test runs random lists with such
+       a MAC.
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16
-       cycles of the limit go either way, and fragments sent after a hold
-       are not judged. The express wait is judged against its bound only in
-       gate_express_window.
+       cycles of the limit go either way. The express wait at an opening is
+       judged in every gate test against the bound of 8.1 plus TX_LATENCY
+       and the minimum fragment plus 16 cycles, which exceeds the wait on
+       an idle port by the slack of the 8.1 bound. Only gate_express_close
+       compares the wait with that of the same frame on an idle port. The
+       MAC merge model takes beats ahead of its wire only in
+       gate_preempt_push and line_rate_ready.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests

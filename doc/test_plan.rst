@@ -19,6 +19,18 @@ counter banks (dv/cnt) and the register file (dv/regs) have their own
 testbenches for rates, bypasses and address decode that the top level
 reaches only in part.
 
+The MAC models put every frame on a wire at PS_PER_BYTE, each at most
+TX_LATENCY after its first beat. Where pmac_active_i is high, the MAC merge
+model cuts a preemptable frame at the earliest byte that the fragment rules
+of interface section 3.5 allow, once an express first beat is presented or
+hold_req_o is high, and it may cut bytes that it took ahead of its wire,
+also after the last beat. In every gate test each fragment on the wire is
+checked against the gate state of its class, also one sent after a hold.
+An express frame that waited at its gate's opening behind a preemptable
+frame must reach the wire within the bound of section 8.1, plus TX_LATENCY
+and the minimum fragment plus 16 cycles. Where the preemptable frame ends
+within T(124) of the opening, the wait for its tail is allowed instead.
+
 Every test runs from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, under a cycle watchdog and a
 limit of 900 s of CPU, on the fixed seeds listed in dv/tests/list.txt
@@ -274,6 +286,24 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        traffic, with no byte past a close. gate_dense_list and gate_random
        also check the first beat of every frame that waited at its gate's
        opening on an idle port against the bound of interface section 8.1
+   * - gate_preempt_push
+     - 10 GbE ports with a MAC merge model that takes beats while fewer
+       than 256 bytes wait for its wire and cuts them at the earliest legal
+       byte, also after the last beat. A 1,500-byte class 0 frame opens
+       500 ns ahead of express class 6 and closes with it, and three
+       1,000-byte class 6 frames preempt it, with no byte past the class 0
+       close
+   * - gate_express_close
+     - class 7 opening 6,000 ns into a 9,300-ns cycle and class 0 closing
+       1,300 ns later, with trains of 1,500-byte class 0 frames whose last
+       frame is in flight at the opening at eight phases. The first class 7
+       frame must reach the wire within the minimum fragment plus 16 cycles
+       of its wait in the cycles without class 0 traffic
+   * - gate_hold_rest
+     - a preemptable class 2 closing at a set-and-hold entry with a hold
+       advance of T(124) plus 150 ns, and a release while class 2 is still
+       closed. The remainder of the frame stopped by the hold must wait for
+       the next class 2 window
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold

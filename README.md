@@ -80,8 +80,9 @@ that measured them.
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
 | Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
-| Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
-| Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Gate changes off their programmed cycle, early first beats | 0, 0 | 0, 0 | 0 | `make test` (gate tests) |
+| Transmissions past a close, worst | 1,134 ns (known issues) | 1,126 ns (known issues) | 0 | `make test` (gate_preempt_push, gate_hold_rest) |
+| Express wait behind a preemptable frame, beyond the wait on an idle port | 613 cycles (known issues) | 621 cycles (known issues) | 55 cycles at 10 GbE | `make test` (gate_express_close) |
 | Hold and release events off their cycle, events in list order on every port | 4,590 and 4,608 of 263,770 cycles checked (known issues) | 1,798 and 1,810 of about 104,600 cycles checked (known issues) | 0 | `make test` (gate_hold_order) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
@@ -99,8 +100,9 @@ The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
-recovery functions and port gate lists. The express wait of the zone build
-misses in the test listed in the known issues.
+recovery functions and port gate lists. The express wait misses in both
+builds, and preemptable fragments pass their close in gate_preempt_push
+and gate_hold_rest (known issues).
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
