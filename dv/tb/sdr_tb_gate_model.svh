@@ -538,7 +538,8 @@ class sdr_tb_gate_model;
                                    (ends[$] - longint'(real'(present) * TB_MONO_PS)) / 1000 : 0);
       sent_pre[port].push_back(preemptable);
       sent_pmac[port].push_back(pmac_now[port]);
-      sent_wire_start[port].push_back(starts.size() > 0 ? longint'(starts[0] / TB_MONO_PS) : present);
+      sent_wire_start[port].push_back(starts.size() > 0 ? longint'(starts[0] / TB_MONO_PS) :
+                                      present);
     end
     if (!active || port >= NMAC || first_cycle < check_from) return;
     if (frame.cls_open) begin
@@ -749,10 +750,13 @@ class sdr_tb_gate_model;
           bit     busy_pre = 1'b0;
           bit     busy_other = 1'b0;
           longint busy_end = 0;
+          int     busy_pick = -1;
           longint delay;
           longint need_ns;
           longint bound;
           longint allowance;
+          longint wire_free;
+          longint tail_ns;
           if (!rose[cls]) continue;
           for (int j = i + 1; j < sdr_tb_gate_probe_log::change_cycle[p].size(); j++) begin
             if (!sdr_tb_gate_probe_log::change_gates[p][j][cls]) begin
@@ -767,7 +771,10 @@ class sdr_tb_gate_model;
             if (sent_present[p][k] < open_cycle && sent_end[p][k] >= open_cycle - 1) begin
               if (sent_pre[p][k] && sent_pmac[p][k]) begin
                 busy_pre = 1'b1;
-                if (sent_end[p][k] > busy_end) busy_end = sent_end[p][k];
+                if (sent_end[p][k] > busy_end) begin
+                  busy_end  = sent_end[p][k];
+                  busy_pick = k;
+                end
               end else begin
                 busy_other = 1'b1;
               end
@@ -783,10 +790,18 @@ class sdr_tb_gate_model;
               opened_between(p, i, sent_present[p][pick]))
             continue;
 
-          // the walkers read at most once each per entry they pass
-          delay = sent_wire_start[p][pick] - open_cycle;
+          // A frame that fits its close only without the T(124) of 8.5 may
+          // wait for the preemptable frame to end, under either reading of W.
           need_ns = (longint'(sent_length[p][pick] + SDR_WIRE_OVERHEAD) *
                      (TB_CFG.port_10g[p] ? 800 : 8000) + 999) / 1000;
+          tail_ns = (longint'(124 + SDR_WIRE_OVERHEAD) * (TB_CFG.port_10g[p] ? 800 : 8000) + 999) /
+              1000;
+          wire_free = sched_of_cycle(open_cycle) + 128 + latency_ps[p] / 1000;
+          if (sched_of_cycle(busy_end) > wire_free) wire_free = sched_of_cycle(busy_end);
+          if (wire_free + need_ns + tail_ns + 64 > sched_of_cycle(close_cycle)) continue;
+
+          // the walkers read at most once each per entry they pass
+          delay = sent_wire_start[p][pick] - open_cycle;
           allowance = busy_end - open_cycle <= tail_wait[p] - 16 ? tail_wait[p] : fragment_wait[p];
           bound = OPENING_BASE_CYCLES + 2 * longint'(TB_NPORTS) +
               longint'(entries_between(p, sched_of_cycle(open_cycle),
@@ -799,12 +814,19 @@ class sdr_tb_gate_model;
           if (delay > express_wait_worst) express_wait_worst = delay;
           if (delay > bound) begin
             report.error($sformatf(
-                         "port %0d: class %0d frame on the wire %0d cycles after its gate opened at schedule time %0d ns behind a preemptable frame (bound %0d)",
+                         "port %0d: class %0d frame of %0d bytes on the wire %0d cycles after its gate opened at schedule time %0d ns (bound %0d), presented after %0d cycles, behind a class %0d frame of %0d bytes that ended %0d cycles after the opening, its class closing %0d ns after it",
                          p,
                          cls,
+                         sent_length[p][pick],
                          delay,
                          sched_of_cycle(open_cycle),
-                         bound
+                         bound,
+                         sent_present[p][pick] - open_cycle,
+                         sent_class[p][busy_pick],
+                         sent_length[p][busy_pick],
+                         busy_end - open_cycle,
+                         next_close(p, sent_class[p][busy_pick], sched_of_cycle(open_cycle),
+                                    TTC_HORIZON) - sched_of_cycle(open_cycle)
                          ));
           end
         end

@@ -21,12 +21,13 @@ class sdr_tb_test_gate_express_close extends sdr_tb_test_sched;
   endfunction
 
   // Class 7 opens 6,000 ns into the cycle and class 0 closes 1,300 ns later.
-  // The class 7 frames come from the CPU port, so they never share a
-  // receive wire with the class 0 trains. Every third cycle carries no
-  // class 0 frame and gives the wait on an idle port. The other cycles carry a train of 1,500-byte class 0 frames
+  // Every third cycle carries no class 0 frame and gives the wait on an
+  // idle port. The other cycles carry a train of 1,500-byte class 0 frames
   // whose last frame is in flight at the opening at a phase that moves from
   // cycle to cycle, and the class 7 frame of such a cycle must reach the
-  // wire within the minimum fragment plus 16 cycles of the idle wait.
+  // wire within the minimum fragment plus 16 cycles of the idle wait. The
+  // class 7 frames come from the CPU port, so they never share a receive
+  // wire with the class 0 trains.
   virtual task body();
     longint first_cycle;
     int     loaded;
@@ -114,7 +115,8 @@ class sdr_tb_test_gate_express_close extends sdr_tb_test_sched;
         if (!in_flight && waits[$] > idle_max) idle_max = waits[$];
       end
       if (idle_max < 0) begin
-        env.report.error($sformatf("port %0d: no class 7 frame met an idle port at its opening", p));
+        env.report.error($sformatf("port %0d: no class 7 frame met an idle port at its opening",
+                                   p));
         continue;
       end
       if (idle_max > idle_worst) idle_worst = idle_max;

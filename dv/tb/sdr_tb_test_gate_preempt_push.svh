@@ -57,7 +57,9 @@ class sdr_tb_test_gate_preempt_push extends sdr_tb_test_sched;
     finish_gate_checks();
     report_express_wait();
     env.report.figure("preemptions", real'(preemptions()));
-    if (preemptions() == 0) env.report.error("no preemptable frame was preempted, so the case was not reached");
+    if (preemptions() == 0) begin
+      env.report.error("no preemptable frame was preempted, so the case was not reached");
+    end
   endtask
 
   function int preemptions();

@@ -116,12 +116,12 @@ class sdr_tb_tx_port;
     pre_in_mac     = 1'b0;
     pre_last_taken = 1'b0;
     pre_stopped    = 1'b0;
-    fragment_open = 1'b0;
-    carry         = 0;
-    cut_at        = -1;
-    exp_waiting   = 1'b0;
-    pre_frame     = null;
-    present_cycle = '{-1, -1};
+    fragment_open  = 1'b0;
+    carry          = 0;
+    cut_at         = -1;
+    exp_waiting    = 1'b0;
+    pre_frame      = null;
+    present_cycle  = '{-1, -1};
   endfunction
 
   function int min_fragment();
@@ -213,7 +213,10 @@ class sdr_tb_tx_port;
       frag_end[side].delete();
       if (is_cpu) user = vif.cpu_tx_seen.tuser;
       if (side == PRE) begin
-        if (pre_in_mac) report.error($sformatf("port %0d: preemptable frame started behind one still in the MAC", port));
+        if (pre_in_mac) begin
+          report.error($sformatf("port %0d: preemptable frame started behind one still in the MAC",
+                                 port));
+        end
         pre_in_mac     = 1'b1;
         pre_last_taken = 1'b0;
         carry          = 0;
