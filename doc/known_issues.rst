@@ -103,6 +103,13 @@ table says.
        (backbone) after the opening, 613 and 621 cycles more than in the
        cycles without class 0 traffic (36), against 55. Ten of 14 loaded
        openings fail in the zone build and 20 of 28 in the backbone build.
+   * - gate_random (backbone, 1)
+     - A class 1 express frame of 718 bytes that waited at its opening on
+       port 0 is presented 256 cycles after it, when the 1,518-byte class 0
+       frame in flight has ended 249 cycles after the opening, against a
+       bound of 95 cycles. Class 0 closes 948 ns after the opening, so the
+       express guard waits for the whole preemptable frame as in
+       gate_express_close. Seed 2 passes.
    * - gate_hold_rest (zone and backbone, 1 and 2)
      - The remainder of the class 2 frame stopped by the hold goes at the
        release with class 2 closed, and a frame presented just before the
