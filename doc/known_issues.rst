@@ -93,8 +93,9 @@ table says.
    * - gate_preempt_push (zone and backbone, 1 and 2)
      - Every 1,500-byte class 0 frame is preempted twice by class 6 frames,
        and the third class 6 frame pushes its last fragment past the class 0
-       close, from 568 ns to 760 ns after it, on every frame (8 in the zone
-       build and 16 in the backbone build). The MAC merge model holds up to
+       close, on every frame (8 in the zone build and 16 in the backbone
+       build). The fragment ends up to 766 ns (zone) and 769 ns (backbone)
+       after the close. The MAC merge model holds up to
        256 bytes ahead of its wire and cuts them after sdr_sched has handed
        over the last beat (section 3).
    * - gate_express_close (zone and backbone, 1 and 2)
@@ -114,9 +115,9 @@ table says.
      - The remainder of the class 2 frame stopped by the hold goes at the
        release with class 2 closed, and a frame presented just before the
        hold rose but not yet taken by the MAC merge goes whole at the
-       release. In the zone build 13 and 12 fragments (seeds 1 and 2) end
-       up to 1,134 ns past the class 2 close, and in the backbone build 25
-       and 23 fragments up to 1,126 ns.
+       release, 5,000 ns after the class 2 close. In the zone build 13 and
+       12 fragments (seeds 1 and 2) end up to 6,135 ns past the close, and
+       in the backbone build 25 and 23 fragments up to 6,127 ns.
 
 2 Targets and budgets missed
 ============================

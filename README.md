@@ -81,7 +81,7 @@ that measured them.
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
 | Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
 | Gate changes off their programmed cycle, early first beats | 0, 0 | 0, 0 | 0 | `make test` (gate tests) |
-| Transmissions past a close, worst | 1,134 ns (known issues) | 1,126 ns (known issues) | 0 | `make test` (gate_preempt_push, gate_hold_rest) |
+| Transmissions past a close, worst | 6,135 ns (known issues) | 6,127 ns (known issues) | 0 | `make test` (gate_hold_rest) |
 | Express wait behind a preemptable frame, beyond the wait on an idle port | 613 cycles (known issues) | 621 cycles (known issues) | 55 cycles at 10 GbE | `make test` (gate_express_close) |
 | Hold and release events off their cycle, events in list order on every port | 4,590 and 4,608 of 263,770 cycles checked (known issues) | 1,798 and 1,810 of about 104,600 cycles checked (known issues) | 0 | `make test` (gate_hold_order) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
