@@ -153,6 +153,11 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
   longint                            gate_cycle_ns[int];
   longint                            gate_due[int];
   bit                                gate_late[int];
+
+  // change times that a step may have given a pending gate, each of which
+  // ends the old list and may stretch its last entry (8.7, 8.8)
+  longint                            gate_stops[int]                [$];
+  longint                            gate_prev_stops[int]           [$];
   int                                gate_latched       [$];
 
   // time steps after which a gate record may be stale; -1 while realigning
@@ -288,6 +293,11 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     staged_filter.push_back(index);
     staged_fcfg.push_back(cfg);
     filter_writes++;
+    if (trace) begin
+      $display("TRACE cycle %0d filter %0d: valid %0b, max SDU %0d, gate %0d (enable %0b), meter %0d (enable %0b)",
+               env.cycle, index, cfg.valid, cfg.max_sdu, cfg.gate, cfg.gate_en, cfg.meter,
+               cfg.meter_en);
+    end
   endtask
 
   // Open is VALID = 0. All red has every rate and burst at zero. Wide has the
@@ -470,9 +480,14 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     gate_next[g]    = bank;
     gate_writes++;
     if (trace) begin
+      string text = "";
+      foreach (bank.entry_ns[i]) begin
+        text = {text, $sformatf(" %0d/%0b%0d/%0d", bank.entry_open[i], bank.entry_ipv_valid[i],
+                                bank.entry_ipv[i], bank.entry_ns[i])};
+      end
       $display(
-          "TRACE cycle %0d stream gate %0d bank: enable %0b, state %0b, %0d entries, cycle %0d ns, base %0d ns, now %0d ns",
-          env.cycle, g, enable, state, entries, cycle, base, now_ns);
+          "TRACE cycle %0d stream gate %0d bank: enable %0b, state %0b, %0d entries, cycle %0d ns, ext %0d ns, base %0d ns, now %0d ns, entries%s",
+          env.cycle, g, enable, state, entries, gate_cycle_ns[g], bank.ext_ns, base, now_ns, text);
     end
   endtask
 
@@ -597,16 +612,20 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
 
   // A step recomputes a pending change from the time after it, taken at the
   // latest landing. The walker may reach the gate only at the end of its
-  // realignment, so the change is not late before then.
-  function void step_landed(longint now_ns);
+  // realignment, so the change is not late before then. The change itself
+  // is the first boundary after the time the step landed at plus the lead,
+  // and a landing anywhere in its window gives one of two boundaries.
+  function void step_landed(longint now_ns, longint landed_low_ns, longint landed_high_ns);
+    longint lead = longint'(TB_CFG.config_change_lead_ns);
     foreach (gate_pending[g]) begin
       longint due;
       longint realigned;
       if (!gate_pending[g] || !gate_due.exists(g)) continue;
-      due            = boundary(g, now_ns + longint'(TB_CFG.config_change_lead_ns));
+      due            = boundary(g, now_ns + lead);
       realigned      = now_ns + REALIGN_NS;
       gate_due[g]    = due > realigned ? due : realigned;
       gate_change[g] = -1;
+      gate_stops[g]  = '{boundary(g, landed_low_ns + lead), boundary(g, landed_high_ns + lead)};
     end
   endfunction
 
@@ -632,6 +651,7 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_from[g]    = env.cycle;
       gate_late[g]    = 1'b0;
       gate_change[g]  = NEVER;
+      gate_stops.delete(g);
       gate_latched.push_back(g);
     end
     open       = 1'b1;
@@ -735,6 +755,9 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
       gate_prev_loose[g] = gate_change[g] < 0;
       gate_prev_until[g] = gate_change[g] < 0 ? gate_due[g] : gate_change[g];
       gate_prev_cycle[g] = NEVER;
+      gate_prev_stops.delete(g);
+      if (gate_change[g] < 0 && gate_stops.exists(g)) gate_prev_stops[g] = gate_stops[g];
+      gate_stops.delete(g);
       gate_now[g]        = gate_next[g];
       gate_pending[g]    = 1'b0;
       if (trace) $display("TRACE cycle %0d stream gate %0d no longer pending", env.cycle, g);
@@ -882,6 +905,12 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     states.push_back({is_open, has_ipv, value});
   endfunction
 
+  // states of an old list at t when a step left its end at one of several change times
+  function void old_states_after_step(sdr_tb_reconf_gate list, longint stops[$], longint t,
+                                      ref bit [4:0] states[$]);
+    foreach (stops[i]) old_states(list, stops[i], t, states);
+  endfunction
+
   function void new_state(sdr_tb_reconf_gate list, longint t, ref bit [4:0] states[$]);
     bit       is_open;
     bit       has_ipv;
@@ -901,11 +930,18 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     // builds from the oper list, which runs the new list before its change
     // time too (6.3).
     if (gate_prev.exists(g) && t < gate_prev_until[g] && cycle <= gate_prev_cycle[g]) begin
-      old_states(gate_prev[g], gate_prev_until[g], t, states);
+      if (gate_prev_loose[g] && gate_prev_stops.exists(g)) begin
+        old_states_after_step(gate_prev[g], gate_prev_stops[g], t, states);
+      end else begin
+        old_states(gate_prev[g], gate_prev_until[g], t, states);
+      end
       if (!gate_prev_loose[g] && !realigning(cycle)) return;
     end
     if (!gate_pending.exists(g) || !gate_pending[g] || cycle < gate_from[g]) begin
       new_state(now, t, states);
+    end else if (gate_change[g] < 0 && gate_stops.exists(g)) begin
+      old_states_after_step(now, gate_stops[g], t, states);
+      new_state(gate_next[g], t, states);
     end else if (gate_change[g] < 0) begin
       old_states(now, gate_due.exists(g) ? gate_due[g] : NEVER, t, states);
       new_state(gate_next[g], t, states);
@@ -926,6 +962,13 @@ class sdr_tb_reconf_streams extends sdr_tb_reconf_hook;
     env.sb.clock.bounds(cycle, early, late);
     gate_states(g, early - TOLERANCE_NS, cycle, states);
     gate_states(g, late + TOLERANCE_NS, cycle, states);
+    if (trace) begin
+      string text = "";
+      foreach (states[i]) text = {text, $sformatf(" %02h", states[i])};
+      $display("TRACE cycle %0d stream gate %0d at %0d to %0d ns: pending %0b, change %0d ns, realigning %0b, states%s",
+               cycle, g, early, late, gate_pending.exists(g) && gate_pending[g],
+               gate_change.exists(g) ? gate_change[g] : -2, realigning(cycle), text);
+    end
     foreach (states[i]) begin
       results.push_back(states[i][4] ? SDR_DROP_NONE : SDR_DROP_GATE_CLOSED);
       classes.push_back(states[i][4] && states[i][3] ? int'(states[i][2:0]) : -1);

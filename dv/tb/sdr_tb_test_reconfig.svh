@@ -119,6 +119,7 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
   task step(longint amount_ns);
     longint        seconds = amount_ns / 1_000_000_000;
     longint        issue;
+    longint        landed;
     bit     [31:0] status;
     int            waited;
     while (commit_busy) env.wait_cycles(8);
@@ -132,7 +133,14 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
     env.write_reg(sdr_tb_stream_servo::REG_TIME_CMD, 32'h1);
     if (trace) $display("TRACE cycle %0d time step of %0d ns written", env.cycle, amount_ns);
     servo.clock.step(env.cycle, amount_ns);
-    streams.step_landed(servo.clock.now_ns(issue + streams.STEP_LAND_CYCLES));
+
+    // The step lands at most STEP_EARLY cycles before its write and STEP_LATE
+    // after it, and the time runs at less than 2 ns a cycle meanwhile.
+    landed = env.cycle + sdr_tb_stream_clock::STEP_LATE;
+    streams.step_landed(servo.clock.now_ns(issue + streams.STEP_LAND_CYCLES),
+                        servo.clock.now_ns(landed) -
+                            (landed - issue + sdr_tb_stream_clock::STEP_EARLY) * 2,
+                        servo.clock.now_ns(landed));
     servo.steps++;
     env.gm.time_step(issue, amount_ns);
     fork
