@@ -274,6 +274,11 @@ class sdr_tb_model;
     return 1'b1;
   endfunction
 
+  // the same question for a class a copy may have, which moves no class
+  function bit side_possible(int port, int cls, bit preemptable);
+    return side_allowed[port][cls][preemptable];
+  endfunction
+
   // ===========================================================================
   // Ingress
   // ===========================================================================

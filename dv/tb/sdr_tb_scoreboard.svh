@@ -16,6 +16,7 @@ class sdr_tb_scoreboard;
   int           next_order;
   int           epoch;
   int           last_order               [2*NP] [NP][8];
+  string        last_on_side             [  NP] [ 8][2];
 
   // statistics for the figures
   longint       rx_frames;
@@ -213,15 +214,23 @@ class sdr_tb_scoreboard;
         return;
       end
       check_timestamp(frame, user.rx_ts);
-    end else if (!model.side_ok(port, frame.cls, preemptable)) begin
+    end else if (frame.cls_open ? !model.side_possible(port, frame.cls, preemptable) :
+                                  !model.side_ok(port, frame.cls, preemptable)) begin
       report.fail($sformatf(
-                  "%s of class %0d left port %0d on the %s side",
+                  "%s of class %0d left port %0d on the %s side (map asked %02h, committed %02h, last on the other side: %s)",
                   frame.describe(),
                   frame.cls,
                   port,
-                  preemptable ? "preemptable" : "express"
+                  preemptable ? "preemptable" : "express",
+                  model.preempt_asked[port],
+                  model.preempt_oper[port],
+                  last_on_side[port][frame.cls][!preemptable]
                   ));
       return;
+    end
+    if (port != TB_CPU && !frame.cls_open) begin
+      last_on_side[port][frame.cls][preemptable] =
+          $sformatf("%s, first beat at cycle %0d, last at %0d", frame.describe(), first_cycle, cycle);
     end
 
     // order within one receive context, egress port and class
@@ -248,14 +257,16 @@ class sdr_tb_scoreboard;
   endfunction
 
   // A stream gate IPV near an edge can leave the class open. The side the
-  // copy left on settles it when only one of the classes maps there.
+  // copy left on settles it when only one of the classes maps there. The
+  // classes the copy may have are only asked about, because a copy of
+  // another class must not move them to the side of a requested map.
   function void resolve_class(sdr_tb_frame frame, int port, bit preemptable, bit [31:0] fits);
     int found = -1;
     bit several = 1'b0;
     foreach (frame.outcomes[i]) begin
       int cls = frame.outcomes[i].cls;
       if (i >= 32 || !fits[i]) continue;
-      if (port != TB_CPU && !model.side_ok(port, cls, preemptable)) continue;
+      if (port != TB_CPU && !model.side_possible(port, cls, preemptable)) continue;
       if (found >= 0 && cls != found) several = 1'b1;
       if (found < 0) found = cls;
     end

@@ -286,6 +286,10 @@ class sdr_tb_test_reconfig extends sdr_tb_test_sched;
       if ($urandom_range(3, 0) != 0) continue;
       env.set_preempt_map(p, 8'($urandom));
       map_writes++;
+      if (trace) begin
+        $display("TRACE cycle %0d port %0d PREEMPT_MAP %02h", env.cycle, p,
+                 env.model.preempt_staged[p]);
+      end
     end
   endtask
 
