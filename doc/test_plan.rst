@@ -399,6 +399,29 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - one stream gate at a time base of 4 ns per cycle, given new lists
        whose base lies 3 us after R and 200 to 900 ns after an edge of the
        running list, with a frame every 200 to 500 ns across each change
+   * - stream_gate_common_base
+     - all 256 stream gates on [open 10,000 ns][closed 10,000 ns] from one
+       common base in the past, committed once, with streams on 32 gates
+       spread over the whole index range (gates 0 and 255 among them) and
+       about 1,450 frames of 64 bytes from two 10 GbE ports for 80 us from
+       24 us after the takeover, with no host access for the first 50 us.
+       Every frame must pass in an open interval and be dropped as
+       GATE_CLOSED in a closed one, and DROP_GATE_REALIGN must read 0
+   * - stream_gate_old_base
+     - the time stepped 1 s forward, all 256 stream gates on one closed
+       interval of 10 to 24 us, then one commit that opens 128 of them
+       (gates 0 and 255 among them) with bases up to 3 ms in the past and
+       32 to 40 streams on them. Every frame with rx_sched at or after its
+       gate's Tc must pass and every earlier one be dropped as closed,
+       DROP_GATE_REALIGN must read 0, and each changed gate must read
+       PENDING = 0 when 1,024 cycles have passed after its own Tc
+   * - stream_gate_base_after_r
+     - one stream gate (255, or a random one by seed) at 4 ns per cycle
+       given 24 new lists of two or three intervals of 10 to 13 us, each
+       with its base 3 us after the R of its commit at a random phase of
+       the running list, and a frame every 200 to 500 ns. Every frame must
+       be judged by the list in force at its rx_sched, and
+       DROP_GATE_REALIGN must read 0
    * - commit_hold
      - full 64-entry commits of stream identification and the FDB with the
        hold of each lookup stage measured against the descriptor age budget,

@@ -399,6 +399,31 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "stream_gate_common_base": begin
+        sdr_tb_test_stream_gate_common_base t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_old_base": begin
+        sdr_tb_test_stream_gate_old_base t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_base_after_r": begin
+        sdr_tb_test_stream_gate_base_after_r t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_common_base_4ns": begin
+        sdr_tb_test_stream_gate_common_base_4ns t;
+        t    = new(env);
+        test = t;
+      end
+      "stream_gate_same_change": begin
+        sdr_tb_test_stream_gate_same_change t;
+        t    = new(env);
+        test = t;
+      end
       "reset_commit_access": begin
         sdr_tb_test_reset_commit_access t;
         t    = new(env);
