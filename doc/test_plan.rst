@@ -417,11 +417,24 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        PENDING = 0 when 1,024 cycles have passed after its own Tc
    * - stream_gate_base_after_r
      - one stream gate (255, or a random one by seed) at 4 ns per cycle
-       given 24 new lists of two or three intervals of 10 to 13 us, each
+       given 12 new lists of two or three intervals of 10 to 13 us, each
        with its base 3 us after the R of its commit at a random phase of
-       the running list, and a frame every 200 to 500 ns. Every frame must
-       be judged by the list in force at its rx_sched, and
-       DROP_GATE_REALIGN must read 0
+       the running list, and a frame every 200 to 500 ns from 5 us before
+       each Tc to 12 us after it. Every frame must be judged by the list in
+       force at its rx_sched, and DROP_GATE_REALIGN must read 0
+   * - stream_gate_common_base_4ns
+     - stream_gate_common_base with the time base at 4 ns per cycle, where
+       the 2,048 cycles of a record refresh (6.3) take 8.2 us and still fit
+       one 10,000 ns interval
+   * - stream_gate_same_change
+     - the time stepped 1 s forward, all 256 stream gates on one closed
+       interval, then one commit that gives every gate one open interval
+       of 10 to 24 us from one base a whole number of cycles up to 3 ms
+       back, so that all 256 share a Tc about 1 us after R. 40 streams on
+       gates spread over the whole index range send frames from 2 us
+       before Tc to 10 us after it. Every frame with rx_sched at or after
+       Tc must pass, DROP_GATE_REALIGN must read 0, and every gate must read
+       PENDING = 0 from 1,024 cycles after Tc (8.7)
    * - commit_hold
      - full 64-entry commits of stream identification and the FDB with the
        hold of each lookup stage measured against the descriptor age budget,

@@ -58,11 +58,8 @@ class sdr_tb_test_stream_gate_base_after_r extends sdr_tb_test_stream_gate_verdi
     gate         = $urandom_range(1, 0) ? 255 : $urandom_range(255, 0);
     first_handle = HANDLE;
     streams      = 1;
-    stream_gate[HANDLE] = gate;
     env.read_reg(TB_REG_CONFIG_LEAD, lead);
-    static_da(SDR_MAX_PORTS'(1) << sink, da, 8'h5B);
-    null_stream(da, HANDLE);
-    filter(HANDLE, 0, 1'b0, gate);
+    gated_stream(HANDLE, gate, sink, 8'h5B, da);
 
     // the time base at 4 ns per cycle
     servo = new(env);
@@ -103,8 +100,10 @@ class sdr_tb_test_stream_gate_base_after_r extends sdr_tb_test_stream_gate_verdi
                  trial, change - committed - longint'(lead));
       end
 
-      // a frame every few hundred ns to past the first new interval
-      at = sched_ns() + 2_000;
+      // a frame every few hundred ns from 5 us before Tc to past the first
+      // new interval
+      at = change - 5_000;
+      if (at < sched_ns() + 2_000) at = sched_ns() + 2_000;
       while (at < change + 12_000) begin
         void'(send_at(src, da, at, LENGTH));
         sent++;

@@ -59,10 +59,7 @@ class sdr_tb_test_stream_gate_common_base extends sdr_tb_test_stream_gate_verdic
       int gate = 8 * k + $urandom_range(7, 0);
       if (k == 0) gate = 0;
       if (k == STREAM_COUNT - 1) gate = GATES - 1;
-      stream_gate[FIRST_HANDLE+k] = gate;
-      static_da(SDR_MAX_PORTS'(1) << sink, da[k], 8'h30 + 8'(k));
-      null_stream(da[k], FIRST_HANDLE + k);
-      filter(FIRST_HANDLE + k, 0, 1'b0, gate);
+      gated_stream(FIRST_HANDLE + k, gate, sink, 8'h30 + 8'(k), da[k]);
     end
 
     // every gate on [open][closed] from one base in the past, in one commit
@@ -78,14 +75,15 @@ class sdr_tb_test_stream_gate_common_base extends sdr_tb_test_stream_gate_verdic
              committed, change);
 
     // Frames from two ports far below the rate of the sink, with no host
-    // access for the first 50 us.
+    // access for the first 50 us. The gaps are stretched with the increment
+    // because a frame takes as many cycles on the wire at any increment.
     start = change + START_NS;
     while (sched_ns() < start - 8_000) env.wait_cycles(64);
     at = start;
     while (at < start + TRAFFIC_NS) begin
       void'(send_at(src[sent%2], da[$urandom_range(STREAM_COUNT - 1, 0)], at, LENGTH));
       sent++;
-      at += longint'($urandom_range(80, 30));
+      at += longint'(real'($urandom_range(80, 30)) * incr_ns / TB_INCR_NS);
     end
     while (sched_ns() < start + QUIET_NS) env.wait_cycles(64);
 

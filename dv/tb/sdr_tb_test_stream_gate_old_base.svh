@@ -97,11 +97,9 @@ class sdr_tb_test_stream_gate_old_base extends sdr_tb_test_stream_gate_verdicts;
     streams      = $urandom_range(40, 32);
     for (int k = 0; k < streams; k++) begin
       bit [47:0] address;
-      stream_gate[FIRST_HANDLE+k] = gates[(k*(CHANGED-1)+(streams-1)/2)/(streams-1)];
-      static_da(SDR_MAX_PORTS'(1) << sink, address, 8'h60 + 8'(k));
+      gated_stream(FIRST_HANDLE + k, gates[(k*(CHANGED-1)+(streams-1)/2)/(streams-1)], sink,
+                   8'h60 + 8'(k), address);
       da.push_back(address);
-      null_stream(address, FIRST_HANDLE + k);
-      filter(FIRST_HANDLE + k, 0, 1'b0, stream_gate[FIRST_HANDLE+k]);
     end
 
     // One commit opens them, each with a base of its own up to 3 ms back,

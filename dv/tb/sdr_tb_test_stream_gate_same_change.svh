@@ -80,10 +80,7 @@ class sdr_tb_test_stream_gate_same_change extends sdr_tb_test_stream_gate_verdic
     for (int k = 0; k < STREAM_COUNT; k++) begin
       int gate = (k * (GATES - 1) + (STREAM_COUNT - 1) / 2) / (STREAM_COUNT - 1);
       if (k != 0 && k != STREAM_COUNT - 1) gate += $urandom_range(2, 0) - 1;
-      stream_gate[FIRST_HANDLE+k] = gate;
-      static_da(SDR_MAX_PORTS'(1) << sink, da[k], 8'h90 + 8'(k));
-      null_stream(da[k], FIRST_HANDLE + k);
-      filter(FIRST_HANDLE + k, 0, 1'b0, gate);
+      gated_stream(FIRST_HANDLE + k, gate, sink, 8'h90 + 8'(k), da[k]);
     end
 
     // One commit opens every gate from one base a whole number of cycles

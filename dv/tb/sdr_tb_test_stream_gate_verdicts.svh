@@ -11,6 +11,7 @@ class sdr_tb_test_stream_gate_verdicts extends sdr_tb_stream_test;
   int     first_handle;
   int     streams;
   int     stream_gate [int];
+  bit     used_entry  [int];
 
   // the change time of each gate, or none for a steady list
   longint gate_change [int];
@@ -68,6 +69,28 @@ class sdr_tb_test_stream_gate_verdicts extends sdr_tb_stream_test;
   function longint bound_ns();
     return longint'(real'(TAKEOVER_BOUND) * incr_ns);
   endfunction
+
+  // ===========================================================================
+  // Streams
+  // ===========================================================================
+
+  // A stream to the sink through a gate, in a free way of its set, so that
+  // no two streams of a test share one stream identification entry.
+  task gated_stream(int handle, int gate, int sink, bit [7:0] tag, output bit [47:0] da);
+    int way;
+    do begin
+      static_da(SDR_MAX_PORTS'(1) << sink, da, tag);
+      way = 0;
+      while (way < TB_CFG.sid_ways &&
+             used_entry.exists(sdr_tb_stream_host::set_index(da, 12'd1, 1'b0, way))) begin
+        way++;
+      end
+    end while (way == TB_CFG.sid_ways);
+    used_entry[sdr_tb_stream_host::set_index(da, 12'd1, 1'b0, way)] = 1'b1;
+    stream_gate[handle] = gate;
+    null_stream(da, handle, way);
+    filter(handle, 0, 1'b0, gate);
+  endtask
 
   // ===========================================================================
   // Frame verdicts
