@@ -761,10 +761,13 @@ of a frame is presented before its class gate opened.
 hold_req_o rises at the start of a set-and-hold entry minus
 OPER_HOLD_ADVANCE, and falls at the start of a set-and-release entry minus
 OPER_RELEASE_ADVANCE, each in the first cycle whose schedule time is at or
-after that time. These events take effect in list order, so when unequal
-advances put a release ahead of an earlier hold in time, the release takes
-effect in the cycle after that hold. The hold and release advances may be at most 5,000 ns (a
-larger value returns SLVERR, BAD_VALUE).
+after that time. The events take effect one per cycle in list order, cycle
+after cycle, and the events of a new list follow those of the list it
+replaces (section 8.7). An event whose time falls in the cycle of the event
+ahead of it, or before that event, takes effect in the cycle after it. This
+is the case when unequal advances put a release ahead of an earlier hold.
+The hold and release advances may be at most 5,000 ns (a larger value
+returns SLVERR, BAD_VALUE).
 
 8.7 Config change
 -----------------

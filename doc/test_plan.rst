@@ -266,9 +266,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        gate_o probe
    * - gate_hold_order, gate_short_takeover
      - hold_req_o of every MAC port against a list-order model in every
-       cycle, with releases due up to 120 ns ahead of their hold, a long list
-       of short hold entries across a commit and its cancel, and lists of
-       160 entries replaced by lists of 12 to 40
+       cycle, in the cycle of each event (8.6), with releases due up to
+       120 ns ahead of their hold, a long list of short hold entries across
+       a commit and its cancel, and lists of 160 entries replaced by lists
+       of 12 to 40 and back, checked from 4,000 ns after each takeover
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
        traffic, with no byte past a close. gate_dense_list and gate_random

@@ -33,10 +33,11 @@ class sdr_tb_test_gate_hold_order extends sdr_tb_test_sched;
     end
   endfunction
 
-  // Each event takes effect in the first cycle at or after its time, and not
-  // before the cycle after the event ahead of it in the list. hold_req_o
-  // shows it one cycle later. The model runs from cycle first and is
-  // compared from cycle check to cycle last.
+  // Each event takes effect in the first cycle whose schedule time is at or
+  // after its time, and not before the cycle after the event ahead of it in
+  // the list. hold_req_o is compared in that same cycle. The model runs from
+  // cycle first and is compared from cycle check to cycle last. These tests
+  // send no frames, so no overrun hold of the scheduler reaches the pin.
   function int misses(int port, longint first, longint check, longint last, longint due[$],
                       bit set[$]);
     int  next = 0;
@@ -51,7 +52,7 @@ class sdr_tb_test_gate_hold_order extends sdr_tb_test_sched;
         next++;
       end
       while (edge_index < env.gm.hold_cycle[port].size() &&
-             env.gm.hold_cycle[port][edge_index] <= c + 1) begin
+             env.gm.hold_cycle[port][edge_index] <= c) begin
         pin = env.gm.hold_value[port][edge_index];
         edge_index++;
       end
@@ -61,7 +62,7 @@ class sdr_tb_test_gate_hold_order extends sdr_tb_test_sched;
                            "port %0d: hold_req_o is %0b at schedule time %0d ns, expected %0b",
                            port,
                            pin,
-                           env.gm.sched_of_cycle(c + 1),
+                           sched,
                            level
                            ));
         end

@@ -10,11 +10,37 @@ class sdr_tb_test_gate_short_takeover extends sdr_tb_test_gate_hold_order;
     super.new(env);
   endfunction
 
-  // Every port runs a list of 160 entries of 32 to 140 ns with set-and-hold
-  // and set-and-release entries, and one commit replaces each list by one of
-  // 12 to 40 entries with its base in the past, so the close search meets
-  // the takeover past the new length. The hold follows each list in list
-  // order up to the change time and after the takeover.
+  // Even rounds give 160 entries and odd rounds 12 to 40, of 32 to 140 ns
+  // each, with random operations and one advance for hold and release.
+  function sdr_tb_gate_list round_list(int round);
+    sdr_tb_gate_list list = new();
+    int entries = (round % 2 == 0) ? 160 : $urandom_range(40, 12);
+    longint advance = longint'($urandom_range(2_900, 0));
+    list.enable          = 1'b1;
+    list.hold_advance    = advance;
+    list.release_advance = advance;
+    for (int i = 0; i < entries; i++) begin
+      list.add(8'($urandom) | 8'h01, longint'($urandom_range(140, 32)),
+               int'($urandom_range(sdr_tb_gate_list::OP_RELEASE, sdr_tb_gate_list::OP_SET)));
+    end
+    list.cycle_time = 0;
+    foreach (list.interval[i]) list.cycle_time += list.interval[i];
+
+    // The last entry of a short list is lengthened to the minimum cycle of
+    // 1,000 ns, because a commit refuses a shorter one.
+    if (list.cycle_time < 1_000) begin
+      list.interval[entries-1] += 1_000 - list.cycle_time;
+      list.cycle_time = 1_000;
+    end
+    list.set_base(longint'($urandom_range(int'(now_sched() / 2), 0)));
+    return list;
+  endfunction
+
+  // Every port runs a list of 160 entries, and one commit replaces each
+  // list by a short one with its base in the past, so the close search
+  // meets the takeover past the new length. Longer lists then replace the
+  // short ones. The hold is compared with each list in list order in every
+  // cycle from 4,000 ns to 8,000 cycles after its takeover.
   virtual task body();
     sdr_tb_gate_list lists[TB_NMAC];
     longint          due     [$];
@@ -28,22 +54,9 @@ class sdr_tb_test_gate_short_takeover extends sdr_tb_test_gate_hold_order;
     env.watchdog = 2_000_000;
     for (int round = 0; round < ROUNDS; round++) begin
       for (int p = 0; p < TB_NMAC; p++) begin
-        sdr_tb_gate_list list = new();
-        int entries = (round % 2 == 0) ? 160 : $urandom_range(40, 12);
-        longint advance = longint'($urandom_range(2_900, 0));
-        list.enable          = 1'b1;
-        list.hold_advance    = advance;
-        list.release_advance = advance;
-        for (int i = 0; i < entries; i++) begin
-          list.add(8'($urandom) | 8'h01, longint'($urandom_range(140, 32)),
-                   int'($urandom_range(sdr_tb_gate_list::OP_RELEASE, sdr_tb_gate_list::OP_SET)));
-        end
-        list.cycle_time = 0;
-        foreach (list.interval[i]) list.cycle_time += list.interval[i];
-        list.set_base(longint'($urandom_range(int'(now_sched() / 2), 0)));
-        write_bank(p, list);
+        lists[p] = round_list(round);
+        write_bank(p, lists[p]);
         env.tx[p].pmac = 1'b1;
-        lists[p] = list;
       end
       commit_gates();
       wait_takeover();
