@@ -147,7 +147,10 @@ hold events. It compares the next event time one cycle early and registers the
 result, so gates change on the programmed cycle without a 64-bit compare in
 one cycle. Hold events wait in two slots in list order, each with its own
 compare, so a release that unequal advances put at or ahead of its hold
-takes effect in the next cycle. When a known change time truncates the
+takes effect in the next cycle. A longer run of events that are already due
+takes effect one event every several cycles, because a taken event needs
+five cycles before it can fire and the walker gives one entry every three
+or four cycles (known issues). When a known change time truncates the
 list, the hold walker resumes past the newest hold event that stays valid,
 and replays from the entry in force only when none does. For each open class it searches forward for the next close, one
 entry per cycle, and reports the span covered so far as a lower bound until

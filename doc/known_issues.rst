@@ -42,6 +42,27 @@ table says.
        GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
        refresh lag measured without frames does not explain. It was not
        traced.
+   * - gate_hold_change (zone and backbone, 1 and 2)
+     - The test compares hold_req_o of every MAC port in every cycle
+       across three list changes, each list with its own advance. When
+       the new list has the larger advance, its first events fall before
+       the last events of the old list, and by 8.6 they take effect
+       behind them one per cycle. In the dumped cases the engine gave
+       the first two of such a run on time and the later ones late,
+       because sdr_gcl_hold keeps two events in flight, a taken event
+       needs five cycles before it can fire, and the hold walker gives
+       one entry every three or four cycles. The runs report 585 and 384
+       of about 1,910,000 cycles off (zone) and 66 and 217 of about
+       355,000 (backbone), with the longest run off on one port 49, 32,
+       24 and 30 cycles. A late hold of the new list shortens the lead
+       that its hold advance gives the MAC merge sublayer by as much.
+       The first 30 cycles off of every failing port in seed 1 (both
+       builds) were dumped, and each lay in such a run. The same
+       lateness is expected within one list when two set-and-release
+       entries follow a set-and-hold entry and the release advance
+       exceeds the hold advance by more than their intervals. That case
+       was reasoned out and not run. One event per cycle for a long run
+       needs a walker that gives one entry per cycle.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
