@@ -57,11 +57,11 @@ table says.
        24 and 30 cycles. A late hold of the new list shortens the lead
        that its hold advance gives the MAC merge sublayer by as much.
        The first 30 cycles off of every failing port in seed 1 (both
-       builds) were dumped, and each lay in such a run. The same
-       lateness is expected within one list when two set-and-release
-       entries follow a set-and-hold entry and the release advance
-       exceeds the hold advance by more than their intervals. That case
-       was reasoned out and not run. One event per cycle for a long run
+       builds) were dumped, and each lay in such a run. Within one list
+       the events of each kind keep the order of their entries, so such
+       a run holds at most two changes of the level, and its later
+       events repeat the level, which the pin does not show. That was
+       reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
