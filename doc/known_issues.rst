@@ -617,7 +617,9 @@ The items below are specified or required but not complete.
        before the gate checks report it, because 8.5 lets a frame within 16
        cycles of the limit go either way, and fragments sent after a hold
        are not judged. The express wait is judged against its bound only in
-       gate_express_window.
+       gate_express_window. The hold checks of the gate model accept a
+       hold_req_o edge one cycle after its event, and only gate_hold_order,
+       gate_short_takeover and gate_hold_change judge the exact cycle.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -751,10 +753,12 @@ or by reasoning. None of them fails a test today.
        5,000 ns the next hold or release can land late (found by
        reasoning, not simulated). The two hold slots make the third of
        three events due in consecutive cycles take effect up to four
-       cycles late. Such a chain needs two set-and-hold or two
-       set-and-release entries in a row, so the late event repeats the
-       level of the one before it and hold_req_o does not change (found by
-       reasoning). From commit done until the takeover no close counts
+       cycles late, and later events of a longer run later still. Within
+       one list such a run needs two set-and-hold or two set-and-release
+       entries in a row, so the late event repeats the level of the one
+       before it and hold_req_o does not change (found by reasoning). At a
+       change to a list with a larger advance the late events do change
+       it (gate_hold_change, section 1). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
