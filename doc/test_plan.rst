@@ -272,7 +272,8 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        of 12 to 40 and back, checked from 4,000 ns after each takeover
    * - gate_hold_change
      - the lists of gate_short_takeover, with hold_req_o compared in every
-       cycle from the first takeover on, across each later change time, where
+       cycle from 4,000 ns after the first takeover to the end, across each
+       later change time, where
        the events of the new list follow those of the old one and a hold of
        the old list falls at Tc (8.6, 8.7)
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
