@@ -42,20 +42,27 @@ table says.
        GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
        refresh lag measured without frames does not explain. It was not
        traced.
-   * - gate_hold_order, gate_short_takeover (zone and backbone, 1 and 2)
-     - Both tests compare hold_req_o of every MAC port on every cycle with
-       the hold and release events of the list in list order (8.6). Every
-       run reports cycles off: gate_hold_order 4,590 and 4,608 of 263,770
-       cycles checked (zone) and 1,798 and 1,810 of about 104,600
-       (backbone), gate_short_takeover 586 of 91,184 (backbone, seed 1).
-       The tests were first run in the landing that added them, after the
-       change to two hold events in flight, so it is not known whether they
-       fail without that change, nor whether the test's event model or the
-       gate engine is wrong. The sdr_gcl unit tests of the same cases
-       (hold_close, hold_commit, short_takeover) pass, and the gate tests
-       that check hold_req_o against the gate model (gate_random,
-       gate_change_lead, gate_dense_list and the others) pass in both
-       builds.
+   * - gate_hold_change (zone and backbone, 1 and 2)
+     - The test compares hold_req_o of every MAC port in every cycle
+       across three list changes, each list with its own advance. When
+       the new list has the larger advance, its first events fall before
+       the last events of the old list, and by 8.6 they take effect
+       behind them one per cycle. In the dumped cases the engine gave
+       the first two of such a run on time and the later ones late,
+       because sdr_gcl_hold keeps two events in flight, a taken event
+       needs five cycles before it can fire, and the hold walker gives
+       one entry every three or four cycles. The runs report 585 and 384
+       of about 1,910,000 cycles off (zone) and 66 and 217 of about
+       355,000 (backbone), with the longest run off on one port 49, 32,
+       24 and 30 cycles. A late hold of the new list shortens the lead
+       that its hold advance gives the MAC merge sublayer by as much.
+       The first 30 cycles off of every failing port in seed 1 (both
+       builds) were dumped, and each lay in such a run. Within one list
+       the events of each kind keep the order of their entries, so such
+       a run holds at most two changes of the level, and its later
+       events repeat the level, which the pin does not show. That was
+       reasoned out and not run. One event per cycle for a long run
+       needs a walker that gives one entry per cycle.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
@@ -641,7 +648,10 @@ The items below are specified or required but not complete.
        an idle port by the slack of the 8.1 bound. Only gate_express_close
        compares the wait with that of the same frame on an idle port. The
        MAC merge model takes beats ahead of its wire only in
-       gate_preempt_push and line_rate_ready.
+       gate_preempt_push and line_rate_ready. The hold checks of the gate
+       model accept a hold_req_o edge one cycle after its event, and only
+       gate_hold_order, gate_short_takeover and gate_hold_change judge the
+       exact cycle.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -775,10 +785,12 @@ or by reasoning. None of them fails a test today.
        5,000 ns the next hold or release can land late (found by
        reasoning, not simulated). The two hold slots make the third of
        three events due in consecutive cycles take effect up to four
-       cycles late. Such a chain needs two set-and-hold or two
-       set-and-release entries in a row, so the late event repeats the
-       level of the one before it and hold_req_o does not change (found by
-       reasoning). From commit done until the takeover no close counts
+       cycles late, and later events of a longer run later still. Within
+       one list such a run needs two set-and-hold or two set-and-release
+       entries in a row, so the late event repeats the level of the one
+       before it and hold_req_o does not change (found by reasoning). At a
+       change to a list with a larger advance the late events do change
+       it (gate_hold_change, section 1). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
