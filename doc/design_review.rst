@@ -414,6 +414,30 @@ or in the reference model, and given a directed test.
        the range. The switch was right.
      - Top-level test reconfig with +fixed_stream_gates (backbone, seed
        3, 1,000 commits).
+   * - 8
+     - A frame met a stream gate shortly before the change time that a
+       backward step had recomputed, in the last entry of the old list
+       stretched by its cycle-time extension, and was dropped as
+       GATE_CLOSED. The model took the end of the old list to be the
+       latest time by which the gate must take over after a step, so it
+       looked for the stretch at the wrong boundary and allowed only a
+       pass or GATE_REALIGN (DROP_GATE_CLOSED of port 2 read 6 where the
+       model expected 3, backbone, seed 1).
+     - medium
+     - After a step the model ends the old list at each change time that
+       a landing in the step window gives. The switch was right.
+     - Top-level test reconfig (backbone, 1).
+   * - 9
+     - A class 4 frame that started on the preemptable side before a
+       class map commit made class 4 express was refused by the side check
+       when it ended. A copy of a stream frame whose IPV left its class
+       open (class 6 or class 4) had left on the express side, and the
+       scoreboard, while settling that copy's class, moved class 4 to its
+       new side in the model (backbone, seeds 2 and 3).
+     - medium
+     - A copy whose class is still open only asks whether a side is
+       allowed and moves no class. The switch was right.
+     - make reconfig (backbone, 2 and 3).
 
 5 Faults found by directed cases at the top level
 =================================================

@@ -19,18 +19,6 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (backbone, 1)
-     - The short run counts 6 frames of port 2 as SDR_DROP_GATE_CLOSED where
-       the model expects 3 closed and 1 GATE_REALIGN (cycle 106,525). The
-       frames lie in the windows around random time steps, where the model
-       allows the list before a takeover, the realigned list or
-       GATE_REALIGN (6.3), and frame 833 (last beat at cycle 77,252) was
-       dropped as closed where the model allowed only a pass or
-       GATE_REALIGN. The same run fails the same way with the sdr_psfp of
-       the earlier tree, so the new change time unit is not its cause.
-       Whether the model or the stream gate walker is wrong was not traced.
-       The run passed before the setup of the random test changed (below),
-       which moves its random stimulus.
    * - psfp min_interval (1, 2)
      - All 256 stream gates at the 10,000 ns minimum interval changing in
        one cycle are refreshed within 2,816 cycles, against the 2,048 of
@@ -56,30 +44,6 @@ table says.
        that check hold_req_o against the gate model (gate_random,
        gate_change_lead, gate_dense_list and the others) pass in both
        builds.
-   * - make reconfig (zone, 1 and 2, 1,000 commits)
-     - Both runs complete all 1,001 commits and drain (16,135 and 15,886
-       frames checked) with no frame lost, duplicated or sent outside its
-       set. Seed 1 fails on one express fragment: a 60-byte class 4 frame
-       on 1 GbE port 2 on the wire until 354 ns past its class close (cycle
-       591,647). Seed 2 fails on a preemptable fragment (the fourth of a
-       1,121-byte class 0 frame on port 3) that ends 228 ns past its class
-       close (cycle 1,375,691), in the express check with a preemptable
-       frame in flight that the overrun hold rework replaces (section 3),
-       and on one gate_o sample of port 0 (69 where the list gives fb,
-       cycle 1,732,773). None was traced. Seed 3 was not run. These runs are of
-       an earlier tree and were not repeated on this one.
-       Earlier runs of this test lost numbers of one listener stream to
-       rogue drops; that was a fault of the test, whose setup mapped the
-       spare handle of each listener to the moving handle's function, so
-       the function never lost its last handle and kept its history by
-       10.3. The setup now leaves the spare handle without recovery.
-   * - make reconfig (backbone, 1 and 2, 1,000 commits)
-     - Not run on this tree or the one before. Before the fix of the listener setup, seed 2
-       stopped at cycle 1,241,638 on a 327-byte frame of a filtered stream,
-       which the model gives class 2 by the IPV of its stream gate, sent on
-       the preemptable side of port 3. Whether the model or sdr_psfp took
-       the wrong IPV was not traced. Seed 3 passed on an earlier tree (20,765
-       frames checked).
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -112,10 +76,6 @@ architecture. Each names the make target that measured it.
        the first express frame until the whole preemptable frame has ended,
        519 cycles (backbone) to 564 cycles (zone port 9) later than on an
        idle port. That case was run by hand and is not in the test list.
-   * - Reconfiguration under full traffic, 1,000 commits
-     - Missed in both builds: every seed of ``make reconfig`` fails
-       (section 1). The short runs of ``make test`` pass in the backbone
-       build and on zone seed 2.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -644,7 +604,12 @@ The items below are specified or required but not complete.
        of the test, and a second pass is accepted when a commit that moves
        the handle lies between the two copies or either copy may have met
        the function with MATCH or without a function, within the descriptor
-       age of 4,096 cycles.
+       age of 4,096 cycles. Every seed of ``make reconfig`` passes on this
+       tree (README). On an earlier tree its zone runs of seeds 1 and 2
+       failed on an express fragment of 1 GbE port 2 that ended 354 ns past
+       its class close and on one gate_o sample of port 0 (69 where the list
+       gives fb). Neither was traced, and the stimulus of those seeds has
+       changed since, so whether their causes remain is not known.
    * - Invariants as assertions
      - Free plus used cells equal 8,192 is an assertion in sdr_buf and a
        proof of ``make formal``. Free plus used queue entries, frame order
@@ -884,7 +849,13 @@ or by reasoning. None of them fails a test today.
        been settled against the GATE_REALIGN count (found by reasoning; the
        zone failure of seed 1 with 10 GATE_REALIGN drops expected and 9
        counted, on a tree before the stream gate takeover unit, fits it but
-       was not repeated on that tree).
+       was not repeated on that tree). After a step the old list of a
+       pending stream gate may end at either of the two change times that
+       a landing at the start or the end of the step window gives, and the
+       model allows the stretch of its last entry at both. A copy whose
+       class is left open moves no class to the side of a requested class
+       map, so until a copy of known class leaves on the new side, the side
+       check accepts both sides for that class (found by reasoning).
    * - Tests after a core reset
      - reset_core and reset_commit_access resume the ports one at a time or
        withdraw frames not yet started, because learning order between

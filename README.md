@@ -93,7 +93,7 @@ that measured them.
 | Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 2,816 cycles | unit testbench, zone configuration | 2,048 cycles, unmet (known issues) | `make test` (psfp min_interval) |
 | Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 277 to 285 cycles, 80 to 83 records | unit testbench, zone configuration | 1,024 cycles and every record, unmet (known issues) | `make test` (psfp min_interval) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
-| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 841 frames, passes | 51 commits each, 1,136 and 1,158 frames, seed 1 fails (known issues) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
+| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 852 frames, passes | 51 commits each, 1,136 and 1,158 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
@@ -104,20 +104,25 @@ misses in the test listed in the known issues.
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
-and the 1,000 random commits). Three of the six runs were made on an earlier
-tree, before the changes to the buffer port arbitration, the staging FIFOs,
-the hold events of the gate engine, the window discard and the stream gate
-units, with the same binaries and arguments as the target. The commits and
-the frames and copies checked by the scoreboard are listed below.
+and the 1,000 random commits). The six runs below were made on this tree
+with the arguments of the target, two at a time on the shared 8-core host,
+and took 32 minutes 12 seconds of wall time together. The commits and the
+frames and copies checked by the scoreboard are listed below.
 
-| Build | Seed | Commits | Frames checked | Copies checked | Result |
-|---|---|---|---|---|---|
-| zone | 1 | 1,001 | 16,135 | 15,600 | fails: an express frame past its class close |
-| zone | 2 | 1,001 | 15,886 | 15,542 | fails: a preemptable fragment past its class close, one gate_o sample |
-| backbone | 3 | 1,001 | 20,765 | 22,006 | passes |
+| Build | Seed | Commits | Frames checked | Copies checked | Wall time | Result |
+|---|---|---|---|---|---|---|
+| zone | 1 | 1,001 | 15,594 | 15,300 | 672 s | passes |
+| zone | 2 | 1,001 | 15,964 | 15,706 | 693 s | passes |
+| zone | 3 | 1,001 | 16,076 | 15,687 | 871 s | passes |
+| backbone | 1 | 1,001 | 19,868 | 21,150 | 420 s | passes |
+| backbone | 2 | 1,001 | 19,878 | 20,761 | 427 s | passes |
+| backbone | 3 | 1,001 | 20,664 | 21,790 | 392 s | passes |
 
-No run of `make reconfig` was made on this tree. The known issues give the
-cases.
+A first `make reconfig JOBS=2` on this tree, before two faults of the
+testbench were mended, took 31 minutes 5 seconds. Its zone runs and
+backbone seed 1 passed with the same counts, and backbone seeds 2 and 3
+stopped on the class map side check, where the scoreboard was at fault
+(design review, section 4).
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
