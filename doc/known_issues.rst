@@ -727,7 +727,15 @@ or by reasoning. None of them fails a test today.
        seed 1 has no opening without such a restart, so the bound of 8.1
        is not checked there. A frame
        waiting at an opening on the takeover itself waited 543 cycles for
-       the refill (gate_random, zone seed 2).
+       the refill (gate_random, zone seed 2). On a merge of this tree with
+       the sdr_sched and sdr_psfp changes of other branches, the assertion
+       a_interval_min of sdr_gcl_walk (an entry interval below the minimum)
+       stopped ``make reconfig`` (backbone, seed 2) a few dozen cycles after
+       a commit that latched a 2-entry list of port 3 while its 3-entry old
+       list was 16 ns before its cycle boundary. Every interval of both
+       lists was at least 349 ns. It was not traced, and the run of that
+       seed on this tree, whose host and traffic timing differ, does not
+       reach the case.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. With two long preemptable frames in flight the express guard can
