@@ -42,6 +42,34 @@ table says.
        GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
        refresh lag measured without frames does not explain. It was not
        traced.
+   * - stream_gate_common_base_4ns (zone and backbone, 1 and 2)
+     - All 256 stream gates at the 10,000 ns minimum interval from one
+       base, with the time base at 4 ns per cycle. The walker round of
+       2,816 cycles (psfp min_interval) takes 11.3 us there, longer than
+       one interval, so the records fall further behind with every change.
+       From the first frames, 24 us after Tc, frames of 30 to 32 of the 32
+       gates with streams are dropped as GATE_REALIGN in open and closed
+       intervals alike. On backbone seeds 1 and 2, 212 of 312
+       and 162 of 316 frames of open intervals are dropped, and 440 and 350
+       frames are counted as GATE_REALIGN. In the zone build 108
+       of 319 and 133 of 315 are dropped, and 213 and 244 are counted.
+       The same test at the reset increment (stream_gate_common_base)
+       passes.
+   * - stream_gate_same_change (backbone, 1 and 2)
+     - One commit gives all 256 stream gates one Tc about 870 ns after R.
+       Gates 216 to 255 still read PENDING 6.7 to 7.1 us after Tc, and 22
+       of 100 (seed 1) and 27 of 98 (seed 2) frames with rx_sched at or
+       after Tc are dropped, the latest 9,155 and 9,322 ns after Tc. Most
+       are dropped as GATE_CLOSED by the old list on gates 156 to 255, and
+       on seed 1 five frames of gate 0 as GATE_REALIGN. The zone build,
+       whose CONFIG_LEAD of 40 us leaves the walker time to place every
+       change before Tc, passes.
+   * - stream_gate_old_base (backbone, 2)
+     - One commit replaces the lists of 128 running stream gates, with
+       bases up to 3 ms back. A frame of gate 117 with rx_sched 479 ns
+       after the gate's Tc is dropped as GATE_CLOSED by the old list. No
+       gate reads PENDING 1,024 cycles after its Tc. Seed 1 and the zone
+       build pass.
    * - gate_hold_order, gate_short_takeover (zone and backbone, 1 and 2)
      - Both tests compare hold_req_o of every MAC port on every cycle with
        the hold and release events of the list in list order (8.6). Every
@@ -618,7 +646,15 @@ The items below are specified or required but not complete.
        last beat is allowed either gate state, but only the nominal colour,
        and the counters take the difference as slack. In stream_close_copies
        either copy of a pair may be the one that passes, and only that
-       exactly one passes is checked.
+       exactly one passes is checked. stream_gate_min_interval and
+       stream_gate_spread_change place every stream in way 0 of its stream
+       identification set, so of two streams whose addresses hash to one
+       set the first runs without a handle and its frames go unjudged (in
+       one run of the same setup 141 of 1,464 frames went unjudged).
+       stream_gate_near_change places its frames with frame_at, which
+       takes 1 ns of schedule time per 1,000 ps, so at 4 ns per cycle its
+       frames land 2.3 times further apart and later than asked. The
+       stream gate tests added with stream_gate_common_base avoid both.
    * - Random commits under full traffic
      - Every kind of configuration is committed. Stream gate lists hold
        several states per cycle with IPV, port gate entries close any class
