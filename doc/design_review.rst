@@ -481,12 +481,9 @@ designer.
      - A faster advance and first visits for gates with a new change time.
        The bounds of 6.3 and 8.7 are still missed for all 256 gates at once
        (known issues).
-     - Top-level tests stream_gate_min_interval, stream_gate_spread_change,
-       stream_gate_near_change, stream_gate_common_base and
-       stream_gate_base_after_r (both builds) and zone stream_gate_old_base
-       and stream_gate_same_change; psfp min_interval,
-       stream_gate_common_base_4ns and backbone stream_gate_old_base and
-       stream_gate_same_change (listed known).
+     - Top-level tests stream_gate_min_interval, stream_gate_spread_change
+       and stream_gate_near_change (both builds); psfp min_interval
+       (listed known).
    * - 6
      - GATE_STATUS showed the next interval early, a base 2^63 ns or more
        before R gave a change time in the past, a gate took the reference

@@ -42,6 +42,20 @@ table says.
        GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
        refresh lag measured without frames does not explain. It was not
        traced.
+   * - gate_hold_order, gate_short_takeover (zone and backbone, 1 and 2)
+     - Both tests compare hold_req_o of every MAC port on every cycle with
+       the hold and release events of the list in list order (8.6). Every
+       run reports cycles off: gate_hold_order 4,590 and 4,608 of 263,770
+       cycles checked (zone) and 1,798 and 1,810 of about 104,600
+       (backbone), gate_short_takeover 586 of 91,184 (backbone, seed 1).
+       The tests were first run in the landing that added them, after the
+       change to two hold events in flight, so it is not known whether they
+       fail without that change, nor whether the test's event model or the
+       gate engine is wrong. The sdr_gcl unit tests of the same cases
+       (hold_close, hold_commit, short_takeover) pass, and the gate tests
+       that check hold_req_o against the gate model (gate_random,
+       gate_change_lead, gate_dense_list and the others) pass in both
+       builds.
    * - stream_gate_common_base_4ns (zone and backbone, 1 and 2)
      - All 256 stream gates at the 10,000 ns minimum interval from one
        base, with the time base at 4 ns per cycle. The walker round of
@@ -70,20 +84,6 @@ table says.
        after the gate's Tc is dropped as GATE_CLOSED by the old list. No
        gate reads PENDING 1,024 cycles after its Tc. Seed 1 and the zone
        build pass.
-   * - gate_hold_order, gate_short_takeover (zone and backbone, 1 and 2)
-     - Both tests compare hold_req_o of every MAC port on every cycle with
-       the hold and release events of the list in list order (8.6). Every
-       run reports cycles off: gate_hold_order 4,590 and 4,608 of 263,770
-       cycles checked (zone) and 1,798 and 1,810 of about 104,600
-       (backbone), gate_short_takeover 586 of 91,184 (backbone, seed 1).
-       The tests were first run in the landing that added them, after the
-       change to two hold events in flight, so it is not known whether they
-       fail without that change, nor whether the test's event model or the
-       gate engine is wrong. The sdr_gcl unit tests of the same cases
-       (hold_close, hold_commit, short_takeover) pass, and the gate tests
-       that check hold_req_o against the gate model (gate_random,
-       gate_change_lead, gate_dense_list and the others) pass in both
-       builds.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
