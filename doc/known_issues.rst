@@ -78,12 +78,14 @@ table says.
        on seed 1 five frames of gate 0 as GATE_REALIGN. The zone build,
        whose CONFIG_LEAD of 40 us leaves the walker time to place every
        change before Tc, passes.
-   * - stream_gate_old_base (backbone, 2)
+   * - stream_gate_old_base (backbone, 2 and 3)
      - One commit replaces the lists of 128 running stream gates, with
-       bases up to 3 ms back. A frame of gate 117 with rx_sched 479 ns
-       after the gate's Tc is dropped as GATE_CLOSED by the old list. No
-       gate reads PENDING 1,024 cycles after its Tc. Seed 1 and the zone
-       build pass.
+       bases up to 3 ms back. On seed 2 a frame of gate 117 with rx_sched
+       479 ns after the gate's Tc is dropped as GATE_CLOSED by the old
+       list. On seed 3 gate 176 still reads PENDING 1,024 cycles after its
+       Tc and clears at most 13,535 cycles after it, and two frames of
+       other gates, 611 ns and less after their Tc, are dropped as
+       GATE_REALIGN. Seed 1 and the zone build (seeds 1 and 2) pass.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
