@@ -638,8 +638,13 @@ The items below are specified or required but not complete.
        cycles of the limit go either way. The express wait at an opening is
        judged in every gate test against the bound of 8.1 plus TX_LATENCY
        and the minimum fragment plus 16 cycles, which exceeds the wait on
-       an idle port by the slack of the 8.1 bound. Only gate_express_close
-       compares the wait with that of the same frame on an idle port. The
+       an idle port by the slack of the 8.1 bound. An express frame that
+       would not fit its close with T(124) after the end of the preemptable
+       frame in flight is not judged, because 8.5 leaves open whether the
+       wire-free time of the express check contains that frame. A rest that
+       is parked into the next window therefore takes its opening out of the
+       check. Only gate_express_close compares the wait with that of the
+       same frame on an idle port, at every opening. The
        MAC merge model takes beats ahead of its wire only in
        gate_preempt_push and line_rate_ready.
    * - Layout and gate-level test from X
