@@ -180,7 +180,7 @@ module sdr_psfp_gate
   logic tk_tc_req;
   logic [GATE_W-1:0] tk_tc_addr;
   logic tk_tc_gnt;
-  logic [GATE_W-1:0] walk_gate;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_gate;
 
   // host side
   logic h_ap_req;
@@ -413,7 +413,7 @@ module sdr_psfp_gate
       .change_taken_o(change_taken),
       .ref_free_o    (ref_free),
       .take_ready_o  (take_ready),
-      .walk_gate_o   (walk_gate),
+      .lane_gate_o   (lane_gate),
       .bulk_take_i   (bulk_take),
       .ap_req_o      (wk_ap_req),
       .ap_addr_o     (wk_ap_addr),
@@ -459,7 +459,7 @@ module sdr_psfp_gate
       .sched_i    (now_i.sched),
       .step_i     (now_i.step),
       .ready_i    (take_ready & pending_q),
-      .walk_gate_i(walk_gate),
+      .lane_gate_i(lane_gate),
       .tc_req_o   (tk_tc_req),
       .tc_addr_o  (tk_tc_addr),
       .tc_gnt_i   (tk_tc_gnt),

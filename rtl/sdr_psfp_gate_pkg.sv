@@ -11,6 +11,10 @@ package sdr_psfp_gate_pkg;
   localparam int unsigned SG_MIN_INTERVAL = 10_000;
   localparam int unsigned SG_NS_PER_SEC = 1_000_000_000;
 
+  // walk lanes, each with the gates whose index ends in its own number
+  localparam int unsigned SG_LANES = 8;
+  localparam int unsigned SG_LANE_W = $clog2(SG_LANES);
+
   // gate state of one interval, with the list entry that gives it
   typedef struct packed {
     logic [SG_ENTRY_W-1:0] entry;

@@ -4,58 +4,62 @@
 
 module sdr_psfp_gflags
   import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     localparam int unsigned GATES = CFG.num_stream_gates,
     localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates)
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              step_i,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            step_i,
     // bank flags of the gate unit
-    input  logic [ GATES-1:0] change_i,
-    input  logic [ GATES-1:0] stale_i,
-    input  logic [ GATES-1:0] cancel_i,
+    input  logic [   GATES-1:0]             change_i,
+    input  logic [   GATES-1:0]             stale_i,
+    input  logic [   GATES-1:0]             cancel_i,
     // updates from the walk
-    input  logic [ GATES-1:0] tc_valid_set_i,
-    input  logic [ GATES-1:0] tc_new_set_i,
-    input  logic [ GATES-1:0] tc_new_clr_i,
-    input  logic [ GATES-1:0] recalc_clr_i,
-    input  logic [ GATES-1:0] take_i,
-    input  logic [ GATES-1:0] bulk_take_i,
+    input  logic [   GATES-1:0]             tc_valid_set_i,
+    input  logic [   GATES-1:0]             tc_new_set_i,
+    input  logic [   GATES-1:0]             tc_new_clr_i,
+    input  logic [   GATES-1:0]             recalc_clr_i,
+    input  logic [   GATES-1:0]             take_i,
+    input  logic [   GATES-1:0]             bulk_take_i,
     // change times in flight
-    input  logic              cc_issue_i,
-    input  logic              cc_finish_i,
-    input  logic [GATE_W-1:0] cc_finish_gate_i,
-    input  logic              cc_flush_i,
+    input  logic                            cc_issue_i,
+    input  logic                            cc_finish_i,
+    input  logic [  GATE_W-1:0]             cc_finish_gate_i,
+    input  logic                            cc_flush_i,
     // list positions the walk writes
-    input  logic              front_we_i,
-    input  logic [GATE_W-1:0] front_gate_i,
-    input  logic              front_fresh_i,
-    input  logic [ GATES-1:0] watch_set_i,
-    input  logic [ GATES-1:0] watch_clr_i,
-    input  logic              watch_take_i,
+    input  logic                            front_we_i,
+    input  logic [  GATE_W-1:0]             front_gate_i,
+    input  logic                            front_fresh_i,
+    input  logic [   GATES-1:0]             watch_set_i,
+    input  logic [   GATES-1:0]             watch_clr_i,
+    input  logic [SG_LANES-1:0]             watch_take_i,
     // gates that a realignment job holds already
-    input  logic              phase_busy_i,
-    input  logic [GATE_W-1:0] phase_gate_i,
-    input  logic              walk_busy_i,
-    input  logic [GATE_W-1:0] walk_gate_i,
+    input  logic                            phase_busy_i,
+    input  logic [  GATE_W-1:0]             phase_gate_i,
+    input  logic                            walk_busy_i,
+    input  logic [  GATE_W-1:0]             walk_gate_i,
     // flags
-    output logic [ GATES-1:0] tc_valid_o,
-    output logic [ GATES-1:0] tc_new_o,
-    output logic [ GATES-1:0] recalc_o,
-    output logic [ GATES-1:0] taken_o,
-    output logic [ GATES-1:0] take_ready_o,
+    output logic [   GATES-1:0]             tc_valid_o,
+    output logic [   GATES-1:0]             tc_new_o,
+    output logic [   GATES-1:0]             recalc_o,
+    output logic [   GATES-1:0]             taken_o,
+    output logic [   GATES-1:0]             take_ready_o,
     // choices
-    output logic              cc_any_o,
-    output logic [GATE_W-1:0] cc_pick_o,
-    output logic              realign_any_o,
-    output logic [GATE_W-1:0] realign_pick_o,
-    output logic              watch_any_o,
-    output logic [GATE_W-1:0] watch_pick_o,
-    output logic              new_any_o,
-    output logic [GATE_W-1:0] new_pick_o
+    output logic                            cc_any_o,
+    output logic [  GATE_W-1:0]             cc_pick_o,
+    output logic                            realign_any_o,
+    output logic [  GATE_W-1:0]             realign_pick_o,
+    output logic [SG_LANES-1:0]             watch_any_o,
+    output logic [SG_LANES-1:0][GATE_W-1:0] watch_pick_o,
+    output logic [SG_LANES-1:0]             new_any_o,
+    output logic [SG_LANES-1:0][GATE_W-1:0] new_pick_o
 );
+
+  localparam int unsigned GROUPS = GATES / SG_LANES;
+  localparam int unsigned GROUP_W = GATE_W - SG_LANE_W;
 
   // ===========================================================================
   // Change time flags
@@ -140,6 +144,25 @@ module sdr_psfp_gflags
     return pick;
   endfunction
 
+  typedef struct packed {
+    logic any;
+    logic [GROUP_W-1:0] group;
+  } group_pick_t;
+
+  // lowest gate of one lane in a gate set, by its group number
+  function automatic group_pick_t lowest_in_lane(input logic [GATES-1:0] set, input int lane,
+                                                 input logic [GROUPS-1:0] mask);
+    group_pick_t pick;
+    pick = '0;
+    for (int j = GROUPS - 1; j >= 0; j--) begin
+      if (set[j*SG_LANES+lane] && mask[j]) begin
+        pick.any   = 1'b1;
+        pick.group = GROUP_W'(j);
+      end
+    end
+    return pick;
+  endfunction
+
   // ===========================================================================
   // Lowest gate wanting a change time
   // ===========================================================================
@@ -196,42 +219,48 @@ module sdr_psfp_gflags
   assign realign_pick_o = realign_first.any ? realign_first.gate : realign_rest.gate;
 
   // ===========================================================================
-  // Gates near their takeover, in turn
+  // Gates near their takeover, in turn within each lane
   // ===========================================================================
 
   logic [GATES-1:0] watch_q;
-  logic watch_any_q;
-  logic [GATE_W-1:0] watch_pick_q;
-  logic [GATE_W-1:0] watch_last_q;
-  logic [GATES-1:0] watch_after;
-  pick_t watch_first;
-  pick_t watch_later;
+  logic [SG_LANES-1:0] watch_any_q;
+  logic [SG_LANES-1:0][GATE_W-1:0] watch_pick_q;
+  logic [SG_LANES-1:0][GROUP_W-1:0] watch_last_q;
+  logic [SG_LANES-1:0][GROUPS-1:0] watch_after;
+  group_pick_t [SG_LANES-1:0] watch_first;
+  group_pick_t [SG_LANES-1:0] watch_later;
 
   always_comb begin
-    for (int g = 0; g < GATES; g++) begin
-      watch_after[g] = GATE_W'(g) > watch_last_q;
+    for (int lane = 0; lane < SG_LANES; lane++) begin
+      for (int j = 0; j < GROUPS; j++) begin
+        watch_after[lane][j] = GROUP_W'(j) > watch_last_q[lane];
+      end
+      watch_first[lane] = lowest_in_lane(watch_q, lane, '1);
+      watch_later[lane] = lowest_in_lane(watch_q, lane, watch_after[lane]);
     end
   end
-
-  assign watch_first = lowest(watch_q);
-  assign watch_later = lowest(watch_q & watch_after);
 
   // The choice is registered, so it may name a gate that left the set a
   // cycle ago. A visit of that gate is harmless.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_q      <= '0;
-      watch_any_q  <= 1'b0;
+      watch_any_q  <= '0;
       watch_pick_q <= '0;
       watch_last_q <= '0;
     end else begin
       // a visit under way at a cancel may still set the watch afterwards
       watch_q <= step_i ? '0 :
           (watch_q | (watch_set_i & tc_valid_q)) & ~watch_clr_i & ~cancel_i & ~take_i;
-      watch_any_q <= watch_first.any && !step_i;
-      watch_pick_q <= watch_later.any ? watch_later.gate : watch_first.gate;
-      if (watch_take_i) begin
-        watch_last_q <= watch_pick_q;
+      for (int lane = 0; lane < SG_LANES; lane++) begin
+        watch_any_q[lane] <= watch_first[lane].any && !step_i;
+        watch_pick_q[lane] <= {
+          watch_later[lane].any ? watch_later[lane].group : watch_first[lane].group,
+          SG_LANE_W'(lane)
+        };
+        if (watch_take_i[lane]) begin
+          watch_last_q[lane] <= watch_pick_q[lane][GATE_W-1:SG_LANE_W];
+        end
       end
     end
   end
@@ -240,23 +269,32 @@ module sdr_psfp_gflags
   assign watch_pick_o = watch_pick_q;
 
   // ===========================================================================
-  // Lowest gate with a change time not yet placed
+  // Lowest gate of each lane with a change time not yet placed
   // ===========================================================================
 
   // Registered like the watch choice, so a visit may go to a gate placed a
   // cycle ago, which then passes as an ordinary visit.
-  pick_t new_pick_q;
+  logic [GATES-1:0] new_want;
+  group_pick_t [SG_LANES-1:0] new_pick_q;
+
+  assign new_want = tc_new_q & tc_valid_q & ~recalc_q & ~taken_q & ~stale_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_pick_q <= '0;
     end else begin
-      new_pick_q <= step_i ? '0 : lowest(tc_new_q & tc_valid_q & ~recalc_q & ~taken_q & ~stale_i);
+      for (int lane = 0; lane < SG_LANES; lane++) begin
+        new_pick_q[lane] <= step_i ? '0 : lowest_in_lane(new_want, lane, '1);
+      end
     end
   end
 
-  assign new_any_o  = new_pick_q.any;
-  assign new_pick_o = new_pick_q.gate;
+  always_comb begin
+    for (int lane = 0; lane < SG_LANES; lane++) begin
+      new_any_o[lane]  = new_pick_q[lane].any;
+      new_pick_o[lane] = {new_pick_q[lane].group, SG_LANE_W'(lane)};
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -272,8 +310,7 @@ module sdr_psfp_gflags
   else $error("sdr_psfp_gflags: takeover ahead of the walk before the change is placed");
 
   a_bulk_front :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      front_we_i |-> !bulk_take_i[front_gate_i])
+  assert property (@(posedge clk) disable iff (!rst_n) front_we_i |-> !bulk_take_i[front_gate_i])
   else $error("sdr_psfp_gflags: takeover of the gate whose position the walk writes");
 
   a_watch_known :
@@ -295,7 +332,7 @@ module sdr_psfp_gflags
   else $error("sdr_psfp_gflags: change time finished for a gate not in flight");
 
   a_take_watched :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_take_i |-> watch_any_q)
+  assert property (@(posedge clk) disable iff (!rst_n) (watch_take_i & ~watch_any_q) == '0)
   else $error("sdr_psfp_gflags: watched visit with no gate watched");
 `endif
 

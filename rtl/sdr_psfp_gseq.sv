@@ -7,8 +7,11 @@ module sdr_psfp_gseq
   import sdr_psfp_gate_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
+    parameter int unsigned LANE = 0,
     localparam int unsigned GATES = CFG.num_stream_gates,
     localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates),
+    localparam int unsigned GROUPS = GATES / SG_LANES,
+    localparam int unsigned GROUP_W = GATE_W - SG_LANE_W,
     localparam int unsigned LIST_W = 1 + GATE_W + SG_ENTRY_W
 ) (
     input  logic                             clk,
@@ -19,31 +22,28 @@ module sdr_psfp_gseq
     output logic            [    GATE_W-1:0] gate_o,
     output logic                             tc_known_o,
     // gate flags and choices
-    input  logic            [     GATES-1:0] stale_i,
-    input  logic            [     GATES-1:0] oper_bank_i,
-    input  logic            [     GATES-1:0] param_share_i,
-    input  logic            [     GATES-1:0] tc_valid_i,
-    input  logic            [     GATES-1:0] tc_new_i,
-    input  logic            [     GATES-1:0] recalc_i,
-    input  logic            [     GATES-1:0] taken_i,
+    input  logic            [    GROUPS-1:0] stale_i,
+    input  logic            [    GROUPS-1:0] oper_bank_i,
+    input  logic            [    GROUPS-1:0] tc_valid_i,
+    input  logic            [    GROUPS-1:0] tc_new_i,
+    input  logic            [    GROUPS-1:0] recalc_i,
+    input  logic            [    GROUPS-1:0] taken_i,
     input  logic                             watch_any_i,
     input  logic            [    GATE_W-1:0] watch_pick_i,
     input  logic                             new_any_i,
     input  logic            [    GATE_W-1:0] new_pick_i,
-    output logic            [     GATES-1:0] tc_new_set_o,
-    output logic            [     GATES-1:0] tc_new_clr_o,
-    output logic            [     GATES-1:0] walk_take_o,
-    output logic            [     GATES-1:0] realigned_o,
-    output logic            [     GATES-1:0] watch_set_o,
-    output logic            [     GATES-1:0] watch_clr_o,
+    output logic            [    GROUPS-1:0] tc_new_set_o,
+    output logic            [    GROUPS-1:0] tc_new_clr_o,
+    output logic            [    GROUPS-1:0] walk_take_o,
+    output logic            [    GROUPS-1:0] realigned_o,
+    output logic            [    GROUPS-1:0] watch_set_o,
+    output logic            [    GROUPS-1:0] watch_clr_o,
     output logic                             watch_take_o,
     // realignment jobs
     input  logic                             ph_valid_i,
     input  logic            [    GATE_W-1:0] ph_gate_i,
+    input  logic                             job_busy_i,
     output logic                             ph_take_o,
-    input  logic                             launch_want_i,
-    input  logic            [    GATE_W-1:0] realign_pick_i,
-    output logic                             launch_rd_o,
     // the walk reads whether the job is still and was stepped only
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                             job_i,
@@ -92,7 +92,9 @@ module sdr_psfp_gseq
     input  logic                             rec_gnt_i,
     output logic                             fr_req_o,
     output logic                             fr_we_o,
-    output front_t                           fr_wdata_o
+    output front_t                           fr_wdata_o,
+    // reads of an advance taken, for capture in the next cycle
+    output logic            [           2:0] cap_o
 );
 
   // Records are visited three times between two realignment jobs, so the
@@ -103,10 +105,13 @@ module sdr_psfp_gseq
   // Sequence state
   // ===========================================================================
 
+  localparam logic [SG_LANE_W-1:0] LANE_BITS = SG_LANE_W'(LANE);
+
   walk_e state_q;
   walk_e ret_q;
   logic [GATE_W-1:0] gate_q;
-  logic [GATE_W-1:0] visit_q;
+  logic [GROUP_W-1:0] slot;
+  logic [GROUP_W-1:0] visit_q;
   logic [1:0] turn_q;
   logic watch_turn_q;
   logic watch_go;
@@ -114,15 +119,26 @@ module sdr_psfp_gseq
   logic tc_known_q;
   logic place_q;
   logic fsm_lr;
+  logic [2:0] got_q;
+  logic [2:0] got_now;
+  logic [2:0] got_all;
+  logic [2:0] cap_q;
+  logic take_q;
+  logic own_job;
 
   assign watch_go   = watch_any_i && !watch_turn_q;
   assign new_go     = new_any_i && !watch_turn_q;
+  // flag vectors hold the gates of this lane only
+  assign slot       = gate_q[GATE_W-1:SG_LANE_W];
   assign state_o    = state_q;
   assign gate_o     = gate_q;
   assign tc_known_o = tc_known_q;
   assign watch_take_o = (state_q == W_IDLE) && run_i && watch_go;
-  assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && !new_go && ph_valid_i &&
+  // one job runs at a time, whichever lane holds it
+  assign own_job = ph_valid_i && (ph_gate_i[SG_LANE_W-1:0] == LANE_BITS) && !job_busy_i;
+  assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && !new_go && own_job &&
       (turn_q == '0);
+  assign cap_o = cap_q;
 
   // ===========================================================================
   // RAM requests
@@ -134,7 +150,7 @@ module sdr_psfp_gseq
     op_req_o = 1'b0;
     op_addr_o = gate_q;
     fsm_lr = 1'b0;
-    lr_addr_o = {list_admin_i ? !oper_bank_i[gate_q] : oper_bank_i[gate_q], gate_q, front_i.entry};
+    lr_addr_o = {list_admin_i ? !oper_bank_i[slot] : oper_bank_i[slot], gate_q, front_i.entry};
     tc_req_o = 1'b0;
     tc_addr_o = gate_q;
     rec_req_o = 1'b0;
@@ -149,12 +165,12 @@ module sdr_psfp_gseq
         rec_req_o = 1'b1;
         fr_req_o    = rec_gnt_i;
       end
-      // parameters, entry and change time of an advance in one cycle
+      // parameters, entry and change time of an advance, each read once
       W_A_PARAM: begin
-        ap_req_o = param_admin_i;
-        op_req_o = !param_admin_i;
-        fsm_lr   = !front_i.still;
-        tc_req_o = 1'b1;
+        ap_req_o = param_admin_i && !got_q[0];
+        op_req_o = !param_admin_i && !got_q[0];
+        fsm_lr   = !front_i.still && !got_q[1];
+        tc_req_o = tc_known_q && !got_q[2];
       end
       W_T_OPRD: begin
         ap_req_o = param_admin_i;
@@ -180,26 +196,43 @@ module sdr_psfp_gseq
       end
       W_R_WALK: begin
         fsm_lr    = rl_lr_req_i;
-        lr_addr_o = {oper_bank_i[gate_q], gate_q, rl_lr_entry_i};
+        lr_addr_o = {oper_bank_i[slot], gate_q, rl_lr_entry_i};
       end
       default: begin
       end
     endcase
     lr_req_o = fsm_lr;
+  end
 
-    // the launcher takes the oper parameters when the walk leaves them free
-    if (param_share_i[realign_pick_i]) begin
-      launch_rd_o = launch_want_i && !ap_req_o && ap_gnt_i;
-      if (launch_rd_o) begin
-        ap_req_o  = 1'b1;
-        ap_addr_o = realign_pick_i;
-      end
+  // Other lanes share the parameter, list and change time RAMs, so the
+  // reads of an advance may be granted in different cycles. Each is taken
+  // once and its data captured in the cycle after its grant.
+  assign got_now = {
+    tc_req_o && tc_gnt_i,
+    lr_req_o && lr_gnt_i,
+    (ap_req_o && ap_gnt_i) || (op_req_o && op_gnt_i)
+  };
+  assign got_all = got_q | got_now | {!tc_known_q, front_i.still, 1'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
     end else begin
-      launch_rd_o = launch_want_i && !op_req_o && op_gnt_i;
-      if (launch_rd_o) begin
-        op_req_o  = 1'b1;
-        op_addr_o = realign_pick_i;
-      end
+      take_q <= state_q == W_A_WRITE && rec_gnt_i && take_now_i && !taken_i[slot] &&
+          tc_valid_i[slot];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      got_q <= '0;
+      cap_q <= '0;
+    end else if (state_q == W_A_PARAM) begin
+      got_q <= (&got_all) ? '0 : got_q | got_now;
+      cap_q <= got_now;
+    end else begin
+      got_q <= '0;
+      cap_q <= '0;
     end
   end
 
@@ -215,21 +248,23 @@ module sdr_psfp_gseq
     watch_set_o      = '0;
     watch_clr_o      = '0;
     if (state_q == W_V_CMP) begin
-      watch_set_o[gate_q] = near_tc_i;
-      watch_clr_o[gate_q] = !near_tc_i;
+      watch_set_o[slot] = near_tc_i;
+      watch_clr_o[slot] = !near_tc_i;
     end
-    // the advance across the change time takes the gate over, unless the
-    // takeover unit came first
-    if (state_q == W_A_WRITE && rec_gnt_i && take_now_i && !taken_i[gate_q] && tc_valid_i[gate_q])
-        begin
-      walk_take_o[gate_q] = 1'b1;
+    // The advance across the change time takes the gate over in the next
+    // cycle, unless the takeover unit came first. The record grant depends
+    // on the other lanes, so the takeover is registered to keep that path
+    // out of the bank flags and the host cancel. A cancel in the write
+    // cycle clears the change time and so drops the takeover.
+    if (take_q && tc_valid_i[slot]) begin
+      walk_take_o[slot] = 1'b1;
     end
     if ((state_q == W_T_WRITE || (state_q == W_A_WRITE && place_q)) && rec_gnt_i) begin
-      tc_new_clr_o[gate_q] = 1'b1;
+      tc_new_clr_o[slot] = 1'b1;
     end
     if (state_q == W_R_WRITE && rec_gnt_i && !job_i.stepped) begin
-      realigned_o[gate_q] = 1'b1;
-      tc_new_set_o[gate_q]  = tc_valid_i[gate_q] && !recalc_i[gate_q];
+      realigned_o[slot] = 1'b1;
+      tc_new_set_o[slot]  = tc_valid_i[slot] && !recalc_i[slot];
     end
   end
 
@@ -238,7 +273,7 @@ module sdr_psfp_gseq
       state_q      <= W_IDLE;
       ret_q        <= W_IDLE;
       visit_q      <= '0;
-      gate_q       <= '0;
+      gate_q       <= {GROUP_W'(0), LANE_BITS};
       tc_known_q   <= 1'b0;
       place_q      <= 1'b0;
       turn_q       <= '0;
@@ -250,7 +285,7 @@ module sdr_psfp_gseq
       // flag is taken once per visit, because the change time unit may
       // store the gate's change time while the visit runs.
       if (state_q == W_V_CAP) begin
-        tc_known_q <= tc_valid_i[gate_q] && !recalc_i[gate_q];
+        tc_known_q <= tc_valid_i[slot] && !recalc_i[slot];
         place_q    <= 1'b0;
       end
       begin
@@ -266,7 +301,7 @@ module sdr_psfp_gseq
               watch_turn_q <= 1'b1;
               gate_q       <= new_pick_i;
               state_q      <= W_V_READ;
-            end else if (ph_valid_i && turn_q == '0) begin
+            end else if (own_job && turn_q == '0) begin
               watch_turn_q <= 1'b0;
               turn_q       <= VISITS_PER_TURN;
               gate_q       <= ph_gate_i;
@@ -274,8 +309,8 @@ module sdr_psfp_gseq
             end else begin
               watch_turn_q <= 1'b0;
               turn_q <= (turn_q == '0) ? '0 : turn_q - 2'd1;
-              gate_q <= visit_q;
-              visit_q <= visit_q + GATE_W'(1);
+              gate_q <= {visit_q, LANE_BITS};
+              visit_q <= visit_q + GROUP_W'(1);
               state_q <= W_V_READ;
             end
           end
@@ -295,7 +330,7 @@ module sdr_psfp_gseq
           // in the step cycle ends too. It would see the stepped time with
           // the change time still valid and could take the gate over early.
           W_V_CAP: begin
-            if (stale_i[gate_q] || step_i) begin
+            if (stale_i[slot] || step_i) begin
               state_q <= W_IDLE;
             end else begin
               state_q <= W_V_CMP;
@@ -309,7 +344,7 @@ module sdr_psfp_gseq
           // a change committed after that takeover never meets it, and a
           // change time that a step made stale waits for its recomputation.
           W_V_CMP: begin
-            if (tc_new_i[gate_q] && tc_known_q && !taken_i[gate_q]) begin
+            if (tc_new_i[slot] && tc_known_q && !taken_i[slot]) begin
               state_q <= W_T_READ;
             end else if (advance_i) begin
               state_q <= W_A_PARAM;
@@ -319,10 +354,8 @@ module sdr_psfp_gseq
           end
 
           // advance: state and end of the interval that starts at t_after
-          // the three reads wait for one cycle that grants them all
           W_A_PARAM: begin
-            if ((param_admin_i ? ap_gnt_i : op_gnt_i) && (front_i.still || lr_gnt_i) && tc_gnt_i)
-                begin
+            if (&got_all) begin
               state_q <= W_A_ENTRY;
             end
           end

@@ -11,6 +11,7 @@ module sdr_psfp_gstep
     input  walk_e                 state_i,
     input  logic [SDR_TIME_W-1:0] sched_i,
     input  logic [SDR_TIME_W-1:0] ahead_i,
+    input  logic [SDR_TIME_W-1:0] soon_i,
     input  logic [SDR_TIME_W-1:0] behind_i,
     // flags of the gate being walked
     input  logic                  taken_i,
@@ -24,6 +25,8 @@ module sdr_psfp_gstep
     input  gparam_t               op_rdata_i,
     input  gentry_t               lr_rdata_i,
     input  logic [SDR_TIME_W-1:0] tc_rdata_i,
+    // parameters, entry and change time of an advance to capture
+    input  logic [           2:0] cap_i,
     // realignment job and the entry its walk found
     // the list walk keeps the phase, cycle and length of the job to itself
     /* verilator lint_off UNUSEDSIGNAL */
@@ -88,6 +91,9 @@ module sdr_psfp_gstep
   logic [2:0] ahead_high_gt_q;
   logic [2:0] ahead_high_eq_q;
   logic [2:0] ahead_low_ge_q;
+  logic soon_high_gt_q;
+  logic soon_high_eq_q;
+  logic soon_low_ge_q;
   logic [1:0] t_at_q;
   logic [SG_ENTRY_W:0] entry_next;
   logic entry_last;
@@ -135,11 +141,20 @@ module sdr_psfp_gstep
        ((front_q.tc_at == 2'd2) &&
         (ahead_high_gt_q[0] || (ahead_high_eq_q[0] && ahead_low_ge_q[0]))));
 
-  // the current interval has ended, the record is short, or the record may
-  // advance early
-  assign advance_o = next_passed_o || short_q ||
-      (&(ahead_high_gt_q[1:0] | (ahead_high_eq_q[1:0] & ahead_low_ge_q[1:0])) &&
-       rec_q.t_after != '1);
+  // The record is short, or its current interval has ended, or it may
+  // advance early. An advance drops the previous interval, so it waits
+  // until the current one began AHEAD_NS ago or t_after is less than
+  // SOON_NS away. An interval cut short at a change time then stays in the
+  // record for the descriptors that are still that old.
+  logic cur_aged;
+  logic end_near;
+  logic end_soon;
+
+  assign cur_aged = ahead_high_gt_q[1] || (ahead_high_eq_q[1] && ahead_low_ge_q[1]);
+  assign end_near = ahead_high_gt_q[0] || (ahead_high_eq_q[0] && ahead_low_ge_q[0]);
+  assign end_soon = soon_high_gt_q || (soon_high_eq_q && soon_low_ge_q);
+  assign advance_o = short_q || (next_passed_o && (cur_aged || end_soon)) ||
+      (cur_aged && end_near && rec_q.t_after != '1);
 
   // Tc - t_next < OPER_CYCLE_EXT, with t_next a cycle start of the old list
   assign t_stretch  = (alu_sum_i[SDR_TIME_W-1:HALF_W] == '0) &&
@@ -357,6 +372,18 @@ module sdr_psfp_gstep
   // ===========================================================================
 
   always_ff @(posedge clk) begin
+
+    // reads of an advance
+    if (cap_i[0]) begin
+      param_q <= param_rdata;
+    end
+    if (cap_i[1]) begin
+      entry_q <= lr_rdata_i;
+    end
+    if (cap_i[2]) begin
+      tc_q <= tc_rdata_i;
+    end
+
     unique case (state_i)
 
       // visit
@@ -380,6 +407,9 @@ module sdr_psfp_gstep
           behind_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_cur[SDR_TIME_W-1:HALF_W],
           ahead_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W]
         };
+        soon_high_gt_q <= soon_i[SDR_TIME_W-1:HALF_W] > rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W];
+        soon_high_eq_q <= soon_i[SDR_TIME_W-1:HALF_W] == rec_rdata_i.t_after[SDR_TIME_W-1:HALF_W];
+        soon_low_ge_q <= soon_i[HALF_W-1:0] >= rec_rdata_i.t_after[HALF_W-1:0];
         ahead_low_ge_q <= {
           ahead_i[HALF_W-1:0] >= rec_rdata_i.t_next[HALF_W-1:0],
           behind_i[HALF_W-1:0] >= rec_rdata_i.t_cur[HALF_W-1:0],
@@ -388,11 +418,6 @@ module sdr_psfp_gstep
       end
 
       // advance
-      W_A_ENTRY: begin
-        param_q <= param_rdata;
-        entry_q <= lr_rdata_i;
-        tc_q    <= tc_rdata_i;
-      end
       W_A_CALC: begin
         take_q <= 1'b0;
         plain_q <= 1'b0;

@@ -4,25 +4,26 @@
 
 module sdr_psfp_gtake
   import sdr_pkg::*;
+  import sdr_psfp_gate_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     localparam int unsigned GATES = CFG.num_stream_gates,
     localparam int unsigned GATE_W = $clog2(CFG.num_stream_gates)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  run_i,
-    input  logic [SDR_TIME_W-1:0] sched_i,
-    input  logic                  step_i,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              run_i,
+    input  logic [SDR_TIME_W-1:0]             sched_i,
+    input  logic                              step_i,
     // gates whose change the walker has placed in the record
-    input  logic [     GATES-1:0] ready_i,
-    input  logic [    GATE_W-1:0] walk_gate_i,
+    input  logic [     GATES-1:0]             ready_i,
+    input  logic [  SG_LANES-1:0][GATE_W-1:0] lane_gate_i,
     // change times, in cycles the walker and the host leave free
-    output logic                  tc_req_o,
-    output logic [    GATE_W-1:0] tc_addr_o,
-    input  logic                  tc_gnt_i,
-    input  logic [SDR_TIME_W-1:0] tc_rdata_i,
-    output logic [     GATES-1:0] take_o
+    output logic                              tc_req_o,
+    output logic [    GATE_W-1:0]             tc_addr_o,
+    input  logic                              tc_gnt_i,
+    input  logic [SDR_TIME_W-1:0]             tc_rdata_i,
+    output logic [     GATES-1:0]             take_o
 );
 
   localparam int unsigned HALF_W = SDR_TIME_W / 2;
@@ -105,11 +106,11 @@ module sdr_psfp_gtake
   // Takeover
   // ===========================================================================
 
-  // The walker's own gate is left to the walker, and a step in the same
+  // The gates of the walk lanes are left to them, and a step in the same
   // cycle would recompute the change time of a gate taken over.
   assign due = high_gt_q || (high_eq_q && low_ge_q);
-  assign take_ok = cmp_valid_q && due && ready_i[cmp_gate_q] && (cmp_gate_q != walk_gate_i) &&
-      !step_i;
+  assign take_ok = cmp_valid_q && due && ready_i[cmp_gate_q] &&
+      (lane_gate_i[cmp_gate_q[SG_LANE_W-1:0]] != cmp_gate_q) && !step_i;
 
   always_comb begin
     take_o = '0;

@@ -6,7 +6,8 @@ module sdr_psfp_gtime
   import sdr_pkg::*;
 #(
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
-    parameter logic [31:0] AHEAD_NS = 32'd8_000
+    parameter logic [31:0] AHEAD_NS = 32'd8_000,
+    parameter logic [31:0] SOON_NS = 32'd4_000
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -18,6 +19,7 @@ module sdr_psfp_gtime
     output logic            [SDR_TIME_W-1:0] ref_o,
     output logic            [SDR_TIME_W-1:0] step_ref_o,
     output logic            [SDR_TIME_W-1:0] ahead_o,
+    output logic            [SDR_TIME_W-1:0] soon_o,
     output logic            [SDR_TIME_W-1:0] behind_o
 );
 
@@ -81,14 +83,17 @@ module sdr_psfp_gtime
   // ===========================================================================
 
   logic [HALF_W:0] ahead_low_q;
+  logic [HALF_W:0] soon_low_q;
   logic [HALF_W:0] behind_low_q;
   logic [HALF_W-1:0] now_high_q;
 
   always_ff @(posedge clk) begin
     ahead_low_q  <= {1'b0, now_i.sched[HALF_W-1:0]} + {1'b0, AHEAD_NS};
+    soon_low_q   <= {1'b0, now_i.sched[HALF_W-1:0]} + {1'b0, SOON_NS};
     behind_low_q <= {1'b0, now_i.sched[HALF_W-1:0]} - {1'b0, AHEAD_NS};
     now_high_q   <= now_i.sched[SDR_TIME_W-1:HALF_W];
     ahead_o      <= {now_high_q + HALF_W'(ahead_low_q[HALF_W]), ahead_low_q[HALF_W-1:0]};
+    soon_o       <= {now_high_q + HALF_W'(soon_low_q[HALF_W]), soon_low_q[HALF_W-1:0]};
     behind_o     <= {now_high_q - HALF_W'(behind_low_q[HALF_W]), behind_low_q[HALF_W-1:0]};
   end
 

@@ -33,7 +33,7 @@ module sdr_psfp_gwalk
     output logic                             ref_free_o,
     // takeovers at the change time, ahead of the walk
     output logic            [     GATES-1:0] take_ready_o,
-    output logic            [    GATE_W-1:0] walk_gate_o,
+    output logic [SG_LANES-1:0][GATE_W-1:0] lane_gate_o,
     input  logic            [     GATES-1:0] bulk_take_i,
     // admin parameters
     output logic                             ap_req_o,
@@ -77,31 +77,10 @@ module sdr_psfp_gwalk
   // can be old, so a short interval cut at a change time is never missed.
   localparam logic [31:0] AHEAD_NS = 32'd8_000;
 
-
-  // ===========================================================================
-  // Split 64-bit adder
-  // ===========================================================================
-
-  logic alu_go;
-  logic [SDR_TIME_W-1:0] alu_a;
-  logic [SDR_TIME_W-1:0] alu_b;
-  logic alu_sub;
-  walk_e alu_ret;
-  logic [SDR_TIME_W-1:0] alu_sum_q;
-  logic alu_done;
-  logic alu_ge;
-
-  sdr_psfp_galu u_alu (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .go_i  (alu_go),
-      .a_i   (alu_a),
-      .b_i   (alu_b),
-      .sub_i (alu_sub),
-      .done_o(alu_done),
-      .ge_o  (alu_ge),
-      .sum_o (alu_sum_q)
-  );
+  // A record whose next change has passed but whose current interval is
+  // still young is moved on once its end is this close, which leaves a lane
+  // round to spare.
+  localparam logic [31:0] SOON_NS = 32'd4_000;
 
   // ===========================================================================
   // Reference time and the window around the schedule time
@@ -110,11 +89,13 @@ module sdr_psfp_gwalk
   logic [SDR_TIME_W-1:0] ref_q;
   logic [SDR_TIME_W-1:0] step_ref_q;
   logic [SDR_TIME_W-1:0] ahead_q;
+  logic [SDR_TIME_W-1:0] soon_q;
   logic [SDR_TIME_W-1:0] behind_q;
 
   sdr_psfp_gtime #(
       .CFG     (CFG),
-      .AHEAD_NS(AHEAD_NS)
+      .AHEAD_NS(AHEAD_NS),
+      .SOON_NS (SOON_NS)
   ) u_time (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -123,6 +104,7 @@ module sdr_psfp_gwalk
       .ref_o     (ref_q),
       .step_ref_o(step_ref_q),
       .ahead_o   (ahead_q),
+      .soon_o    (soon_q),
       .behind_o  (behind_q)
   );
 
@@ -132,10 +114,14 @@ module sdr_psfp_gwalk
 
   logic ph_busy;
   logic ph_valid;
-  logic ph_take;
+  logic job_take;
   logic [GATE_W-1:0] ph_gate;
   logic launch_want;
   logic launch_rd;
+  logic rl_begin;
+  logic rl_walk;
+  logic rl_done;
+  logic rl_lr_gnt;
   logic walk_busy_q;
   logic [GATE_W-1:0] walk_gate_q;
   logic realign_any;
@@ -163,7 +149,7 @@ module sdr_psfp_gwalk
   front_t fr_rdata;
   logic fr_init_q;
   logic [GATE_W-1:0] fr_init_gate_q;
-  logic [GATE_W-1:0] gate_q;
+  logic [GATE_W-1:0] fr_gate;
 
   // A gate whose next record edge is its change time, less than AHEAD_NS
   // away, is watched and gets every other visit, so the advance across the
@@ -182,11 +168,11 @@ module sdr_psfp_gwalk
   logic [GATES-1:0] takeover;
   logic [GATES-1:0] watch_set;
   logic [GATES-1:0] watch_clr;
-  logic watch_take;
-  logic watch_any;
-  logic [GATE_W-1:0] watch_pick;
-  logic new_any;
-  logic [GATE_W-1:0] new_pick;
+  logic [SG_LANES-1:0] watch_take;
+  logic [SG_LANES-1:0] watch_any;
+  logic [SG_LANES-1:0][GATE_W-1:0] watch_pick;
+  logic [SG_LANES-1:0] new_any;
+  logic [SG_LANES-1:0][GATE_W-1:0] new_pick;
   logic cc_any;
   logic [GATE_W-1:0] cc_pick;
   logic cc_issue;
@@ -214,7 +200,7 @@ module sdr_psfp_gwalk
       .cc_finish_gate_i(cc_finish_gate),
       .cc_flush_i      (cc_flush),
       .front_we_i    (fr_req && fr_we && !fr_init_q),
-      .front_gate_i  (gate_q),
+      .front_gate_i  (fr_gate),
       .front_fresh_i (fr_wdata.fresh || fr_wdata.n_fresh),
       .watch_set_i   (watch_set),
       .watch_clr_i   (watch_clr),
@@ -243,7 +229,6 @@ module sdr_psfp_gwalk
   assign rebuild_o   = cancel_i & tc_valid_q;
   assign takeover       = walk_take | bulk_take_i;
   assign takeover_o     = takeover;
-  assign walk_gate_o    = gate_q;
   assign tc_new_set     = walk_new_set | tc_known_set;
   assign change_taken_o = tc_known_set & change_i;
 
@@ -306,30 +291,14 @@ module sdr_psfp_gwalk
       .clk    (clk),
       .req_i  (fr_init_q || fr_req),
       .we_i   (fr_init_q || fr_we),
-      .addr_i (fr_init_q ? fr_init_gate_q : gate_q),
+      .addr_i (fr_init_q ? fr_init_gate_q : fr_gate),
       .wdata_i(fr_init_q ? FRONT_STILL : fr_wdata),
       .rdata_o(fr_rdata)
   );
 
   // ===========================================================================
-  // Walk sequence and datapath
+  // Phase unit and list walk of realignment jobs
   // ===========================================================================
-
-  walk_e state_q;
-  logic tc_known;
-  grec_t rec_q;
-  front_t front_q;
-  front_t front_new_q;
-  grec_t rec_adv;
-  front_t front_out;
-  logic param_admin;
-  logic list_admin;
-  logic advance;
-  logic take_now;
-  logic near_tc;
-  logic next_passed;
-  logic t_stretch;
-  logic revisit;
 
   sdr_psfp_grealign #(
       .CFG(CFG)
@@ -345,19 +314,19 @@ module sdr_psfp_gwalk
       .launch_rd_i   (launch_rd),
       .ap_rdata_i    (ap_rdata_i),
       .op_rdata_i    (op_rdata_i),
-      .take_i        (ph_take),
+      .take_i        (job_take),
       .busy_o        (ph_busy),
       .valid_o       (ph_valid),
       .gate_o        (ph_gate),
       .walk_busy_o   (walk_busy_q),
       .walk_gate_o   (walk_gate_q),
       .job_o         (job_q),
-      .begin_i       (state_q == W_R_BEGIN),
-      .walk_i        (state_q == W_R_WALK),
-      .done_i        (state_q == W_R_WRITE && (job_q.stepped || rec_gnt_i)),
+      .begin_i       (rl_begin),
+      .walk_i        (rl_walk),
+      .done_i        (rl_done),
       .lr_req_o      (rl_lr_req),
       .lr_entry_o    (rl_lr_entry),
-      .lr_gnt_i      (lr_gnt_i),
+      .lr_gnt_i      (rl_lr_gnt),
       .lr_rdata_i    (lr_rdata_i),
       .found_o       (walk_found),
       .found_entry_o (found_entry),
@@ -368,131 +337,274 @@ module sdr_psfp_gwalk
   );
 
   // ===========================================================================
-  // Record and list position datapath
+  // Walk lanes
   // ===========================================================================
 
-  sdr_psfp_gstep u_step (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .state_i      (state_q),
-      .sched_i      (now_i.sched),
-      .ahead_i      (ahead_q),
-      .behind_i     (behind_q),
-      .taken_i      (taken_q[gate_q]),
-      .list_share_i (list_share_i[gate_q]),
-      .param_share_i(param_share_i[gate_q]),
-      .tc_known_i   (tc_known),
-      .rec_rdata_i  (rec_rdata_i),
-      .fr_rdata_i   (fr_rdata),
-      .ap_rdata_i   (ap_rdata_i),
-      .op_rdata_i   (op_rdata_i),
-      .lr_rdata_i   (lr_rdata_i),
-      .tc_rdata_i   (tc_rdata_i),
-      .job_i        (job_q),
-      .found_i      (walk_found),
-      .found_entry_i(found_entry),
-      .found_index_i(found_index),
-      .left_i       (left_q),
-      .found_rest_i (found_rest),
-      .found_reach_i(found_reach),
-      .alu_go_o     (alu_go),
-      .alu_a_o      (alu_a),
-      .alu_b_o      (alu_b),
-      .alu_sub_o    (alu_sub),
-      .alu_ret_o    (alu_ret),
-      .alu_sum_i    (alu_sum_q),
-      .alu_ge_i     (alu_ge),
-      .rec_o        (rec_q),
-      .front_o      (front_q),
-      .front_new_o  (front_new_q),
-      .rec_adv_o    (rec_adv),
-      .front_out_o  (front_out),
-      .param_admin_o(param_admin),
-      .list_admin_o (list_admin),
-      .advance_o    (advance),
-      .take_now_o   (take_now),
-      .near_tc_o    (near_tc),
-      .next_passed_o(next_passed),
-      .t_stretch_o  (t_stretch),
-      .revisit_o    (revisit)
-  );
+  localparam int unsigned GROUPS = GATES / SG_LANES;
 
-  sdr_psfp_gseq #(
-      .CFG(CFG)
-  ) u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run_i         (run_i),
-      .step_i        (now_i.step),
-      .state_o       (state_q),
-      .gate_o        (gate_q),
-      .tc_known_o    (tc_known),
-      .stale_i       (stale_i),
-      .oper_bank_i   (oper_bank_i),
-      .param_share_i (param_share_i),
-      .tc_valid_i    (tc_valid_q),
-      .tc_new_i      (tc_new_q),
-      .recalc_i      (recalc_q),
-      .taken_i       (taken_q),
-      .watch_any_i   (watch_any),
-      .watch_pick_i  (watch_pick),
-      .new_any_i     (new_any),
-      .new_pick_i    (new_pick),
-      .tc_new_set_o  (walk_new_set),
-      .tc_new_clr_o  (tc_new_clr),
-      .walk_take_o   (walk_take),
-      .realigned_o   (realigned_o),
-      .watch_set_o   (watch_set),
-      .watch_clr_o   (watch_clr),
-      .watch_take_o  (watch_take),
-      .ph_valid_i    (ph_valid),
-      .ph_gate_i     (ph_gate),
-      .ph_take_o     (ph_take),
-      .launch_want_i (launch_want),
-      .realign_pick_i(realign_pick),
-      .launch_rd_o   (launch_rd),
-      .job_i         (job_q),
-      .found_i       (walk_found),
-      .rl_lr_req_i   (rl_lr_req),
-      .rl_lr_entry_i (rl_lr_entry),
-      .alu_go_i      (alu_go),
-      .alu_ret_i     (alu_ret),
-      .alu_done_i    (alu_done),
-      .alu_ge_i      (alu_ge),
-      .rec_i         (rec_q),
-      .front_i       (front_q),
-      .front_new_i   (front_new_q),
-      .rec_adv_i     (rec_adv),
-      .front_out_i   (front_out),
-      .param_admin_i (param_admin),
-      .list_admin_i  (list_admin),
-      .advance_i     (advance),
-      .take_now_i    (take_now),
-      .near_tc_i     (near_tc),
-      .next_passed_i (next_passed),
-      .t_stretch_i   (t_stretch),
-      .revisit_i     (revisit),
-      .ap_req_o      (ap_req_o),
-      .ap_addr_o     (ap_addr_o),
-      .ap_gnt_i      (ap_gnt_i),
-      .op_req_o      (op_req_o),
-      .op_addr_o     (op_addr_o),
-      .op_gnt_i      (op_gnt_i),
-      .lr_req_o      (lr_req_o),
-      .lr_addr_o     (lr_addr_o),
-      .lr_gnt_i      (lr_gnt_i),
-      .tc_req_o      (tc_req_o),
-      .tc_addr_o     (tc_addr_o),
-      .tc_gnt_i      (tc_gnt_i),
-      .rec_req_o     (rec_req_o),
-      .rec_we_o      (rec_we_o),
-      .rec_addr_o    (rec_addr_o),
-      .rec_wdata_o   (rec_wdata_o),
-      .rec_gnt_i     (rec_gnt_i),
-      .fr_req_o      (fr_req),
-      .fr_we_o       (fr_we),
-      .fr_wdata_o    (fr_wdata)
-  );
+  // the flags of the gates of one lane, whose index modulo the lane count
+  // is the lane number
+  function automatic logic [GROUPS-1:0] lane_bits(input logic [GATES-1:0] flags, input int lane);
+    logic [GROUPS-1:0] bits;
+    for (int j = 0; j < GROUPS; j++) begin
+      bits[j] = flags[j*SG_LANES+lane];
+    end
+    return bits;
+  endfunction
+
+  walk_e [SG_LANES-1:0] lane_state;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_gate;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_new_set;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_new_clr;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_take;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_realigned;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_watch_set;
+  logic [SG_LANES-1:0][GROUPS-1:0] lane_watch_clr;
+  logic [SG_LANES-1:0] lane_job_take;
+  logic [SG_LANES-1:0] lane_ap_req;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_ap_addr;
+  logic [SG_LANES-1:0] lane_ap_gnt;
+  logic [SG_LANES-1:0] lane_op_req;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_op_addr;
+  logic [SG_LANES-1:0] lane_op_gnt;
+  logic [SG_LANES-1:0] lane_lr_req;
+  logic [SG_LANES-1:0][LIST_W-1:0] lane_lr_addr;
+  logic [SG_LANES-1:0] lane_lr_gnt;
+  logic [SG_LANES-1:0] lane_tc_req;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_tc_addr;
+  logic [SG_LANES-1:0] lane_tc_gnt;
+  logic [SG_LANES-1:0] lane_rec_req;
+  logic [SG_LANES-1:0] lane_rec_we;
+  logic [SG_LANES-1:0][GATE_W-1:0] lane_rec_addr;
+  grec_t [SG_LANES-1:0] lane_rec_wdata;
+  logic [SG_LANES-1:0] lane_rec_gnt;
+  logic [SG_LANES-1:0] lane_fr_req;
+  logic [SG_LANES-1:0] lane_fr_we;
+  front_t [SG_LANES-1:0] lane_fr_wdata;
+
+  for (genvar lane = 0; lane < SG_LANES; lane++) begin : g_lane
+    sdr_psfp_gengine #(
+        .CFG (CFG),
+        .LANE(lane)
+    ) u_engine (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .run_i        (run_i),
+        .step_i       (now_i.step),
+        .sched_i      (now_i.sched),
+        .ahead_i      (ahead_q),
+        .soon_i       (soon_q),
+        .behind_i     (behind_q),
+        .state_o      (lane_state[lane]),
+        .gate_o       (lane_gate[lane]),
+        .stale_i      (lane_bits(stale_i, lane)),
+        .oper_bank_i  (lane_bits(oper_bank_i, lane)),
+        .list_share_i (lane_bits(list_share_i, lane)),
+        .param_share_i(lane_bits(param_share_i, lane)),
+        .tc_valid_i   (lane_bits(tc_valid_q, lane)),
+        .tc_new_i     (lane_bits(tc_new_q, lane)),
+        .recalc_i     (lane_bits(recalc_q, lane)),
+        .taken_i      (lane_bits(taken_q, lane)),
+        .watch_any_i  (watch_any[lane]),
+        .watch_pick_i (watch_pick[lane]),
+        .new_any_i    (new_any[lane]),
+        .new_pick_i   (new_pick[lane]),
+        .tc_new_set_o (lane_new_set[lane]),
+        .tc_new_clr_o (lane_new_clr[lane]),
+        .walk_take_o  (lane_take[lane]),
+        .realigned_o  (lane_realigned[lane]),
+        .watch_set_o  (lane_watch_set[lane]),
+        .watch_clr_o  (lane_watch_clr[lane]),
+        .watch_take_o (watch_take[lane]),
+        .ph_valid_i   (ph_valid),
+        .ph_gate_i    (ph_gate),
+        .job_busy_i   (walk_busy_q),
+        .ph_take_o    (lane_job_take[lane]),
+        .job_i        (job_q),
+        .found_i      (walk_found),
+        .found_entry_i(found_entry),
+        .found_index_i(found_index),
+        .left_i       (left_q),
+        .found_rest_i (found_rest),
+        .found_reach_i(found_reach),
+        .rl_lr_req_i  (rl_lr_req),
+        .rl_lr_entry_i(rl_lr_entry),
+        .ap_req_o     (lane_ap_req[lane]),
+        .ap_addr_o    (lane_ap_addr[lane]),
+        .ap_gnt_i     (lane_ap_gnt[lane]),
+        .ap_rdata_i   (ap_rdata_i),
+        .op_req_o     (lane_op_req[lane]),
+        .op_addr_o    (lane_op_addr[lane]),
+        .op_gnt_i     (lane_op_gnt[lane]),
+        .op_rdata_i   (op_rdata_i),
+        .lr_req_o     (lane_lr_req[lane]),
+        .lr_addr_o    (lane_lr_addr[lane]),
+        .lr_gnt_i     (lane_lr_gnt[lane]),
+        .lr_rdata_i   (lr_rdata_i),
+        .tc_req_o     (lane_tc_req[lane]),
+        .tc_addr_o    (lane_tc_addr[lane]),
+        .tc_gnt_i     (lane_tc_gnt[lane]),
+        .tc_rdata_i   (tc_rdata_i),
+        .rec_req_o    (lane_rec_req[lane]),
+        .rec_we_o     (lane_rec_we[lane]),
+        .rec_addr_o   (lane_rec_addr[lane]),
+        .rec_wdata_o  (lane_rec_wdata[lane]),
+        .rec_gnt_i    (lane_rec_gnt[lane]),
+        .rec_rdata_i  (rec_rdata_i),
+        .fr_req_o     (lane_fr_req[lane]),
+        .fr_we_o      (lane_fr_we[lane]),
+        .fr_wdata_o   (lane_fr_wdata[lane]),
+        .fr_rdata_i   (fr_rdata)
+    );
+  end
+
+  // ===========================================================================
+  // Lane results
+  // ===========================================================================
+
+  always_comb begin
+    walk_new_set   = '0;
+    tc_new_clr     = '0;
+    walk_take      = '0;
+    realigned_o    = '0;
+    watch_set      = '0;
+    watch_clr      = '0;
+    job_take       = 1'b0;
+    rl_begin       = 1'b0;
+    rl_walk        = 1'b0;
+    rl_done        = 1'b0;
+    rl_lr_gnt      = 1'b0;
+    for (int lane = 0; lane < SG_LANES; lane++) begin
+      for (int j = 0; j < GROUPS; j++) begin
+        walk_new_set[j*SG_LANES+lane] = lane_new_set[lane][j];
+        tc_new_clr[j*SG_LANES+lane]   = lane_new_clr[lane][j];
+        walk_take[j*SG_LANES+lane]    = lane_take[lane][j];
+        realigned_o[j*SG_LANES+lane]  = lane_realigned[lane][j];
+        watch_set[j*SG_LANES+lane]    = lane_watch_set[lane][j];
+        watch_clr[j*SG_LANES+lane]    = lane_watch_clr[lane][j];
+      end
+      job_take |= lane_job_take[lane];
+      rl_begin |= lane_state[lane] == W_R_BEGIN;
+      rl_walk |= lane_state[lane] == W_R_WALK;
+      rl_done |= lane_state[lane] == W_R_WRITE && (job_q.stepped || lane_rec_gnt[lane]);
+      rl_lr_gnt |= lane_state[lane] == W_R_WALK && lane_lr_gnt[lane];
+    end
+  end
+
+  // ===========================================================================
+  // RAM arbitration between the lanes
+  // ===========================================================================
+
+  // Each RAM goes round the lanes from the one after its last grant. The
+  // front RAM follows the record RAM, which is read and written with it.
+  function automatic logic [SG_LANES-1:0] round_pick(input logic [SG_LANES-1:0] req,
+                                                     input logic [SG_LANE_W-1:0] after);
+    logic [SG_LANES-1:0] pick;
+    pick = '0;
+    for (int n = SG_LANES; n >= 1; n--) begin
+      if (req[SG_LANE_W'(int'(after) + n)]) begin
+        pick = '0;
+        pick[SG_LANE_W'(int'(after) + n)] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [SG_LANE_W-1:0] lane_of(input logic [SG_LANES-1:0] onehot);
+    logic [SG_LANE_W-1:0] lane;
+    lane = '0;
+    for (int n = 0; n < SG_LANES; n++) begin
+      if (onehot[n]) begin
+        lane = SG_LANE_W'(n);
+      end
+    end
+    return lane;
+  endfunction
+
+  logic [SG_LANE_W-1:0] ap_last_q;
+  logic [SG_LANE_W-1:0] op_last_q;
+  logic [SG_LANE_W-1:0] lr_last_q;
+  logic [SG_LANE_W-1:0] tc_last_q;
+  logic [SG_LANE_W-1:0] rec_last_q;
+  logic [SG_LANES-1:0] ap_pick;
+  logic [SG_LANES-1:0] op_pick;
+  logic [SG_LANES-1:0] lr_pick;
+  logic [SG_LANES-1:0] tc_pick;
+  logic [SG_LANES-1:0] rec_pick;
+  logic [SG_LANE_W-1:0] ap_lane;
+  logic [SG_LANE_W-1:0] op_lane;
+  logic [SG_LANE_W-1:0] lr_lane;
+  logic [SG_LANE_W-1:0] tc_lane;
+  logic [SG_LANE_W-1:0] rec_lane;
+
+  assign ap_pick  = round_pick(lane_ap_req, ap_last_q);
+  assign op_pick  = round_pick(lane_op_req, op_last_q);
+  assign lr_pick  = round_pick(lane_lr_req, lr_last_q);
+  assign tc_pick  = round_pick(lane_tc_req, tc_last_q);
+  assign rec_pick = round_pick(lane_rec_req, rec_last_q);
+  assign ap_lane  = lane_of(ap_pick);
+  assign op_lane  = lane_of(op_pick);
+  assign lr_lane  = lane_of(lr_pick);
+  assign tc_lane  = lane_of(tc_pick);
+  assign rec_lane = lane_of(rec_pick);
+
+  assign lane_ap_gnt  = ap_gnt_i ? ap_pick : '0;
+  assign lane_op_gnt  = op_gnt_i ? op_pick : '0;
+  assign lane_lr_gnt  = lr_gnt_i ? lr_pick : '0;
+  assign lane_tc_gnt  = tc_gnt_i ? tc_pick : '0;
+  assign lane_rec_gnt = rec_gnt_i ? rec_pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_last_q  <= SG_LANE_W'(SG_LANES - 1);
+      op_last_q  <= SG_LANE_W'(SG_LANES - 1);
+      lr_last_q  <= SG_LANE_W'(SG_LANES - 1);
+      tc_last_q  <= SG_LANE_W'(SG_LANES - 1);
+      rec_last_q <= SG_LANE_W'(SG_LANES - 1);
+    end else begin
+      if (lane_ap_gnt != '0) ap_last_q <= ap_lane;
+      if (lane_op_gnt != '0) op_last_q <= op_lane;
+      if (lane_lr_gnt != '0) lr_last_q <= lr_lane;
+      if (lane_tc_gnt != '0) tc_last_q <= tc_lane;
+      if (lane_rec_gnt != '0) rec_last_q <= rec_lane;
+    end
+  end
+
+  // The launcher of realignment jobs reads the parameters of the next stale
+  // gate in a cycle that no lane wants them.
+  always_comb begin
+    ap_req_o  = lane_ap_req != '0;
+    ap_addr_o = lane_ap_addr[ap_lane];
+    op_req_o  = lane_op_req != '0;
+    op_addr_o = lane_op_addr[op_lane];
+    if (param_share_i[realign_pick]) begin
+      launch_rd = launch_want && !ap_req_o && ap_gnt_i;
+      if (launch_rd) begin
+        ap_req_o  = 1'b1;
+        ap_addr_o = realign_pick;
+      end
+    end else begin
+      launch_rd = launch_want && !op_req_o && op_gnt_i;
+      if (launch_rd) begin
+        op_req_o  = 1'b1;
+        op_addr_o = realign_pick;
+      end
+    end
+  end
+
+  assign lr_req_o    = lane_lr_req != '0;
+  assign lr_addr_o   = lane_lr_addr[lr_lane];
+  assign tc_req_o    = lane_tc_req != '0;
+  assign tc_addr_o   = lane_tc_addr[tc_lane];
+  assign rec_req_o   = lane_rec_req != '0;
+  assign rec_we_o    = lane_rec_we[rec_lane];
+  assign rec_addr_o  = lane_rec_addr[rec_lane];
+  assign rec_wdata_o = lane_rec_wdata[rec_lane];
+  assign fr_req      = lane_fr_req != '0;
+  assign fr_we       = lane_fr_we[rec_lane];
+  assign fr_wdata    = lane_fr_wdata[rec_lane];
+  assign fr_gate     = lane_gate[rec_lane];
+  assign lane_gate_o = lane_gate;
 
   // ===========================================================================
   // Assertions

@@ -38,6 +38,7 @@ rtl/sdr_psfp_grefill.sv
 rtl/sdr_psfp_gtake.sv
 rtl/sdr_psfp_gstep.sv
 rtl/sdr_psfp_gseq.sv
+rtl/sdr_psfp_gengine.sv
 rtl/sdr_psfp_gwalk.sv
 rtl/sdr_psfp_ghost.sv
 rtl/sdr_psfp_gate.sv

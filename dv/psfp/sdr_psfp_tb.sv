@@ -1324,6 +1324,16 @@ module sdr_psfp_tb;
     ureg_expect(1'b1, gate_reg(gate, 'h00), {30'd0, 1'b1, enable}, SDR_UREG_OK, 1'b0, 1'b0, '0);
   endtask
 
+  // advance with a takeover under way in each walk lane, and its gate
+  localparam int unsigned LANES = sdr_psfp_gate_pkg::SG_LANES;
+  logic [LANES-1:0] lane_take;
+  logic [LANES-1:0][7:0] lane_gate;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_probe
+    assign lane_take[lane] = u_dut.u_gate.u_walk.g_lane[lane].u_engine.u_step.take_q;
+    assign lane_gate[lane] = u_dut.u_gate.u_walk.g_lane[lane].u_engine.gate_o;
+  end
+
   // A step that lands while the walker takes a bank over. The takeover stands,
   // PENDING clears after the refill, and the gate is not taken over again.
   task automatic take_step_test();
@@ -1355,9 +1365,8 @@ module sdr_psfp_tb;
     for (int delay = 0; delay < 12; delay++) begin
       write_bank(gate, (delay % 2 == 0) ? 64'd36_000 : 64'd30_000, 1'b1);
       commit_gate(now.sched + 64'(ns_per_cycle));
-      while (u_dut.u_gate.u_walk.u_step.take_q) @(posedge clk);
-      for (int c = 0; !(u_dut.u_gate.u_walk.u_step.take_q && u_dut.u_gate.u_walk.gate_q == 8'(gate));
-           c++) begin
+      while (lane_take[gate%LANES]) @(posedge clk);
+      for (int c = 0; !(lane_take[gate%LANES] && lane_gate[gate%LANES] == 8'(gate)); c++) begin
         if (c == 200_000) begin
           $error("gate %0d: no takeover within %0d cycles of the commit", gate, c);
           errors++;
@@ -2204,19 +2213,36 @@ module sdr_psfp_tb;
   localparam int unsigned MIN_IPV = 3;
 
   // Records as the walker writes them. The refresh lag of a record is the
-  // time from its t_next, once passed, to the write that moves it on.
+  // time from its t_next, once passed, to the write that moves it on. A
+  // record whose current interval was cut short keeps the interval before
+  // it for the older descriptors, so its lag runs from 8,000 ns after the
+  // start of the current interval, or from 4,000 ns before its end if that
+  // is sooner, where either is later than t_next.
+  localparam logic [63:0] KEEP_NS = 64'd8_000;
+  localparam logic [63:0] SOON_NS = 64'd4_000;
+
   sdr_psfp_gate_pkg::grec_t rec_seen[MIN_GATES];
   bit rec_watch = 1'b0;
   int unsigned refresh_worst = 0;
+
+  function automatic logic [63:0] rec_due(input sdr_psfp_gate_pkg::grec_t r);
+    logic [63:0] due;
+    due = r.t_cur + KEEP_NS;
+    if (r.t_after >= SOON_NS && r.t_after - SOON_NS < due) due = r.t_after - SOON_NS;
+    if (r.t_next > due) due = r.t_next;
+    return due;
+  endfunction
+
+  function automatic int unsigned rec_lag(input sdr_psfp_gate_pkg::grec_t r);
+    if (rec_due(r) > now.sched) return 0;
+    return int'((now.sched - rec_due(r)) / 64'(ns_per_cycle));
+  endfunction
 
   always @(posedge clk) begin
     if (rec_watch && u_dut.u_gate.rec_req && u_dut.u_gate.u_rec.wk_we_i) begin
       int unsigned g;
       g = int'(u_dut.u_gate.u_rec.wk_index_i);
-      if (rec_seen[g].t_next <= now.sched &&
-          int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle)) > int'(refresh_worst)) begin
-        refresh_worst = int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle));
-      end
+      if (rec_lag(rec_seen[g]) > refresh_worst) refresh_worst = rec_lag(rec_seen[g]);
       rec_seen[g] = u_dut.u_gate.u_rec.wk_wdata_i;
     end
   end
@@ -2225,10 +2251,7 @@ module sdr_psfp_tb;
     int unsigned worst;
     worst = refresh_worst;
     foreach (rec_seen[g]) begin
-      if (rec_seen[g].t_next <= now.sched &&
-          int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle)) > int'(worst)) begin
-        worst = int'((now.sched - rec_seen[g].t_next) / 64'(ns_per_cycle));
-      end
+      if (rec_lag(rec_seen[g]) > worst) worst = rec_lag(rec_seen[g]);
     end
     return worst;
   endfunction
@@ -2240,6 +2263,106 @@ module sdr_psfp_tb;
     state = (t >= r.t_next) ? r.s_next : (t >= r.t_cur) ? r.s_cur : r.s_prev;
     return 1'b1;
   endfunction
+
+  // ===========================================================================
+  // Record windows against the gate state in force
+  // ===========================================================================
+
+  // Every record must hold the schedule times of every descriptor that can
+  // meet the gate, from 4,096 cycles (7.1 us) back to now, with the state in
+  // force, and must be moved on within the refresh bound of each change. The
+  // age is taken in time, because the bench runs at 2 and 4 ns per cycle.
+  localparam logic [63:0] DESC_AGE_NS = 64'd7_100;
+  localparam int unsigned WIN_REPORTS = 10;
+
+  typedef enum {
+    WIN_MIN,
+    WIN_SPREAD,
+    WIN_MODEL
+  } win_e;
+
+  bit win_on = 1'b0;
+  win_e win_mode = WIN_MIN;
+  bit win_gate[MIN_GATES];
+  logic [63:0] win_base;
+  logic [63:0] win_tc2 = '1;
+  logic [63:0] win_tc[MIN_GATES];
+  bit win_change[MIN_GATES];
+  int unsigned win_errors = 0;
+  int unsigned win_checks = 0;
+
+  function automatic void win_expect(input int unsigned g, input logic [63:0] t, output bit open,
+                                     output bit ipv_valid, output int unsigned ipv);
+    open = 1'b1;
+    ipv_valid = 1'b0;
+    ipv = 0;
+    unique case (win_mode)
+      WIN_MIN: begin
+        open = (((t - win_base) / 64'(MIN_INTERVAL)) % 2) == 0;
+        ipv_valid = open && t >= win_tc2;
+        ipv = ipv_valid ? MIN_IPV : 0;
+      end
+      WIN_SPREAD: open = win_change[g] && t >= win_tc[g];
+      default: gate_state(g, t, open, ipv_valid, ipv);
+    endcase
+  endfunction
+
+  function automatic void window_check();
+    logic [63:0] span;
+    logic [63:0] due;
+    logic [63:0] t;
+    sdr_psfp_gate_pkg::gstate_t state;
+    bit open;
+    bit ipv_valid;
+    int unsigned ipv;
+    span = DESC_AGE_NS;
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      if (!win_gate[g]) continue;
+      for (int k = 0; k <= 4; k++) begin
+        t = now.sched - span + span * 64'(k) / 64'd4;
+        win_checks++;
+        if (!rec_state(rec_seen[g], t, state)) begin
+          win_errors++;
+          if (win_errors <= WIN_REPORTS) begin
+            $display("ERROR gate %0d: schedule time %0d outside its record %0d %0d %0d %0d at %0d", g, t,
+                   rec_seen[g].t_prev, rec_seen[g].t_cur, rec_seen[g].t_next,
+                   rec_seen[g].t_after, now.sched);
+          end
+          continue;
+        end
+        win_expect(g, t, open, ipv_valid, ipv);
+        if (state.open != open || state.ipv_valid != ipv_valid ||
+            (ipv_valid && int'(state.ipv) != int'(ipv))) begin
+          win_errors++;
+          if (win_errors <= WIN_REPORTS) begin
+            $display("ERROR gate %0d: record gives open %0d IPV %0d/%0d at %0d, in force %0d %0d/%0d", g,
+                   state.open, state.ipv_valid, state.ipv, t, open, ipv_valid, ipv);
+          end
+        end
+      end
+      due = rec_due(rec_seen[g]);
+      if (rec_lag(rec_seen[g]) > REFRESH_BOUND) begin
+        win_errors++;
+        if (win_errors <= WIN_REPORTS) begin
+          $display("ERROR gate %0d: record not moved on %0d cycles after it was due at %0d", g,
+                   rec_lag(rec_seen[g]), due);
+        end
+      end
+    end
+  endfunction
+
+  // between the edges, so every record write of the edge is seen
+  always @(negedge clk) begin
+    if (win_on && cycle % 8 == 0) window_check();
+  end
+
+  task automatic window_report(input string name);
+    $display("%s: %0d record window checks, %0d failed", name, win_checks, win_errors);
+    if (win_errors != 0 || win_checks == 0) begin
+      $error("%s: %0d of %0d record window checks failed", name, win_errors, win_checks);
+      errors++;
+    end
+  endtask
 
   task automatic min_write(input bit second, input logic [63:0] base);
     gentry_m list[$];
@@ -2345,6 +2468,270 @@ module sdr_psfp_tb;
     end
   endtask
 
+  // Steady operation with every gate at the minimum interval from one base,
+  // so all records change in the same cycle every 10 us, then one commit of
+  // every gate at one change time on a boundary of the old lists. Frames of
+  // one gate pass in its open intervals and are dropped as closed in the
+  // others.
+  localparam int unsigned STEADY_CYCLES = 10;
+
+  task automatic min_steady_test();
+    logic [63:0] run_end;
+    int unsigned steady_lag;
+
+    ns_per_cycle = 2;
+    setup_gate_filter(77);
+    foreach (rec_seen[g]) rec_seen[g] = sdr_psfp_gate_pkg::grec_still(sdr_psfp_gate_pkg::GSTATE_RESET);
+    rec_watch = 1'b1;
+
+    gate_tc = next_boundary(now.sched + 64'd100_000, MIN_CYCLE);
+    min_write(1'b0, gate_tc);
+    model_gate = 77;
+    gate_cycle = MIN_CYCLE;
+    gate_ext = 0;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_on = 1'b1;
+    while (now.sched < gate_tc + MIN_CYCLE) gate_frames(1, 20);
+
+    win_mode = WIN_MIN;
+    win_base = gate_tc;
+    foreach (win_gate[g]) win_gate[g] = 1'b1;
+    win_on = 1'b1;
+    run_end = now.sched + STEADY_CYCLES * MIN_CYCLE;
+    while (now.sched < run_end) gate_frames(1, 20);
+    steady_lag = refresh_lag();
+
+    // the same lists with an IPV, from one change time
+    refresh_worst = 0;
+    min_write(1'b1, 0);
+    model_gate = 77;
+    gate_cycle2 = MIN_CYCLE;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_done2 = now.sched - 64'(ns_per_cycle);
+    gate_tc2 = next_boundary(gate_done2 + 64'(CFG.config_change_lead_ns), MIN_CYCLE);
+    win_tc2 = gate_tc2;
+    gate2_on = 1'b1;
+    run_end = gate_tc2 + 4 * MIN_CYCLE;
+    while (now.sched < run_end) gate_frames(1, 20);
+    win_on = 1'b0;
+    wait_idle();
+
+    $display("FIGURE psfp stream gate record refresh %0d cycles at most after a change, 256 gates at the minimum interval changing together, with frames (bound %0d)",
+             steady_lag, REFRESH_BOUND);
+    $display("FIGURE psfp stream gate record refresh %0d cycles at most after a change, 256 gates at the minimum interval across one change time of all, with frames (bound %0d)",
+             refresh_lag(), REFRESH_BOUND);
+    window_report("min_steady");
+  endtask
+
+  // Every gate runs one closed interval of 10 to 24 us. One commit opens
+  // half of them with bases up to 3 ms in the past, so their change times
+  // spread over about 20 us. Each must take over within the bound of its
+  // own change time, and its record must give the new list from then on.
+  localparam int unsigned SPREAD_FRAME_GATE = 6;
+
+  longint unsigned spread_take[MIN_GATES];
+
+  always @(posedge clk) begin
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      if (u_dut.u_gate.takeover[g] && spread_take[g] == 0) spread_take[g] = cycle;
+    end
+  end
+
+  task automatic spread_change_test();
+    logic [63:0] cycle_time[MIN_GATES];
+    logic [63:0] new_cycle[MIN_GATES];
+    logic [63:0] base[MIN_GATES];
+    logic [63:0] r;
+    logic [63:0] first_tc;
+    logic [63:0] last_tc;
+    longint unsigned tc_cycle[MIN_GATES];
+    int unsigned late;
+    int unsigned worst;
+    gentry_m l[$];
+
+    ns_per_cycle = 2;
+    setup_gate_filter(SPREAD_FRAME_GATE);
+    foreach (rec_seen[g]) rec_seen[g] = sdr_psfp_gate_pkg::grec_still(sdr_psfp_gate_pkg::GSTATE_RESET);
+    rec_watch = 1'b1;
+
+    // every gate closed
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      cycle_time[g] = 64'($urandom_range(10_000, 24_000));
+      l.delete();
+      l.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0, interval: 32'(cycle_time[g])});
+      model_gate = g;
+      write_list(l, cycle_time[g], 0, 0);
+    end
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    r = now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns);
+    model_gate = SPREAD_FRAME_GATE;
+    gate_list.delete();
+    gate_list.push_back('{open: 1'b0, ipv_valid: 1'b0, ipv: 0,
+                          interval: 32'(cycle_time[SPREAD_FRAME_GATE])});
+    gate_cycle = cycle_time[SPREAD_FRAME_GATE];
+    gate_tc = change_time(0, gate_cycle, r);
+    gate_ext = 0;
+    gate_on = 1'b1;
+    while (u_dut.u_gate.pending_q != '0) gate_frames(1, 40);
+    repeat (1_000) gate_frames(1, 20);
+
+    // half of them opened, the frame gate among them
+    foreach (win_change[g]) win_change[g] = (g % 2 == 0);
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      if (!win_change[g]) continue;
+      new_cycle[g] = 64'($urandom_range(10_000, 24_000));
+      l.delete();
+      l.push_back('{open: 1'b1, ipv_valid: 1'b0, ipv: 0, interval: 32'(new_cycle[g])});
+      model_gate = g;
+      write_list(l, new_cycle[g], 0, 0);
+      base[g] = now.sched - 64'($urandom_range(0, (now.sched < 64'd3_000_000) ?
+                                                   int'(now.sched) : 3_000_000));
+      write_base(g, base[g]);
+    end
+    model_gate = SPREAD_FRAME_GATE;
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    r = now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns);
+    foreach (spread_take[g]) spread_take[g] = 0;
+    first_tc = '1;
+    last_tc = 0;
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      tc_cycle[g] = 0;
+      if (!win_change[g]) continue;
+      win_tc[g] = change_time(base[g], new_cycle[g], r);
+      if (win_tc[g] < first_tc) first_tc = win_tc[g];
+      if (win_tc[g] > last_tc) last_tc = win_tc[g];
+    end
+    gate_list2.delete();
+    gate_list2.push_back('{open: 1'b1, ipv_valid: 1'b0, ipv: 0,
+                           interval: 32'(new_cycle[SPREAD_FRAME_GATE])});
+    gate_cycle2 = new_cycle[SPREAD_FRAME_GATE];
+    gate_tc2 = win_tc[SPREAD_FRAME_GATE];
+    gate_done2 = now.sched - 64'(ns_per_cycle);
+    gate2_on = 1'b1;
+    $display("spread_change: change times from %0d to %0d, commit done %0d", first_tc, last_tc,
+             gate_done2);
+
+    win_mode = WIN_SPREAD;
+    foreach (win_gate[g]) win_gate[g] = 1'b1;
+    win_on = 1'b1;
+    while (now.sched < last_tc + 64'(4 * TAKEOVER_BOUND * ns_per_cycle)) begin
+      for (int g = 0; g < int'(MIN_GATES); g++) begin
+        if (win_change[g] && tc_cycle[g] == 0 && now.sched >= win_tc[g]) tc_cycle[g] = cycle;
+      end
+      if ($urandom_range(0, 15) == 0) gate_frames(1, 0);
+      else @(posedge clk);
+    end
+    win_on = 1'b0;
+    wait_idle();
+
+    late = 0;
+    worst = 0;
+    for (int g = 0; g < int'(MIN_GATES); g++) begin
+      if (!win_change[g]) continue;
+      if (spread_take[g] == 0 || spread_take[g] < tc_cycle[g] ||
+          spread_take[g] - tc_cycle[g] > longint'(TAKEOVER_BOUND)) begin
+        late++;
+        if (late <= WIN_REPORTS) begin
+          $display("ERROR gate %0d: change time %0d at cycle %0d, taken over at cycle %0d", g, win_tc[g],
+                 tc_cycle[g], spread_take[g]);
+        end
+      end else if (int'(spread_take[g] - tc_cycle[g]) > int'(worst)) begin
+        worst = int'(spread_take[g] - tc_cycle[g]);
+      end
+    end
+    $display("FIGURE psfp stream gate takeover of 128 gates with spread change times, %0d cycles at most after the change time, %0d late (bound %0d)",
+             worst, late, TAKEOVER_BOUND);
+    $display("FIGURE psfp stream gate record refresh %0d cycles at most after a change, 128 of 256 gates changing at spread change times (bound %0d)",
+             refresh_lag(), REFRESH_BOUND);
+    if (late != 0) begin
+      $error("spread_change: %0d gates taken over late", late);
+      errors++;
+    end
+    window_report("spread_change");
+  endtask
+
+  // One gate at 4 ns per cycle, given new lists whose base lies 3,000 ns
+  // past the reference time, so the change time is the base itself.
+  localparam int unsigned SINGLE_GATE = 3;
+  localparam int unsigned SINGLE_CHANGES = 12;
+  localparam logic [63:0] SINGLE_OFFSET = 64'd3_000;
+
+  function automatic void single_list(output gentry_m list[$], output logic [63:0] cycle_time);
+    int unsigned n;
+    bit open;
+    list.delete();
+    cycle_time = 0;
+    n = $urandom_range(2, 3);
+    open = 1'($urandom_range(0, 1));
+    for (int i = 0; i < int'(n); i++) begin
+      int unsigned interval;
+      interval = $urandom_range(10_000, 13_000);
+      list.push_back('{open: open, ipv_valid: open, ipv: open ? $urandom_range(0, 7) : 0,
+                       interval: interval});
+      cycle_time += 64'(interval);
+      open = !open;
+    end
+  endfunction
+
+  task automatic single_change_test();
+    gentry_m l[$];
+    logic [63:0] cycle_time;
+    logic [63:0] done_time;
+    sdr_ureg_rsp_t rsp;
+
+    ns_per_cycle = 4;
+    setup_gate_filter(SINGLE_GATE);
+    foreach (rec_seen[g]) rec_seen[g] = sdr_psfp_gate_pkg::grec_still(sdr_psfp_gate_pkg::GSTATE_RESET);
+    rec_watch = 1'b1;
+
+    single_list(l, cycle_time);
+    gate_list = l;
+    gate_cycle = cycle_time;
+    gate_ext = 0;
+    write_list(l, cycle_time, 0, 0);
+    commit_gate(now.sched + 64'(ns_per_cycle));
+    gate_tc = next_boundary(now.sched - 64'(ns_per_cycle) + 64'(CFG.config_change_lead_ns),
+                            cycle_time);
+    gate_on = 1'b1;
+    while (now.sched < gate_tc + cycle_time) gate_frames(1, 80);
+
+    win_mode = WIN_MODEL;
+    foreach (win_gate[g]) win_gate[g] = (g == SINGLE_GATE);
+    win_on = 1'b1;
+    for (int k = 0; k < int'(SINGLE_CHANGES); k++) begin
+      do begin
+        ureg_access(1'b0, gate_reg(model_gate, 'h40), '0, rsp);
+      end while (rsp.rdata[0]);
+      single_list(l, cycle_time);
+      done_time = now.sched + 64'(ns_per_cycle * $urandom_range(300, 5_000));
+      gate_list2 = l;
+      gate_cycle2 = cycle_time;
+      gate_tc2 = done_time + 64'(CFG.config_change_lead_ns) + SINGLE_OFFSET;
+      write_list(l, cycle_time, 0, gate_tc2);
+      if (now.sched + 64'(8 * ns_per_cycle) > done_time) begin
+        $error("test setup: commit done time %0d already passed", done_time);
+        errors++;
+      end
+      commit_gate(done_time);
+      gate_done2 = now.sched - 64'(ns_per_cycle);
+      if (gate_done2 != done_time) begin
+        $error("test setup: commit done at %0d, not %0d", gate_done2, done_time);
+        errors++;
+      end
+      gate2_on = 1'b1;
+      while (now.sched < gate_tc2 + cycle_time) gate_frames(1, 80);
+      wait_idle();
+
+      // the new list is the model's first list from here on
+      gate_list = gate_list2;
+      gate_cycle = gate_cycle2;
+      gate_tc = gate_tc2;
+      gate2_on = 1'b0;
+    end
+    win_on = 1'b0;
+    window_report("single_change");
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -2426,6 +2813,9 @@ module sdr_psfp_tb;
       "ref_commits": ref_commits_test();
       "cancel_late": cancel_late_test();
       "min_interval": min_interval_test();
+      "min_steady": min_steady_test();
+      "spread_change": spread_change_test();
+      "single_change": single_change_test();
       default: all_test(frames);
     endcase
 
