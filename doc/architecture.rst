@@ -114,6 +114,23 @@ never races them. Stream gates and meters are evaluated at the frame's last
 beat time carried in the descriptor, so waits in the arbiter or behind a
 commit never change a verdict.
 
+The stream gate walker keeps every gate record ahead of the schedule time.
+It runs in eight lanes, and lane k owns the 32 gates whose index modulo 8 is
+k, so a gate is never in flight twice. Each lane visits its gates in turn
+and advances a record once its next change has passed. An advance drops the
+previous interval, so it waits until the current interval began 8,000 ns ago
+or the record ends within 4,000 ns, which keeps the interval before one cut
+short at a change time for the descriptors that are still older. Gates near
+a change time and gates with a new change time are visited in between, and a
+change time is placed in the record before Tc, so at Tc the record already
+gives the new list and the takeover only sets flags. The lanes share the
+record and list position RAMs, which frames leave free in three cycles of
+four, and the parameter, list and change time RAMs, which the host and the
+change time unit take first. Each RAM is granted to the lanes round robin,
+and the reads of one advance may be granted in different cycles. The
+takeover unit leaves the gate that a lane holds to that lane, and one
+realignment job runs at a time in the lane that owns its gate.
+
 3.3 Buffer
 ----------
 

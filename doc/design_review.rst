@@ -478,12 +478,14 @@ designer.
        gates at the minimum interval or changing together, so frames were
        dropped as GATE_REALIGN or judged by the old list after Tc.
      - high
-     - A faster advance and first visits for gates with a new change time.
-       The bounds of 6.3 and 8.7 are still missed for all 256 gates at once
-       (known issues).
+     - A faster advance, first visits for gates with a new change time,
+       and a walker of eight lanes that each own 32 gates and share the
+       RAMs round robin. A record keeps an interval cut short at a change
+       time until it began 8,000 ns ago, for the descriptors still that
+       old.
      - Top-level tests stream_gate_min_interval, stream_gate_spread_change
-       and stream_gate_near_change (both builds); psfp min_interval
-       (listed known).
+       and stream_gate_near_change (both builds); psfp min_interval,
+       min_steady, spread_change and single_change.
    * - 6
      - GATE_STATUS showed the next interval early, a base 2^63 ns or more
        before R gave a change time in the past, a gate took the reference

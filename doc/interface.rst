@@ -424,7 +424,12 @@ or at or after the one after next, or the record is stale after a time step
 To keep every ordinary frame within the record, a stream gate interval must
 be at least 10,000 ns, a descriptor reaches the gate at most 4,096 cycles
 (7.1 us) after its last beat, and the gate walker refreshes every record
-within 2,048 cycles (3.6 us) of a change.
+within 2,048 cycles (3.6 us) of a change. An interval cut short at a change
+time is the exception. The record keeps the interval before it until the
+cut interval began 8,000 ns ago or the record ends within 4,000 ns, so its
+refresh may come later. Where the cut interval and the one after it last
+less than 11,100 ns together, a frame older than the cut interval may be
+dropped as GATE_REALIGN.
 
 A gate that realigns after a time step runs its oper list as if from its base
 time, so the cycle that holds the new schedule time is B + k x C of the oper

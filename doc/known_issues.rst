@@ -31,17 +31,6 @@ table says.
        Whether the model or the stream gate walker is wrong was not traced.
        The run passed before the setup of the random test changed (below),
        which moves its random stimulus.
-   * - psfp min_interval (1, 2)
-     - All 256 stream gates at the 10,000 ns minimum interval changing in
-       one cycle are refreshed within 2,816 cycles, against the 2,048 of
-       6.3. One commit of all 256 gates at one Tc clears PENDING 277 to
-       285 cycles after Tc, but 80 to 83 records do not give the new list at Tc
-       1,024 cycles after it (8.7). The walker handles one record at a
-       time (section 2, sdr_psfp). An earlier form of the test, with frames
-       of one gate in the steady part, also dropped a frame as
-       GATE_REALIGN 10 us after a change (rx_sched 310,043 ns), which the
-       refresh lag measured without frames does not explain. It was not
-       traced.
    * - gate_hold_order, gate_short_takeover (zone and backbone, 1 and 2)
      - Both tests compare hold_req_o of every MAC port on every cycle with
        the hold and release events of the list in list order (8.6). Every
@@ -142,8 +131,8 @@ architecture. Each names the make target that measured it.
        specification states. Other table reads stay within the bound while
        a commit runs (commit_hold, ``make test``). A stream gate register
        read also waits behind a list word 0 write that waits for the copy
-       of its admin list after a takeover, up to 539 cycles measured after
-       256 gates took over at once (psfp mass_frames, ``make test``).
+       of its admin list after a takeover, up to 604 cycles measured after
+       256 gates took over at once (psfp mass, mass_frames, ``make test``).
    * - Area and clock, per unit
      - Each unit was synthesized alone as top with the zone configuration
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
@@ -177,6 +166,11 @@ architecture. Each names the make target that measured it.
        sdr_psfp missed it by 615.7 ps in its last unit synthesis; that
        path was cut by registers afterwards and the unit was not
        synthesized again, so its clock is not shown on this tree.
+       sdr_psfp_gate synthesized alone on this tree misses it by 275.8 ps
+       (TNS 6,382.6 ps), from the state of a walk lane through the
+       realignment list walk and the list RAM grant of the lanes to the
+       address of the list and mask RAMs. Before the walk lanes it met it
+       by 3.0 ps.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -776,17 +770,27 @@ or by reasoning. None of them fails a test today.
        to ns by 1049 / 2^20, so T(L_e) can come out up to 0.04 % plus 1 ns
        long, which lowers the fit limit by as much.
    * - sdr_psfp
-     - The walker handles one record at a time. An ordinary advance takes
-       11 cycles and a visit that does not advance takes 4, so 256 records
-       that change in one cycle are refreshed within 2,816 cycles, against
-       the 2,048 of 6.3, and a change placed in a record costs about 30
-       cycles, so when all 256 gates change at one Tc committed at the
-       lead, 80 to 83 records still lack the new list 1,024 cycles after Tc
-       (8.7). Both come from psfp min_interval (see section 1). Meeting
-       them needs a walker that overlaps records (a pipeline), which is
-       not built. The change time unit holds the reference
-       times of four commits. A commit that latched a stream gate bank
-       while all four are taken by commits whose gates still wait for
+     - The stream gate walker is eight copies of a sequential walk, one
+       per lane of 32 gates, not one pipeline. Each lane holds its own
+       record, list position and parameter registers and three 64-bit
+       adders, so the walker takes 168,731 cells against 74,623 for the
+       single walk before the lanes (sdr_psfp_gate synthesized alone,
+       198,144 cells against 104,683). sdr_psfp was not synthesized
+       again as a unit, and its area budget is missed by that much more.
+       A lane spends about 11 cycles on an ordinary advance and about 30
+       on a change placed in a record, and while it places new change
+       times every other visit goes to them. A run of psfp spread_change
+       with four lanes, before the rule of 6.3 for intervals cut short,
+       left a record 2,053 cycles after its change, so eight are built.
+       A record holds three intervals, so where an interval cut short at
+       a change time and the one after it last less than 11,100 ns
+       together, a frame older than the cut interval can be dropped as
+       GATE_REALIGN (6.3). psfp spread_change (seed 2) meets such a
+       pair, an old interval cut 369 ns after it began, and the bench
+       counts those checks apart, because its frames are never that old.
+       The change time unit holds the reference times of four commits. A
+       commit that latched a stream gate bank while all four are taken by
+       commits whose gates still wait for
        their change times (the slot of the last commit counts as taken)
        holds its token in sdr_psfp until one is free, up to about 1,600
        cycles, and the descriptors behind the token wait as long (found by
@@ -807,8 +811,8 @@ or by reasoning. None of them fails a test today.
        cycles, and it takes over only gates whose change the walker has
        placed in the record. The background copy of the admin lists after
        a takeover takes about 260 cycles per 64-entry list, so a list
-       word 0 write right after a mass takeover waited up to 539 cycles
-       (psfp mass_frames), and a stream gate register read behind it
+       word 0 write right after a mass takeover waited up to 604 cycles
+       (psfp mass, mass_frames), and a stream gate register read behind it
        takes longer than the 64 cycles of 11.1. Neither the takeover
        change, the change time unit nor the staging on register file
        macros was put through a design review.

@@ -353,6 +353,29 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        gives at Tc are checked 1,024 cycles after Tc. Frames are sent only
        before the lists, so the bounds are measured and not cut short by
        the first GATE_REALIGN (the top-level tests send the frames)
+   * - psfp min_steady
+     - all 256 stream gates run [open][closed] at the 10,000 ns minimum
+       interval from one base for 200 us, then one commit gives every gate
+       the same lists with an IPV at one change time on a boundary of the
+       old lists. Every 8 cycles, each record must hold the schedule times
+       from 7,100 ns back to now with the state and IPV in force, and no
+       record may be left more than 2,048 cycles after its next change
+       (6.3). A record whose previous and current intervals together last
+       less than 11,100 ns may miss the older times (counted, known
+       issues), and one whose current interval is shorter than 8,000 ns is
+       due 8,000 ns after it began or 4,000 ns before its end. Frames of
+       one gate are judged against the model throughout
+   * - psfp spread_change
+     - all 256 stream gates run one closed interval of 10 to 24 us, then
+       one commit opens every other gate with bases up to 3 ms back, so the
+       128 change times spread over about 20 us. Each gate must take over
+       within 1,024 cycles of its own change time (8.7), and the records
+       are checked as in min_steady, with frames of one changing gate
+   * - psfp single_change
+     - one gate of two or three intervals of 10 to 13 us at 4 ns per cycle
+       gets twelve new lists whose base lies 3,000 ns after R, so Tc is the
+       base. Frames every 160 to 320 ns are judged against the model, and
+       the record is checked as in min_steady
    * - frer match_switch, vector_switch, idle_take_any, remap, lanes,
        same_function, scan_race, init, reset_mid, random_mixed, stat_catchup,
        latent_first

@@ -2273,6 +2273,12 @@ module sdr_psfp_tb;
   // force, and must be moved on within the refresh bound of each change. The
   // age is taken in time, because the bench runs at 2 and 4 ns per cycle.
   localparam logic [63:0] DESC_AGE_NS = 64'd7_100;
+
+  // A record holds three intervals. Where its previous and current ones
+  // together are shorter than this, one of them was cut short at a change
+  // time, and the descriptors older than the previous change may fall
+  // outside it. The walker's advance rule keeps every longer pair.
+  localparam logic [63:0] SHORT_PAIR_NS = 64'd11_100;
   localparam int unsigned WIN_REPORTS = 10;
 
   typedef enum {
@@ -2290,6 +2296,7 @@ module sdr_psfp_tb;
   bit win_change[MIN_GATES];
   int unsigned win_errors = 0;
   int unsigned win_checks = 0;
+  int unsigned win_short = 0;
 
   function automatic void win_expect(input int unsigned g, input logic [63:0] t, output bit open,
                                      output bit ipv_valid, output int unsigned ipv);
@@ -2321,6 +2328,11 @@ module sdr_psfp_tb;
       for (int k = 0; k <= 4; k++) begin
         t = now.sched - span + span * 64'(k) / 64'd4;
         win_checks++;
+        if (!rec_state(rec_seen[g], t, state) && t < rec_seen[g].t_prev &&
+            rec_seen[g].t_next - rec_seen[g].t_prev < SHORT_PAIR_NS) begin
+          win_short++;
+          continue;
+        end
         if (!rec_state(rec_seen[g], t, state)) begin
           win_errors++;
           if (win_errors <= WIN_REPORTS) begin
@@ -2357,7 +2369,8 @@ module sdr_psfp_tb;
   end
 
   task automatic window_report(input string name);
-    $display("%s: %0d record window checks, %0d failed", name, win_checks, win_errors);
+    $display("%s: %0d record window checks, %0d failed, %0d before a short pair of intervals",
+             name, win_checks, win_errors, win_short);
     if (win_errors != 0 || win_checks == 0) begin
       $error("%s: %0d of %0d record window checks failed", name, win_errors, win_checks);
       errors++;

@@ -87,11 +87,12 @@ that measured them.
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
 | Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
-| Stream gate realignment, 256 gates of 64 entries | 19,080 to 19,108 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
+| Stream gate realignment, 256 gates of 64 entries | 15,530 and 15,604 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
-| Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 269 to 284 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
-| Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 2,816 cycles | unit testbench, zone configuration | 2,048 cycles, unmet (known issues) | `make test` (psfp min_interval) |
-| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 277 to 285 cycles, 80 to 83 records | unit testbench, zone configuration | 1,024 cycles and every record, unmet (known issues) | `make test` (psfp min_interval) |
+| Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 345 to 393 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
+| Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 542 cycles, 894 and 895 with frames, 965 and 969 across one change time of all | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp min_interval, min_steady) |
+| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 388 and 420 cycles, no record | unit testbench, zone configuration | 1,024 cycles and every record | `make test` (psfp min_interval) |
+| Stream gate takeover of 128 gates at change times spread over about 20 us, worst after its own change time, and the record refresh meanwhile | 110 and 122 cycles, refresh within 1,475 and 1,644 cycles | unit testbench, zone configuration | 1,024 cycles, 2,048 cycles | `make test` (psfp spread_change) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
 | Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 841 frames, passes | 51 commits each, 1,136 and 1,158 frames, seed 1 fails (known issues) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
