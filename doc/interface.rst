@@ -428,7 +428,8 @@ within 2,048 cycles (3.6 us) of a change. An interval cut short at a change
 time is the exception. The record keeps the interval before it until the
 cut interval began 8,000 ns ago or the record ends within 4,000 ns, so its
 refresh may come later. Where the cut interval and the one after it last
-less than 11,100 ns together, a frame older than the cut interval may be
+L < 11,100 ns together, a frame whose rx_sched lies before the cut interval
+and that meets the gate L - 4,000 ns or more after its last beat may be
 dropped as GATE_REALIGN.
 
 A gate that realigns after a time step runs its oper list as if from its base
