@@ -50,7 +50,7 @@ sdr_buf         cell store (data RAM, link RAM, free list, read     head-of-queu
                 frame metadata, reference counts)
 sdr_gcl         one gate engine per MAC port                        gate states, time to close, hold events
 sdr_sched       express and preemptable dispatcher per port,        dequeue requests, hold request
-                shapers, overrun check
+                shapers, overrun check and overrun hold
 sdr_egress      per context beat FIFO, tag editor, 256 to 64-bit    MAC transmit beats, timestamp requests
                 unpacker
 sdr_time        PTP, schedule and monotonic time, timestamp FIFOs   time to every unit, step events
@@ -163,8 +163,8 @@ full. Each queue head gets T(L_e) from a pipelined multiply when it arrives,
 and a frame fits when the wire-free time plus T(L_e) is within the time to
 close. The wire-free time is the later of now plus 128 ns plus TX_LATENCY and
 the end of the frames already dispatched on the port. While preemption is
-active, the express check adds T(124) while the preemptable side has a frame
-in flight and hold is low. A preemptable class whose close is a set-and-hold
+active, the express check adds T(124) while a preemptable frame may be on the
+wire and hold has not been high for T(124). A preemptable class whose close is a set-and-hold
 entry (hold_close) fits when T(min(L_e, 124)) fits, and is taken as T(124)
 until its own time is known. A check that cannot finish in time counts as a
 miss, so a fit is never granted on a stale time to close or a stale head.
@@ -181,8 +181,20 @@ partial products), and the credit is held from the dispatch until T(L_e) has
 passed, because the charge already contains the growth over the frame. A
 class is eligible only with no charge pending and a folded credit that is not
 negative, which may see a credit turn non-negative up to about 12 cycles late
-but never loses growth. hold_req_o is gate_i.hold itself, with no
-flop between, so the pin changes in the cycle of the gate engine's event.
+but never loses growth.
+
+The overrun hold (sdr_sched_guard) keeps the estimated wire end E_p of the
+newest preemptable frame and the end of the frames before it, each with the
+mask of its classes, against the local ns clock of the wire ends. A mask bit
+stays until its end has passed and the class has no frame in flight, so the
+bytes a MAC merge sublayer holds ahead of its wire stay covered. Express
+frames are never held back for a preemptable close. The cycle after an
+express dispatch has moved the ends, eight comparators set the overrun hold
+when a masked class would pass its close. A rise of the hold with a masked
+class parks E_p - now as the rest, and the release compares the rest plus the
+express wire end against every masked close in two registered stages.
+hold_req_o is gate_i.hold ORed with the registered overrun hold, so the pin
+still changes in the cycle of the gate engine's event.
 
 One tag editor serves every egress context, because at most one beat is read
 per cycle. It patches the first beat of each frame in place: DA, SA and a kept

@@ -422,7 +422,7 @@ The cases below were worked through the design at its ports, each against a
 rule of the specification. Each fault was fixed in the design and given a
 test that fails without the fix. The discard of a frame that fits no window
 changes the architecture and has not been reviewed by anyone apart from its
-designer.
+designer, and neither has the overrun hold of case 7.
 
 .. list-table::
    :header-rows: 1
@@ -494,3 +494,18 @@ designer.
        register response bound widened for the list copy wait.
      - psfp status_edges, base_wrap, ref_commits, cancel_late; regs
        sg_copy_wait.
+   * - 7
+     - A MAC merge sublayer that takes 256 bytes ahead of its wire let an
+       express frame preempt the tail of a class 0 frame after the core had
+       handed over its last beat, 760 ns past the class 0 close. Where the
+       check applied, an express frame waited up to 564 cycles for a whole
+       preemptable frame. A rest stopped by a set-and-hold hold went at the
+       release with its class closed.
+     - high
+     - Express frames are never held back. The port keeps the estimated
+       wire end of its preemptable frames until it has passed, raises an
+       overrun hold when an express frame would push one past its close,
+       and keeps every rest stopped by a hold until its classes are open
+       with room for it, with a release that cannot hang (interface 8.5).
+     - sched pre_lead, express_wait, hold_rest, hold_escape, pre_close;
+       top-level gate tests (both builds).

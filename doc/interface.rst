@@ -180,11 +180,18 @@ rx_ts          ingress timestamp: {seconds[1:0], ns[29:0]} (section 9.4)
 3.5 Hold and preemption active
 ------------------------------
 
-hold_req_o[p] is a level. While it is high the MAC merge sublayer must stop
-preemptable transmission at the next legal point. pmac_active_i[p] is a level
-from the MAC merge sublayer that is high while preemption is verified and
-active on the port. The core samples it in every cycle, and a change affects
-only frames dispatched after it.
+hold_req_o[p] is a level, high while the list hold of the port gate engine
+(section 8.6) or the overrun hold of the dispatcher (section 8.5) is high.
+While it is high the MAC merge sublayer must stop preemptable transmission at
+the next legal point and must not start or resume a preemptable fragment. It
+keeps the rest of a stopped frame and sends it after hold_req_o falls.
+pmac_active_i[p] is a level from the MAC merge sublayer that is high while
+preemption is verified and active on the port. The core samples it in every
+cycle, and a change affects only frames dispatched after it.
+
+The MAC merge sublayer may take preemptable beats ahead of its wire. The
+core therefore counts a preemptable frame as on the wire until its estimated
+wire end (section 8.5) has passed, not until its last beat is accepted.
 
 The MAC merge sublayer follows the fragment rules of IEEE 802.3br, clause 99.
 Every fragment of a preemptable frame but the last carries at least 60 +
@@ -630,7 +637,8 @@ A frame that waits at the opening of its class gate is presented within a
 bound counted from the cycle in which the gate opens (section 8.4). The frame
 must be at the head of its queue and fit before the close, its class must be
 the highest eligible one on the port, no frame may be in flight on the port,
-and on the preemptable side hold_req_o must stay low. Its first beat is then
+including a parked rest (section 8.5), and on the preemptable side
+hold_req_o must stay low. Its first beat is then
 presented at most 30 + 2E + N + A cycles after the opening, where:
 
 * E is 11 in the zone build and 5 in the backbone build, the ports that can
@@ -710,23 +718,50 @@ time, shared by both sides: the later of (now + the core's dispatch-to-
 presentation latency of 128 ns + TX_LATENCY) and the end of the frames
 already dispatched on the port. The time to close that the gate engine gives
 the dispatcher may be up to 16 cycles old, so a frame within 16 cycles of the
-limit may go either way. While pmac_active_i is high and the preemptable side
-is transmitting and not held, the express check also adds T(124), the
-longest part of a preemptable frame that cannot be preempted.
+limit may go either way. While pmac_active_i is high and a preemptable frame
+may be on the wire, the express check also adds T(124), the longest part of a
+preemptable frame that cannot be preempted. Once hold_req_o has been high for
+T(124), the preemptable frame counts as stopped and T(124) is no longer added.
 
-An express frame that would preempt a preemptable frame in flight delays that
-frame's end. While pmac_active_i is high and a preemptable frame is in flight
-and not held, an express frame is therefore dispatched only when the
-preemptable frame still fits its own class close after the delay:
-E_p + T(L_e) + T(0) <= close_p, where E_p is the end of the preemptable frame
-on the wire without this preemption and T(0) covers the mCRC, preamble and
-interframe gap that a preemption adds. E_p counts the express frames
-already dispatched while it was in flight, each with its T(0). With several preemptable frames in
-flight, E_p is the end of the last of them and close_p the earliest of their
-class closes. Otherwise the express frame waits until the preemptable frame
-has ended (its last beat accepted). While it waits it stays the highest
-eligible express class, so no lower express class overtakes it and the
-preemptable dispatcher starts no frame.
+Each MAC port keeps E_p, the latest wire end of the preemptable frames
+dispatched on it, and the classes of those frames. A preemptable dispatch
+sets E_p to W + T(L_e). Every express frame dispatched while a preemptable
+frame may be on the wire and hold_req_o is low adds T(L_e) + T(0) to it,
+where T(0) covers the mCRC, preamble and interframe gap that a preemption
+adds. A class stays recorded until the schedule time has passed E_p and the
+last beats of its frames have been accepted. The class of the newest
+preemptable frame is judged against E_p and the classes of the frames before
+it against the end of those frames, which is kept in the same way.
+
+An express frame that passes its own fit check is dispatched without waiting
+for a preemptable frame. When a recorded class would then be on the wire
+after its next close (its end plus the delay > close), the port raises its
+overrun hold within four cycles of the dispatch, which is well before the
+express frame's first beat, so the MAC merge sublayer stops the preemptable
+frame at the point where the express frame preempts it. A close at the start
+of a set-and-hold entry is exempt, because the list hold stops the frame
+before it.
+
+When hold_req_o rises, from the list or from the overrun hold, while a class
+is recorded, the rest of the preemptable frames is parked. The port takes R =
+E_p - now as the rest, an upper bound of what the MAC merge sublayer still
+has to send, and keeps the overrun hold high after the list hold falls. The
+preemptable dispatcher starts no frame meanwhile. The rest is released, and
+the overrun hold falls, once the list hold is low, no dispatch has changed
+the wire ends for 7 cycles, and every recorded class is open with W_x + R +
+T(0) <= close, where W_x is the later of now + 128 ns + TX_LATENCY and the
+end of the express frames dispatched. E_p and W then restart at W_x + R +
+T(0).
+
+A parked rest never waits for ever. A recorded class whose longest window
+(below) is shorter than W_x - now + R + T(0) + 64 ns, which includes a class
+whose gate never opens, does not hold the rest back. Once every recorded
+class has been open with room for the rest at some time since the list hold
+fell, the rest is also released whenever one of them is open with room for
+it. Such a rest can be on the wire while another of its classes is closed.
+This needs two recorded classes whose windows never hold the rest together,
+or a list or class map change that leaves a recorded class without a window
+long enough. When pmac_active_i falls, the overrun hold falls at once.
 
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
@@ -751,17 +786,23 @@ A list or class map change that shortens the windows applies to the frames
 already queued.
 
 The result seen at the ports is as follows. When the MAC starts each frame on
-the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, no
-byte of a frame is on the wire after its class gate closes, and no first beat
-of a frame is presented before its class gate opened.
+the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, and
+the MAC merge sublayer follows section 3.5, no byte of a frame is on the wire
+after its class gate closes or while it is closed, apart from a rest released
+without a window as above, and no first beat of a frame is presented before
+its class gate opened. An express frame waits on the wire only for the
+preemptable fragment in progress up to its next legal point (section 3.5),
+and within T(124) of a rise of hold_req_o for the uncut tail.
 
 8.6 Hold and release
 --------------------
 
-hold_req_o rises at the start of a set-and-hold entry minus
+hold_req_o is the list hold of the port gate engine or the overrun hold of
+section 8.5. The list hold rises at the start of a set-and-hold entry minus
 OPER_HOLD_ADVANCE, and falls at the start of a set-and-release entry minus
 OPER_RELEASE_ADVANCE, each in the first cycle whose schedule time is at or
-after that time. These events take effect in list order, so when unequal
+after that time. hold_req_o follows it in the same cycle, and stays high
+after it falls while a parked rest waits (section 8.5). These events take effect in list order, so when unequal
 advances put a release ahead of an earlier hold in time, the release takes
 effect in the cycle after that hold. The hold and release advances may be at most 5,000 ns (a
 larger value returns SLVERR, BAD_VALUE).

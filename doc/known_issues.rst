@@ -63,9 +63,9 @@ table says.
        on 1 GbE port 2 on the wire until 354 ns past its class close (cycle
        591,647). Seed 2 fails on a preemptable fragment (the fourth of a
        1,121-byte class 0 frame on port 3) that ends 228 ns past its class
-       close (cycle 1,375,691), in the express check with a preemptable
-       frame in flight that the overrun hold rework replaces (section 3),
-       and on one gate_o sample of port 0 (69 where the list gives fb,
+       close (cycle 1,375,691), in the express guard with a preemptable
+       frame in flight, which the overrun hold of sdr_sched has since
+       replaced, and on one gate_o sample of port 0 (69 where the list gives fb,
        cycle 1,732,773). None was traced. Seed 3 was not run. These runs are of
        an earlier tree and were not repeated on this one.
        Earlier runs of this test lost numbers of one listener stream to
@@ -86,10 +86,9 @@ table says.
        (57 and 63 cycles) and seed 2 on one (60 cycles). The first of seed 1
        and the one of seed 2 were 56 and 59 cycles before a held ingress
        write took its turn at the buffer port ahead of express reads. The
-       close search of sdr_gcl reports a class close only about one
-       longest frame ahead, and the express guard of sdr_sched then waits
-       for the preemptable frame in flight. The backbone build passes. The overrun
-       hold that replaces the guard is not in this tree (section 3).
+       preemptable classes of this test never close, so the overrun hold of
+       sdr_sched takes no part, and the rest of the wait was not traced.
+       The backbone build passes.
 
 2 Targets and budgets missed
 ============================
@@ -106,12 +105,9 @@ architecture. Each names the make target that measured it.
    * - Express wait behind a preemptable frame
      - Up to 63 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 55 cycles there.
-       The wait is far longer when a preemptable class closes shortly after
-       an express class opens: with 1,500-byte class 0 frames running and
-       class 0 closing 1,300 ns after class 7 opens, the express guard holds
-       the first express frame until the whole preemptable frame has ended,
-       519 cycles (backbone) to 564 cycles (zone port 9) later than on an
-       idle port. That case was run by hand and is not in the test list.
+       With 1,500-byte class 0 frames running and class 0 closing 1,300 ns
+       after class 7 opens, an express frame is dispatched at most 7 cycles
+       after its opening (sched express_wait, ``make test``).
    * - Reconfiguration under full traffic, 1,000 commits
      - Missed in both builds: every seed of ``make reconfig`` fails
        (section 1). The short runs of ``make test`` pass in the backbone
@@ -564,52 +560,10 @@ The items below are specified or required but not complete.
        unreachable state, so it is not in the target. The recovery proof holds the function state in its
        harness, so the banks, the forwarding and the take-any flags of
        sdr_frer_state are checked only in simulation.
-   * - Overrun hold, park and replay of preemptable frames
-     - Not in this tree. sdr_sched still holds an express frame back for the
-       close of the preemptable frame in flight (the express guard), so the
-       express wait target is missed (section 1), and a preemptable
-       remainder held by a list hold resumes at the release whatever its
-       class gate shows. A second build of the overrun hold with park,
-       abandon and replay (held copies released when the MAC takes their
-       last beat, abandoned copies returned to the head of their class
-       queue, the ABORTED port counter) and of a MAC merge model that aborts
-       on a new first beat passed its unit tests, but was not taken, because
-       on the merged tree the top-level runs showed faults that were not
-       traced in time: a copy sent again after its whole delivery (zone), a
-       parked frame not abandoned after class map commits so that another
-       class's windows sent nothing (backbone), an overrun hold that
-       chattered for 28 ns after rising, express frames past their close
-       with pmac_active toggled in mid-frame, and the backbone reconfig
-       test failing on both seeds. A third, smaller form (a port hold of its
-       own, raised when an express frame would push the preemptable frame
-       on the wire past its close, with the end of that frame estimated
-       from its start, its preemptions and the hold) kept a held remainder
-       back until its class reopened, but was not taken either: on its
-       branch gate_shared_close (both builds) sent a preemptable fragment
-       600 ns past its close, the sched unit test fit_pmac no longer
-       reached its trials, and the port held its preemptable side idle
-       under back-to-back express traffic after the frame had left.
-   * - Preemptable frames against gate closes
-     - The express guard checks an express frame against the close of the
-       preemptable frame in flight only until the core has handed over that
-       frame's last beat. A MAC merge sublayer that takes preemptable beats
-       ahead of its wire (up to 256 bytes) still preempts the bytes it
-       holds, so an express frame dispatched after that pushes the rest past
-       the close: a 1,500-byte class 0 frame preempted three times ran
-       760 ns past its class close at 10 GbE, and random lists of short
-       windows showed up to 6.4 us. A preemptable frame started before a
-       set-and-hold close with T(min(L_e, 124)) of room has its remainder
-       stopped by the hold and sent at the release, whatever its class gate
-       shows. Both were run by hand with a MAC model that buffers ahead of
-       its wire and are not in the test list. The testbench's MAC model
-       takes beats ahead of its wire only in line_rate_ready, which has no
-       preemption, and the close checks skip fragments sent after a hold
-       (below).
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16
-       cycles of the limit go either way, and fragments sent after a hold
-       are not judged. The express wait is judged against its bound only in
+       cycles of the limit go either way. The express wait is judged against its bound only in
        gate_express_window.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
@@ -626,9 +580,9 @@ The items below are specified or required but not complete.
        handles move between recovery functions, lose them, and switch
        between vector and match recovery while their frames are in flight.
        One limit is kept: only the last port gate entry releases the hold,
-       with no release advance, because a preempted frame resumes at the
-       release whatever its class gate then shows, so an earlier release
-       overruns a close by the configuration and not by the core. The
+       with no release advance. It was set while a preempted frame resumed
+       at the release whatever its class gate showed, which the overrun
+       hold of 8.5 now prevents, and it was not lifted. The
        checks are weaker in three places. A frame whose IPV class is left
        open, by a gate edge within its time band or by a list change, is
        not checked for order or against the port gates unless the side it
@@ -765,8 +719,17 @@ or by reasoning. None of them fails a test today.
        the refill (gate_random, zone seed 2).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. With two long preemptable frames in flight the express guard can
-       hold an express frame past the minimum fragment plus 16 cycles. A
+       6. The overrun hold works from the estimated wire end E_p, so it can
+       rise for a preemptable frame that has in fact left the wire, and an
+       express frame dispatched within 128 ns + TX_LATENCY of E_p pushes
+       E_p although it reaches the wire after the frame has ended. A parked
+       rest then keeps the whole preemptable side of the port waiting until
+       its own classes open again, also where another preemptable class
+       is open. The rest taken at a park counts the express frames already
+       added to E_p, which the release adds again through the express wire
+       end. A rest released because its classes never hold it together or
+       have no window long enough for it is on the wire while a class of
+       it is closed (interface 8.5). None of these was measured. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

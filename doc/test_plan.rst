@@ -124,6 +124,22 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        class that never opens and a window shortened while a frame waits:
        each frame that can never fit is discarded and reported once, and
        the frames behind it leave
+   * - sched pre_lead
+     - a MAC that reports a preemptable frame sent 256 bytes ahead of its
+       wire, three express frames over a class 0 frame in a 3,000 ns window
+       at 10 GbE: every fragment inside an open window of its class
+   * - sched express_wait
+     - an express class opening while 1,500-byte preemptable frames run,
+       with the preemptable class closing 1,300 ns later: a 1,000-byte
+       express frame is dispatched within 32 cycles of its opening, at
+       twelve points of the preemptable frame
+   * - sched hold_rest
+     - a preemptable frame stopped by a set-and-hold hold: its rest waits
+       through the release until its class opens again, and every fragment
+       lies inside an open window of its class
+   * - sched hold_escape
+     - the same rest after a list change leaves its class no window: the
+       overrun hold falls within 64 cycles of the list release
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
@@ -360,8 +376,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        traffic, a handle moved between two functions and back, mixed
        recovery kinds, paced counter events and the first latent test
    * - sched pre_close, gcl realign
-     - the express guard for a preemptable close, and realignment of
-       256-entry lists after a step
+     - the overrun hold for a preemptable close, every preemptable
+       fragment inside an open window (the unit bench's MAC stops a
+       preemptable frame under hold_req_o once 60 bytes of its fragment are
+       out and 64 remain), and realignment of 256-entry lists after a step
    * - stream_close_copies
      - copies of one number on two ports whose last beats are 0 to 5
        cycles apart, under vector recovery on one and on two handles and

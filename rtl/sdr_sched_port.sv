@@ -111,6 +111,8 @@ module sdr_sched_port
   logic [NCLS-1:0] head_seen_q;
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
   logic [NCLS-1:0] hold_close_q;
+  logic gate_hold;
+  logic overrun_hold;
   logic held;
   logic pmac_active_q;
   logic pmac_change;
@@ -133,9 +135,10 @@ module sdr_sched_port
     end
   end
 
-  // The hold level goes to the pin in the cycle the gate engine changes it,
+  // The list hold goes to the pin in the cycle the gate engine changes it,
   // and the dispatchers see it in the same cycle.
-  assign held = gate_i.hold && HAS_PRE;
+  assign gate_hold = gate_i.hold && HAS_PRE;
+  assign held = gate_hold || overrun_hold;
   assign hold_o = held;
   assign pmac_change = (pmac_active_i && HAS_PRE) != pmac_active_q;
 
@@ -458,15 +461,53 @@ module sdr_sched_port
   logic [1:0] defer_q;
   logic defer_gap_q;
   logic load_known;
-  // the guard inputs are left unread on a port without a preemptable side
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LAT_W-1:0] lat_gap_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic pre_busy;
   logic pre_guard;
+  logic pre_commit;
+  logic exp_push;
 
-  // the preemptable side adds its uncut tail unless idle or held
-  assign pre_busy   = (inflight[PRE] != '0) && !held;
+  // end of the preemptable frames on the wire, and of those before the last
+  logic [WIRE_W-1:0] pre_end_q;
+  logic [WIRE_W-1:0] old_end_q;
+  logic [WIRE_W-1:0] pre_diff;
+  logic [WIRE_W-1:0] old_diff;
+  logic [NCLS-1:0] cur_mask_q;
+  logic [NCLS-1:0] old_mask_q;
+  logic [NCLS-1:0] cur_keep;
+  logic [NCLS-1:0] old_keep;
+  logic pre_live;
+  logic pre_gone;
+  logic old_gone;
+  // the guard inputs are left unread on a port without a preemptable side
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic check_q;
+  logic [BASE_W-1:0] rest_base_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rest_release;
+  logic [WIRE_W-1:0] rest_ns;
+  logic [WIRE_W-1:0] rest_end;
+  logic [WIRE_W-1:0] rest_diff;
+
+  // uncut tail of a preemptable frame that a hold has not stopped yet
+  logic held_q;
+  logic [WIRE_W-1:0] tail_end_q;
+  logic [WIRE_W-1:0] tail_diff;
+  logic tail_wait;
+
+  assign pre_diff   = pre_end_q - now_q;
+  assign old_diff   = old_end_q - now_q;
+  assign tail_diff  = tail_end_q - now_q;
+  assign pre_gone   = pre_diff[WIRE_W-1] || (pre_diff == '0);
+  assign old_gone   = old_diff[WIRE_W-1] || (old_diff == '0);
+  assign tail_wait  = !tail_diff[WIRE_W-1] && (tail_diff != '0);
+  assign pre_live   = (cur_mask_q | old_mask_q) != '0;
+  assign rest_end   = start_q[EXP_ONLY] + rest_ns + WIRE_W'(gap_ns_q);
+  assign rest_diff  = rest_end - wire_end_q[ALL];
+
+  // A preemptable frame may be on the wire until its estimated end has
+  // passed, well after the MAC took its last beat. Its uncut tail delays
+  // express frames until a hold has stopped it.
+  assign pre_busy   = pre_live && (!held || tail_wait);
 
   // A frame whose own time is known goes onto the wire ends at once. One
   // dispatched on the longest frame time waits for the result of the time
@@ -475,7 +516,9 @@ module sdr_sched_port
 
   // Express frames that preempt a preemptable frame in flight delay its end
   // by T(L_e) + T(0).
-  assign pre_guard  = pmac_active_q && pre_busy;
+  assign pre_guard  = pmac_active_q && pre_live && !held;
+  assign pre_commit = commit_q[ALL] && !commit_q[EXP_ONLY];
+  assign exp_push   = commit_q[EXP_ONLY] && commit_gap_q;
 
   always_comb begin
     for (int w = 0; w < 2; w++) begin
@@ -497,13 +540,11 @@ module sdr_sched_port
       commit_gap_q <= 1'b0;
       defer_q      <= '0;
       defer_gap_q  <= 1'b0;
-      lat_gap_q    <= '0;
     end else begin
       now_q        <= now_q + WIRE_W'(elapsed_ns_i);
       lat_q        <= LAT_W'(DISPATCH_NS) + LAT_W'(port_cfg_i.tx_latency_ns);
       lat_tail_q   <= lat_q + LAT_W'(tail_ns_q);
       nowlat_q     <= now_q + WIRE_W'(lat_q);
-      lat_gap_q    <= lat_q + LAT_W'(gap_ns_q);
       commit_q     <= '0;
       commit_ns_q  <= tx_ns_q[load_class];
       commit_gap_q <= load[EXP] && pre_guard;
@@ -524,6 +565,8 @@ module sdr_sched_port
         if (commit_q[w]) begin
           wire_end_q[w] <= start_q[w] + WIRE_W'(commit_ns_q)
               + ((w == ALL && commit_gap_q) ? WIRE_W'(gap_ns_q) : '0);
+        end else if (w == ALL && rest_release && !rest_diff[WIRE_W-1]) begin
+          wire_end_q[w] <= rest_end;
         end else if (wire_diff[w][WIRE_W-1]) begin
           // An idle wire end follows now, not now plus the latency, so that a
           // lowered TX_LATENCY applies at once; following at all keeps the
@@ -531,6 +574,71 @@ module sdr_sched_port
           wire_end_q[w] <= now_q;
         end
       end
+    end
+  end
+
+  // A released rest starts after the express frames dispatched meanwhile.
+  // While the rest is parked both ends follow now, and the rest itself is
+  // kept by the guard.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_end_q   <= '0;
+      old_end_q   <= '0;
+      cur_mask_q  <= '0;
+      old_mask_q  <= '0;
+      check_q     <= 1'b0;
+      rest_base_q <= '0;
+      held_q      <= 1'b0;
+      tail_end_q  <= '0;
+    end else begin
+      check_q     <= exp_push && !overrun_hold;
+      rest_base_q <= BASE_W'(lat_q) + BASE_W'(left_q[EXP_ONLY]);
+
+      if (rest_release) begin
+        pre_end_q <= rest_end;
+        old_end_q <= rest_end;
+      end else if (overrun_hold) begin
+        pre_end_q <= now_q;
+        old_end_q <= now_q;
+      end else begin
+        if (pre_commit) begin
+          pre_end_q <= start_q[ALL] + WIRE_W'(commit_ns_q);
+        end else if (exp_push) begin
+          pre_end_q <= pre_end_q + WIRE_W'(commit_ns_q) + WIRE_W'(gap_ns_q);
+        end else if (pre_diff[WIRE_W-1]) begin
+          pre_end_q <= now_q;
+        end
+        if (load[PRE]) begin
+          old_end_q <= pre_end_q;
+        end else if (exp_push && !old_gone) begin
+          old_end_q <= old_end_q + WIRE_W'(commit_ns_q) + WIRE_W'(gap_ns_q);
+        end else if (old_diff[WIRE_W-1]) begin
+          old_end_q <= now_q;
+        end
+      end
+
+      if (load[PRE]) begin
+        old_mask_q <= old_keep | cur_keep;
+        cur_mask_q <= NCLS'(1) << load_class;
+      end else begin
+        old_mask_q <= old_keep;
+        cur_mask_q <= cur_keep;
+      end
+
+      held_q <= held;
+      if (held && !held_q) begin
+        tail_end_q <= now_q + WIRE_W'(tail_ns_q);
+      end else if (!tail_wait) begin
+        tail_end_q <= now_q;
+      end
+    end
+  end
+
+  // a class leaves the masks once its frames are sent and past their end
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      cur_keep[c] = cur_mask_q[c] && (overrun_hold || !pre_gone || cls_cnt_q[c] != '0);
+      old_keep[c] = old_mask_q[c] && (overrun_hold || !old_gone || cls_cnt_q[c] != '0);
     end
   end
 
@@ -633,39 +741,40 @@ module sdr_sched_port
   );
 
   // ===========================================================================
-  // Express guard for preemptable closes
+  // Overrun hold
   // ===========================================================================
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NCLS-1:0] pre_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NCLS-1:0] exp_pre_ok;
-
-  always_comb begin
-    for (int c = 0; c < NCLS; c++) begin
-      pre_mask[c] = map_q[c] && (cls_cnt_q[c] != '0);
-    end
-  end
 
   if (HAS_PRE) begin : g_guard
     sdr_sched_guard #(
         .WIRE_W(WIRE_W),
-        .LAT_W (LAT_W)
+        .BASE_W(BASE_W)
     ) u_guard (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .open_i    (gate_i.open),
-        .ttc_i     (gate_i.ttc),
-        .pre_mask_i(pre_mask),
-        .lat_gap_i (lat_gap_q),
-        .left_i    (left_q[ALL]),
-        .tx_valid_i(tx_valid_q),
-        .tx_ns_i   (tx_ns_q),
-        .max_ns_i  (max_ns_q),
-        .ok_o      (exp_pre_ok)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active_i    (pmac_active_q),
+        .gate_hold_i (gate_hold),
+        .open_i      (gate_i.open),
+        .ttc_i       (gate_i.ttc),
+        .hold_close_i(gate_i.hold_close),
+        .window_i    (gate_i.window),
+        .cur_mask_i  (cur_mask_q),
+        .old_mask_i  (old_mask_q),
+        .cur_diff_i  (pre_diff),
+        .old_diff_i  (old_diff),
+        .check_i     (check_q),
+        .busy_i      (load_any || commit_q != '0 || defer_q != '0),
+        .pre_commit_i(pre_commit),
+        .commit_ns_i (commit_ns_q),
+        .base_i      (rest_base_q),
+        .gap_ns_i    (gap_ns_q),
+        .hold_o      (overrun_hold),
+        .release_o   (rest_release),
+        .rest_o      (rest_ns)
     );
   end else begin : g_no_guard
-    assign exp_pre_ok = '1;
+    assign overrun_hold = 1'b0;
+    assign rest_release = 1'b0;
+    assign rest_ns      = '0;
   end
 
   // ===========================================================================
@@ -697,7 +806,8 @@ module sdr_sched_port
   // Selection
   // ===========================================================================
 
-  // dispatch spacing
+  // Dispatch spacing. A released rest moves the wire ends like a dispatch
+  // does, so both sides wait as after one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cool_q <= '0;
@@ -709,7 +819,7 @@ module sdr_sched_port
       end
       if (load_any) begin
         cool_q <= '{default: load_known ? COOL_CYCLES : COOL_SLOW};
-      end else if (((|map_update) || pmac_change) && cool_q[EXP] < COOL_CYCLES) begin
+      end else if (((|map_update) || pmac_change || rest_release) && cool_q[EXP] < COOL_CYCLES) begin
         cool_q <= '{default: COOL_CYCLES};
       end
     end
@@ -729,7 +839,8 @@ module sdr_sched_port
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      side_free[s]  = !slot_valid_q[s] && ctx_idle[s] && inflight_ready[s] && (cool_q[s] == '0);
+      side_free[s]  = !slot_valid_q[s] && ctx_idle[s] && inflight_ready[s] && (cool_q[s] == '0)
+          && !rest_release;
       side_quiet[s] = !slot_valid_q[s] && (inflight[s] == '0);
     end
   end
@@ -739,8 +850,7 @@ module sdr_sched_port
   always_comb begin
     load = '0;
     if (pmac_active_q) begin
-      load[EXP] = (exp_cand != '0) && side_free[EXP] &&
-          (!pre_guard || exp_pre_ok[top_class(exp_cand)]);
+      load[EXP] = (exp_cand != '0) && side_free[EXP];
       load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && side_free[PRE];
     end else if (elig_q != '0) begin
       load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
@@ -790,10 +900,9 @@ module sdr_sched_port
   a_defer_alone :
   assert property (@(posedge clk) disable iff (!rst_n) defer_q != '0 |-> !load_any)
   else $error("sdr_sched_port: dispatch while the wire end of the last one is pending");
-  a_exp_guard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load[EXP] && pre_guard |-> exp_pre_ok[load_class])
-  else $error("sdr_sched_port: express dispatch that pushes a preemptable frame past its close");
+  a_release_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_release |-> commit_q == '0)
+  else $error("sdr_sched_port: parked rest released beside a wire end update");
   a_accept_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept_i |-> slot_valid_q[accept_pre_i] && slot_granted_q[accept_pre_i])
@@ -819,6 +928,10 @@ module sdr_sched_port
     a_map_stable :
     assert property (@(posedge clk) disable iff (!rst_n) cls_cnt_q[c] != '0 |=> $stable(map_q[c]))
     else $error("sdr_sched_port: class %0d remapped with a frame in flight", c);
+    a_pre_masked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        map_q[c] && cls_cnt_q[c] != '0 |-> cur_mask_q[c] || old_mask_q[c])
+    else $error("sdr_sched_port: class %0d preemptable frame in flight outside the masks", c);
     a_cnt_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(cls_cnt_q[c]) <= 2 * INFLIGHT)
     else $error("sdr_sched_port: class %0d in-flight count out of range", c);

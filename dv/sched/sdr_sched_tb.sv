@@ -164,6 +164,16 @@ module sdr_sched_tb;
   bit                         gate_cycling;
   bit                         windows_pre_only;
   bit                         check_pre_close;
+
+  // MAC merge lead, overrun holds and preemptable fragments checked
+  int                         mac_lead_bytes;
+  int unsigned                overrun_cycles;
+  int unsigned                overrun_rises;
+  int unsigned                segments_checked;
+  int unsigned                resumes;
+  int unsigned                hold_cuts;
+  bit                         hold_seen        [ NMAC];
+  int                         pmac_low_run     [ NMAC];
   longint                     win_reopen       [ NMAC];
 
   // longest windows given to the design, -1 for a gate that never closes,
@@ -537,6 +547,8 @@ module sdr_sched_tb;
     rec.end_ps = 0;
     rec.remaining_ps = 0;
     rec.pmac = (port == CPU) ? 1'b0 : pmac_active[port];
+    rec.seg_close_ns = -1;
+    rec.done = 1'b0;
     flight[ctx].push_back(rec);
     port_seq[port]++;
     class_flight[port][cls][side]++;
@@ -623,13 +635,14 @@ module sdr_sched_tb;
     rec  = flight[ctx].pop_front();
     side = (port == CPU) ? 0 : ctx % 2;
     add_busy(port, rec.seg_start_ps, rec.end_ps);
-    tx_done[ctx] <= 1'b1;
+    if (!rec.done) tx_done[ctx] <= 1'b1;
+    if (rec.pmac && side == 1) check_segment(port, rec, rec.end_ps);
     completed++;
     class_flight[port][rec.cls][side]--;
     if (class_order[port][rec.cls].size() == 0 || class_order[port][rec.cls][0] != rec.id)
       fail($sformatf("port %0d class %0d frame %0d left out of order", port, rec.cls, rec.id));
     void'(class_order[port][rec.cls].pop_front());
-    if ((!rec.pmac || check_pre_close) && rec.close_ns >= 0) begin
+    if ((!rec.pmac || (check_pre_close && side == 0)) && rec.close_ns >= 0) begin
       longint end_ns;
       end_ns = SCHED_BASE + (rec.end_ps + 999) / 1000;
       if (end_ns > rec.close_ns + MARGIN_NS)
@@ -653,11 +666,13 @@ module sdr_sched_tb;
       rec.paused = 1'b0;
       rec.seg_start_ps = time_ps;
       rec.end_ps = time_ps + rec.remaining_ps + 1000 * tx_ns(0, ps_per_byte(port));
+      resumes++;
     end else begin
       rec.started = 1'b1;
       rec.seg_start_ps = (rec.present_ps > wire_free_ps[port]) ? rec.present_ps : wire_free_ps[port];
       rec.end_ps = rec.seg_start_ps + 1000 * tx_ns(rec.len_e, ps_per_byte(port));
     end
+    rec.seg_close_ns = segment_close(port, rec);
     flight[ctx][0] = rec;
     wire_ctx[port] = ctx;
   endtask
@@ -675,11 +690,15 @@ module sdr_sched_tb;
     if (wire_ctx[port] >= 0 && time_ps >= flight[wire_ctx[port]][0].end_ps)
       finish_frame(port, wire_ctx[port]);
 
-    // express preempts a preemptable frame at once
-    if (pre >= 0 && pmac_active[port] && wire_ctx[port] == pre && waiting(express)) begin
+    // Express preempts a preemptable frame at once. A hold stops it once 60
+    // bytes of the fragment are out, unless fewer than 64 would be left.
+    if (pre >= 0 && pmac_active[port] && wire_ctx[port] == pre &&
+        (waiting(express) || (hold_req[port] && hold_cut_legal(port, flight[pre][0])))) begin
       sdr_sched_tb_flight_t rec;
       rec = flight[pre][0];
       add_busy(port, rec.seg_start_ps, time_ps);
+      check_segment(port, rec, time_ps);
+      if (!waiting(express)) hold_cuts++;
       rec.paused = 1'b1;
       rec.remaining_ps = rec.end_ps - time_ps;
       flight[pre][0] = rec;
@@ -692,7 +711,7 @@ module sdr_sched_tb;
         if (waiting(express)) start_frame(port, express);
       end else if (pmac_active[port]) begin
         if (waiting(express)) start_frame(port, express);
-        else if (waiting(pre)) start_frame(port, pre);
+        else if (waiting(pre) && !hold_req[port]) start_frame(port, pre);
       end else begin
         // one frame at a time in dispatch order
         int first;
@@ -704,6 +723,64 @@ module sdr_sched_tb;
         else if (flight[pre].size() != 0) first = pre;
         if (first >= 0 && (flight[first][0].paused || waiting(first))) start_frame(port, first);
       end
+    end
+  endtask
+
+  function automatic bit hold_cut_legal(input int port, input sdr_sched_tb_flight_t rec);
+    longint rate;
+    rate = ps_per_byte(port);
+    return time_ps - rec.seg_start_ps >= 68 * rate && rec.end_ps - time_ps >= 64 * rate;
+  endfunction
+
+  // close in force when a fragment starts, -1 for none, -2 for a closed gate
+  function automatic longint segment_close(input int port, input sdr_sched_tb_flight_t rec);
+    if (port == CPU) return -1;
+    if (!gate_enable[port][rec.cls]) return -2;
+    return gate_close[port][rec.cls];
+  endfunction
+
+  // Every fragment of a preemptable frame must start under an open gate of
+  // its class and end before that gate closes.
+  task automatic check_segment(input int port, input sdr_sched_tb_flight_t rec,
+                               input longint end_ps);
+    longint end_ns;
+    if (!check_pre_close) return;
+    segments_checked++;
+    if (rec.seg_close_ns == -2)
+      fail($sformatf(
+           "port %0d class %0d frame %0d fragment started at %0d ns under a closed gate",
+           port,
+           rec.cls,
+           rec.id,
+           SCHED_BASE + rec.seg_start_ps / 1000
+           ));
+    if (rec.seg_close_ns < 0) return;
+    end_ns = SCHED_BASE + (end_ps + 999) / 1000;
+    if (end_ns > rec.seg_close_ns + MARGIN_NS)
+      fail($sformatf(
+           "port %0d class %0d frame %0d fragment on the wire %0d ns past its gate close",
+           port,
+           rec.cls,
+           rec.id,
+           end_ns - rec.seg_close_ns
+           ));
+  endtask
+
+  // A MAC with a lead takes the last beat of a frame once no more than that
+  // many bytes wait for its wire.
+  task automatic early_done();
+    if (mac_lead_bytes == 0) return;
+    for (int x = 0; x < NCTX; x++) begin
+      sdr_sched_tb_flight_t rec;
+      longint left_ps;
+      if (x % 2 == 0 || x == CPU_CTX || flight[x].size() == 0) continue;
+      rec = flight[x][0];
+      if (!rec.started || rec.done || tx_done[x]) continue;
+      left_ps = rec.paused ? rec.remaining_ps : rec.end_ps - time_ps;
+      if (left_ps > longint'(mac_lead_bytes) * ps_per_byte(port_of_ctx(x))) continue;
+      rec.done = 1'b1;
+      flight[x][0] = rec;
+      tx_done[x] <= 1'b1;
     end
   endtask
 
@@ -825,9 +902,16 @@ module sdr_sched_tb;
     cbs_compare();
     for (int p = 0; p < NMAC; p++) begin
       if (!rst_n && hold_req[p]) fail($sformatf("port %0d hold request high in reset", p));
-      if (running && cycle > 4 && hold_req[p] != hold_drv1[p])
-        fail($sformatf(
-             "port %0d hold request %0d against a gate hold of %0d", p, hold_req[p], hold_drv1[p]));
+      if (running && cycle > 4 && hold_drv1[p] && !hold_req[p])
+        fail($sformatf("port %0d hold request low under a gate hold", p));
+      if (running && cycle > 4 && hold_req[p] && !hold_drv1[p]) begin
+        if (pmac_low_run[p] > 4)
+          fail($sformatf("port %0d overrun hold without active preemption", p));
+        overrun_cycles++;
+        if (!hold_seen[p]) overrun_rises++;
+      end
+      hold_seen[p] = hold_req[p];
+      pmac_low_run[p] = pmac_active[p] ? 0 : pmac_low_run[p] + 1;
     end
     if (running) begin
       if (pend_valid && !(deq_valid && deq == pend_deq))
@@ -845,6 +929,7 @@ module sdr_sched_tb;
     now_ns = SCHED_BASE + time_ps / 1000;
     for (int x = 0; x < NCTX; x++) tx_done[x] <= 1'b0;
     for (int p = 0; p < NPORT; p++) wire_step(p);
+    early_done();
     for (int x = 0; x < NCTX; x++) if (ctx_busy[x] && ctx_free(x)) ctx_busy[x] = 1'b0;
     for (int q = 0; q < NQ; q++) begin
       if (!head_visible[q] && frames[q].size() != 0) begin
@@ -949,6 +1034,12 @@ module sdr_sched_tb;
     gate_cycling = 1'b0;
     windows_pre_only = 1'b0;
     check_pre_close = 1'b0;
+    mac_lead_bytes = 0;
+    overrun_cycles = 0;
+    overrun_rises = 0;
+    segments_checked = 0;
+    resumes = 0;
+    hold_cuts = 0;
     win_low_ps = 0;
     win_high_ps = 0;
     for (int q = 0; q < NQ; q++) begin
@@ -994,6 +1085,8 @@ module sdr_sched_tb;
     for (int p = 0; p < NMAC; p++) begin
       hold_in[p]   = 1'b0;
       hold_drv1[p] = 1'b0;
+      hold_seen[p] = 1'b0;
+      pmac_low_run[p] = 0;
       for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
       for (int c = 0; c < 8; c++) begin
         win_in[p][c] = -1;
@@ -1730,6 +1823,167 @@ module sdr_sched_tb;
   endtask
 
   // ===========================================================================
+  // Tests: preemption against closes
+  // ===========================================================================
+
+  localparam int PRE_PORT = 8;
+
+  task automatic preempt_port(input logic [7:0] map);
+    watchdog  = 80_000;
+    ready_pct = 100;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].preempt_map = '0;
+      pmac_active[p] = 1'b0;
+    end
+    rcfg.port[PRE_PORT].tx_latency_ns = 16'd0;
+    rcfg.port[PRE_PORT].preempt_map = map;
+    pmac_active[PRE_PORT] = 1'b1;
+    reset_all();
+    gates_all_open();
+    for (int c = 0; c < 8; c++) gate_enable[PRE_PORT][c] = 1'b0;
+    check_pre_close = 1'b1;
+  endtask
+
+  task automatic run_until(input longint sched_ns);
+    while (now_ns < sched_ns) tick();
+  endtask
+
+  // A MAC that takes the last beat 256 bytes ahead of its wire still lets
+  // express frames preempt those bytes. Class 0 opens for 3,000 ns, class 6
+  // from 500 ns on, and three express frames follow a long class 0 frame.
+  task automatic test_pre_lead();
+    longint start;
+    preempt_port(8'h01);
+    mac_lead_bytes = 256;
+    push_frame(8 * PRE_PORT + 0, 1500, 1'b0, 1'b0, 1'b0);
+    repeat (3) push_frame(8 * PRE_PORT + 6, 1000, 1'b0, 1'b0, 1'b0);
+    run(40);
+
+    start = now_ns;
+    gate_enable[PRE_PORT][0] = 1'b1;
+    gate_close[PRE_PORT][0]  = start + 3000;
+    run_until(start + 500);
+    gate_enable[PRE_PORT][6] = 1'b1;
+    gate_close[PRE_PORT][6]  = start + 13_000;
+    run_until(start + 3000);
+    gate_enable[PRE_PORT][0] = 1'b0;
+    run_until(start + 13_000);
+    gate_enable[PRE_PORT][6] = 1'b0;
+    run_until(start + 20_000);
+    gate_enable[PRE_PORT][0] = 1'b1;
+    gate_close[PRE_PORT][0]  = start + 23_000;
+    run_until(start + 23_000);
+    drain(20_000);
+    if (resumes == 0) fail("class 0 frame never preempted");
+    $display("pre_lead: %0d fragments checked, %0d overrun holds", segments_checked, overrun_rises);
+  endtask
+
+  // Class 7 opens while long class 0 frames run, and class 0 closes 1,300 ns
+  // later. The express frame must not wait for the preemptable frame.
+  task automatic test_express_wait();
+    int worst;
+    preempt_port(8'h01);
+    gate_enable[PRE_PORT][0] = 1'b1;
+    gate_close[PRE_PORT][0]  = -1;
+    worst = 0;
+    for (int trial = 0; trial < 12; trial++) begin
+      longint opening, began, start_wait;
+      while (frames[8*PRE_PORT].size() < 3) push_frame(8 * PRE_PORT, 1500, 1'b0, 1'b0, 1'b0);
+
+      // a class 0 frame some way into its wire time
+      start_wait = cycle;
+      while (!(wire_ctx[PRE_PORT] == 2 * PRE_PORT + 1 &&
+               time_ps - flight[2*PRE_PORT+1][0].seg_start_ps >= 1000 * (40 + 60 * trial))) begin
+        tick();
+        if (cycle - start_wait > 5000) fail("no class 0 frame on the wire");
+      end
+
+      // the class 0 close is known 64 cycles ahead of the opening
+      opening = now_ns + (65 * CLK_PS + 999) / 1000;
+      gate_close[PRE_PORT][0] = opening + 1300;
+      run(64);
+      push_frame(8 * PRE_PORT + 7, 1000, 1'b0, 1'b0, 1'b0);
+      head_wait[8*PRE_PORT+7] = 0;
+      head_visible[8*PRE_PORT+7] = 1'b1;
+      gate_enable[PRE_PORT][7] = 1'b1;
+      gate_close[PRE_PORT][7] = opening + 5000;
+      trial_on = 1'b1;
+      trial_done = 1'b0;
+      trial_queue = 8 * PRE_PORT + 7;
+      began = cycle;
+      while (!trial_done) begin
+        tick();
+        if (cycle - began > 2000) fail("express frame not dispatched");
+      end
+      trial_on = 1'b0;
+      if (int'(cycle - began) > worst) worst = int'(cycle - began);
+      if (cycle - began > 2 * REACT)
+        fail($sformatf("express frame dispatched %0d cycles after its opening, trial %0d",
+                       cycle - began, trial));
+
+      // class 0 closes, then opens for good
+      run_until(opening + 5000);
+      gate_enable[PRE_PORT][7] = 1'b0;
+      gate_enable[PRE_PORT][0] = 1'b0;
+      run(200);
+      gate_enable[PRE_PORT][0] = 1'b1;
+      gate_close[PRE_PORT][0]  = -1;
+    end
+    drain(20_000);
+    $display("FIGURE sched express_wait: dispatch at most %0d cycles after the opening", worst);
+    $display("express_wait: %0d fragments checked, %0d overrun holds", segments_checked,
+             overrun_rises);
+  endtask
+
+  // A class 2 frame started shortly before a set-and-hold close is stopped
+  // by the hold, and its rest must wait for the next class 2 window.
+  task automatic test_hold_rest(input bit never_again);
+    longint start;
+    preempt_port(8'h04);
+    hold_close_in[PRE_PORT][2] = 1'b1;
+    win_in[PRE_PORT][2] = 3000;
+    win_hold_in[PRE_PORT][2] = 3000;
+    repeat (2) begin
+      for (int i = 0; i < 6; i++) push_random(8 * PRE_PORT + 2, 600, 1500);
+      run(40);
+
+      start = now_ns;
+      gate_enable[PRE_PORT][2] = 1'b1;
+      gate_close[PRE_PORT][2]  = start + 3000;
+      run_until(start + 3000 - 269);
+      hold_in[PRE_PORT] = 1'b1;
+      run_until(start + 3000);
+      gate_enable[PRE_PORT][2] = 1'b0;
+      run_until(start + 8000);
+      hold_in[PRE_PORT] = 1'b0;
+      if (never_again) begin
+        // the list no longer opens class 2, so the rest must go anyway
+        longint released;
+        win_in[PRE_PORT][2] = 0;
+        win_hold_in[PRE_PORT][2] = 0;
+        check_pre_close = 1'b0;
+        released = cycle;
+        run(1);
+        while (hold_req[PRE_PORT]) begin
+          tick();
+          if (cycle - released > 64) fail("overrun hold kept with no window for the rest");
+        end
+        break;
+      end
+      run_until(start + 20_000);
+      gate_enable[PRE_PORT][2] = 1'b1;
+      gate_close[PRE_PORT][2]  = start + 23_000;
+      run_until(start + 23_000);
+      gate_enable[PRE_PORT][2] = 1'b0;
+      run(20);
+    end
+    drain(20_000);
+    if (hold_cuts == 0) fail("no preemptable frame stopped by the hold");
+    $display("hold_rest: %0d fragments checked, %0d stopped by hold, %0d resumed", segments_checked,
+             hold_cuts, resumes);
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
 
@@ -1759,6 +2013,10 @@ module sdr_sched_tb;
       "pre_close": test_pre_close();
       "rate": test_rate();
       "window": test_window();
+      "pre_lead": test_pre_lead();
+      "express_wait": test_express_wait();
+      "hold_rest": test_hold_rest(1'b0);
+      "hold_escape": test_hold_rest(1'b1);
       default: fail("unknown test");
     endcase
     pass();

@@ -50,6 +50,8 @@ package sdr_sched_tb_pkg;
     longint      remaining_ps;
     bit          pmac;
     longint      close_ns;
+    longint      seg_close_ns;
+    bit          done;
   } sdr_sched_tb_flight_t;
 
   // ===========================================================================

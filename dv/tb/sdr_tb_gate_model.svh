@@ -86,7 +86,10 @@ class sdr_tb_gate_model;
   longint                   step_known;
   longint                   hold_cycle        [NMAC] [$];
   bit                       hold_value        [NMAC] [$];
-  bit                       hold_last         [NMAC];
+  int                       hold_taken        [NMAC];
+  longint                   pin_cycle         [NMAC] [$];
+  bit                       pin_value         [NMAC] [$];
+  bit                       pin_last          [NMAC];
   int                       frames_checked;
   int                       fragments_checked;
   int                       skipped;
@@ -143,7 +146,10 @@ class sdr_tb_gate_model;
       taken_change[p] = -1;
       hold_cycle[p].delete();
       hold_value[p].delete();
-      hold_last[p] = 1'b0;
+      hold_taken[p] = sdr_tb_gate_probe_log::hold_cycle[p].size();
+      pin_cycle[p].delete();
+      pin_value[p].delete();
+      pin_last[p] = 1'b0;
     end
     check_from    = zero + 16;
     epoch_from    = zero + 16;
@@ -486,13 +492,20 @@ class sdr_tb_gate_model;
   // Observations
   // ===========================================================================
 
+  // The list hold is read from gate_o by the probe. hold_req_o adds the
+  // overrun hold of the dispatcher to it (8.6).
   function void step(longint cycle, bit [SDR_MAX_MAC_PORTS-1:0] hold_pins);
     now_cycle = cycle;
     for (int p = 0; p < NMAC; p++) begin
-      if (hold_pins[p] != hold_last[p]) begin
-        hold_cycle[p].push_back(cycle);
-        hold_value[p].push_back(hold_pins[p]);
-        hold_last[p] = hold_pins[p];
+      while (hold_taken[p] < sdr_tb_gate_probe_log::hold_cycle[p].size()) begin
+        hold_cycle[p].push_back(sdr_tb_gate_probe_log::hold_cycle[p][hold_taken[p]]);
+        hold_value[p].push_back(sdr_tb_gate_probe_log::hold_value[p][hold_taken[p]]);
+        hold_taken[p]++;
+      end
+      if (hold_pins[p] != pin_last[p]) begin
+        pin_cycle[p].push_back(cycle);
+        pin_value[p].push_back(hold_pins[p]);
+        pin_last[p] = hold_pins[p];
       end
     end
   endfunction
@@ -562,12 +575,6 @@ class sdr_tb_gate_model;
         skipped++;
         continue;
       end
-      // The rest of a frame stopped by hold goes out at the release, and no
-      // rule of 8.5 bounds it against a close that follows the release.
-      if (i > 0 && hold_at(port, longint'(starts[i] / TB_MONO_PS) - 8)) begin
-        skipped++;
-        continue;
-      end
       fragments_checked++;
       from = longint'($floor(start_ns)) + 1;
       if (i == 0 && !gates_at(port, from)[cls] && gates_at(port, from + 4)[cls]) from += 4;
@@ -614,9 +621,9 @@ class sdr_tb_gate_model;
   endfunction
 
   function bit hold_between(int port, longint first, longint last);
-    if (hold_at(port, first)) return 1'b1;
-    foreach (hold_cycle[port][i]) begin
-      if (hold_cycle[port][i] >= first && hold_cycle[port][i] <= last) return 1'b1;
+    if (pin_at(port, first)) return 1'b1;
+    foreach (pin_cycle[port][i]) begin
+      if (pin_cycle[port][i] >= first && pin_cycle[port][i] <= last) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -814,6 +821,7 @@ class sdr_tb_gate_model;
       // ends and only those inside are checked for their level.
       hold_events(p, sched_of_cycle(first) - 4, sched_of_cycle(last) + 4, times, levels);
       check_hold_edges(p, first, last, times, levels);
+      check_hold_pin(p, first, last);
       foreach (times[i]) begin
         longint c = cycle_of_sched(times[i], first);
         bit     got;
@@ -852,6 +860,35 @@ class sdr_tb_gate_model;
                                port, hold_value[port][i], sched_of_cycle(c)));
       end
     end
+  endfunction
+
+  // hold_req_o is high in every cycle of the list hold
+  function void check_hold_pin(int port, longint first, longint last);
+    foreach (hold_cycle[port][i]) begin
+      longint c = hold_cycle[port][i];
+      if (c < first || c > last || !hold_value[port][i] || exempt_range(c - 4, c + 4)) continue;
+      if (!pin_at(port, c)) begin
+        report.error($sformatf("port %0d: list hold rose at schedule time %0d ns and hold_req_o did not",
+                               port, sched_of_cycle(c)));
+      end
+    end
+    foreach (pin_cycle[port][i]) begin
+      longint c = pin_cycle[port][i];
+      if (c < first || c > last || pin_value[port][i] || exempt_range(c - 4, c + 4)) continue;
+      if (hold_at(port, c)) begin
+        report.error($sformatf("port %0d: hold_req_o fell at schedule time %0d ns under the list hold",
+                               port, sched_of_cycle(c)));
+      end
+    end
+  endfunction
+
+  function bit pin_at(int port, longint cycle);
+    bit level = 1'b0;
+    foreach (pin_cycle[port][i]) begin
+      if (pin_cycle[port][i] > cycle) break;
+      level = pin_value[port][i];
+    end
+    return level;
   endfunction
 
   function bit near_change(int port, longint t);

@@ -13,6 +13,9 @@ class sdr_tb_gate_probe_log;
   static longint              sample_cycle[NMAC] [$];
   static sdr_gate_t           sample_gate [NMAC] [$];
   static bit        [    7:0] last_gates  [NMAC];
+  static longint              hold_cycle  [NMAC] [$];
+  static bit                  hold_value  [NMAC] [$];
+  static bit                  last_hold   [NMAC];
   static bit                  started     [NMAC];
 
   static function void attach();
@@ -25,6 +28,11 @@ class sdr_tb_gate_probe_log;
       change_gates[port].push_back(gate.open);
       last_gates[port] = gate.open;
       started[port]    = 1'b1;
+    end
+    if (gate.hold != last_hold[port]) begin
+      hold_cycle[port].push_back(cycle);
+      hold_value[port].push_back(gate.hold);
+      last_hold[port] = gate.hold;
     end
     if (cycle % SAMPLE_CYCLES == 0) begin
       sample_cycle[port].push_back(cycle);
