@@ -754,8 +754,8 @@ end of the express frames dispatched. E_p and W then restart at W_x + R +
 T(0).
 
 A parked rest never waits for ever. A recorded class whose longest window
-(below) is shorter than W_x - now + R + T(0) + 64 ns, which includes a class
-whose gate never opens, does not hold the rest back. Once every recorded
+(below) is shorter than 128 ns + TX_LATENCY + R + T(0) + 64 ns, which
+includes a class whose gate never opens, does not hold the rest back. Once every recorded
 class has been open with room for the rest at some time since the list hold
 fell, the rest is also released whenever one of them is open with room for
 it. Such a rest can be on the wire while another of its classes is closed.

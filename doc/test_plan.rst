@@ -140,6 +140,10 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - sched hold_escape
      - the same rest after a list change leaves its class no window: the
        overrun hold falls within 64 cycles of the list release
+   * - sched rest_backlog
+     - a rest parked behind three 1,500-byte express frames, with a class 0
+       window of 2,500 ns that holds the rest but not the express frames
+       too: the rest waits for the next class 0 window
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad

@@ -26,6 +26,7 @@ module sdr_sched_guard
     input  logic                             busy_i,
     input  logic                             pre_commit_i,
     input  logic [  TX_W-1:0]                commit_ns_i,
+    input  logic [BASE_W-1:0]                lat_i,
     input  logic [BASE_W-1:0]                base_i,
     input  logic [  TX_W-1:0]                gap_ns_i,
     output logic                             hold_o,
@@ -125,6 +126,7 @@ module sdr_sched_guard
   logic [2:0] settle_q;
   left_t rest_q;
   logic [NEED_W-1:0] need_q;
+  logic [NEED_W-1:0] span_q;
   logic [NCLS-1:0] fit_q;
   logic [NCLS-1:0] short_q;
   logic [NCLS-1:0] seen_q;
@@ -137,7 +139,8 @@ module sdr_sched_guard
   assign park = active_i && !hold_o && (overrun || (gate_hold_i && !gate_hold_q && mask != '0));
 
   // The rest goes when every class of it is open with room for it. A class
-  // whose longest window is too short for the rest, and classes that never
+  // whose longest window is too short for the rest alone, not counting the
+  // express frames ahead of it, and classes that never
   // have room together, would hold it for ever. The rest therefore goes
   // without a short class, and once every class has had room since the
   // park it goes whenever one of them has room, although it then overruns
@@ -153,6 +156,7 @@ module sdr_sched_guard
       settle_q    <= '0;
       rest_q      <= '0;
       need_q      <= '1;
+      span_q      <= '1;
       fit_q       <= '0;
       short_q     <= '0;
       seen_q      <= '0;
@@ -160,9 +164,10 @@ module sdr_sched_guard
       gate_hold_q <= gate_hold_i;
       release_o   <= 1'b0;
       need_q      <= NEED_W'(base_i) + NEED_W'(rest_q) + NEED_W'(gap_ns_i);
+      span_q      <= NEED_W'(lat_i) + NEED_W'(rest_q) + NEED_W'(gap_ns_i) + NEED_W'(AGE_NS);
       for (int c = 0; c < NCLS; c++) begin
         fit_q[c]   <= NEED_W'(close_q[c]) >= need_q;
-        short_q[c] <= !(&window_i[c]) && (NEED_W'(window_i[c]) < need_q + NEED_W'(AGE_NS));
+        short_q[c] <= !(&window_i[c]) && (NEED_W'(window_i[c]) < span_q);
       end
       if (busy_i) begin
         settle_q <= '0;

@@ -481,6 +481,7 @@ module sdr_sched_port
   // the guard inputs are left unread on a port without a preemptable side
   /* verilator lint_off UNUSEDSIGNAL */
   logic check_q;
+  logic [BASE_W-1:0] rest_lat_q;
   logic [BASE_W-1:0] rest_base_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rest_release;
@@ -587,11 +588,13 @@ module sdr_sched_port
       cur_mask_q  <= '0;
       old_mask_q  <= '0;
       check_q     <= 1'b0;
+      rest_lat_q  <= '0;
       rest_base_q <= '0;
       held_q      <= 1'b0;
       tail_end_q  <= '0;
     end else begin
       check_q     <= exp_push && !overrun_hold;
+      rest_lat_q  <= BASE_W'(lat_q);
       rest_base_q <= BASE_W'(lat_q) + BASE_W'(left_q[EXP_ONLY]);
 
       if (rest_release) begin
@@ -765,6 +768,7 @@ module sdr_sched_port
         .busy_i      (load_any || commit_q != '0 || defer_q != '0),
         .pre_commit_i(pre_commit),
         .commit_ns_i (commit_ns_q),
+        .lat_i       (rest_lat_q),
         .base_i      (rest_base_q),
         .gap_ns_i    (gap_ns_q),
         .hold_o      (overrun_hold),

@@ -29,9 +29,9 @@ module sdr_sched_window
   // and counts as too long.
   localparam int unsigned AGE_NS = 64;
 
-  function automatic logic fits(input logic [SDR_WIN_W-1:0] window,
-                                input logic [NEED_W-1:0] need);
-    return (&window) || (NEED_W'(window) >= need);
+  function automatic logic in_window(input logic [SDR_WIN_W-1:0] window,
+                                     input logic [NEED_W-1:0] need_ns);
+    return (&window) || (NEED_W'(window) >= need_ns);
   endfunction
 
   // ===========================================================================
@@ -71,8 +71,8 @@ module sdr_sched_window
     end else begin
       for (int c = 0; c < NCLS; c++) begin
         never_o[c] <= need_valid_q[c] && tx_valid_i[c] && (window_i[c] != '0)
-            && !fits(window_i[c], need_q[c])
-            && !(pmac_active_i && pre_map_i[c] && fits(hold_window_i[c], part_q[c]));
+            && !in_window(window_i[c], need_q[c])
+            && !(pmac_active_i && pre_map_i[c] && in_window(hold_window_i[c], part_q[c]));
       end
     end
   end

@@ -1935,6 +1935,36 @@ module sdr_sched_tb;
              overrun_rises);
   endtask
 
+  // Express frames queued behind a parked rest do not make its window look
+  // too short: the rest waits for the next class 0 window that holds it.
+  task automatic test_rest_backlog();
+    longint start;
+    preempt_port(8'h01);
+    win_in[PRE_PORT][0] = 2500;
+    push_frame(8 * PRE_PORT + 0, 1500, 1'b0, 1'b0, 1'b0);
+    repeat (3) push_frame(8 * PRE_PORT + 6, 1500, 1'b0, 1'b0, 1'b0);
+    run(40);
+
+    start = now_ns;
+    gate_enable[PRE_PORT][0] = 1'b1;
+    gate_close[PRE_PORT][0]  = start + 2500;
+    run_until(start + 300);
+    gate_enable[PRE_PORT][6] = 1'b1;
+    gate_close[PRE_PORT][6]  = start + 13_000;
+    run_until(start + 2500);
+    gate_enable[PRE_PORT][0] = 1'b0;
+    run_until(start + 13_000);
+    gate_enable[PRE_PORT][6] = 1'b0;
+    run_until(start + 20_000);
+    gate_enable[PRE_PORT][0] = 1'b1;
+    gate_close[PRE_PORT][0]  = start + 22_500;
+    run_until(start + 22_500);
+    drain(20_000);
+    if (overrun_rises == 0) fail("no overrun hold raised");
+    $display("rest_backlog: %0d fragments checked, %0d overrun holds", segments_checked,
+             overrun_rises);
+  endtask
+
   // A class 2 frame started shortly before a set-and-hold close is stopped
   // by the hold, and its rest must wait for the next class 2 window.
   task automatic test_hold_rest(input bit never_again);
@@ -2017,6 +2047,7 @@ module sdr_sched_tb;
       "express_wait": test_express_wait();
       "hold_rest": test_hold_rest(1'b0);
       "hold_escape": test_hold_rest(1'b1);
+      "rest_backlog": test_rest_backlog();
       default: fail("unknown test");
     endcase
     pass();
