@@ -507,5 +507,5 @@ designer, and neither has the overrun hold of case 7.
        overrun hold when an express frame would push one past its close,
        and keeps every rest stopped by a hold until its classes are open
        with room for it, with a release that cannot hang (interface 8.5).
-     - sched pre_lead, express_wait, hold_rest, hold_escape, pre_close;
-       top-level gate tests (both builds).
+     - sched pre_lead, express_wait, hold_rest, hold_escape, rest_backlog,
+       pre_close; top-level gate tests (both builds).

@@ -755,10 +755,10 @@ T(0).
 
 A parked rest never waits for ever. A recorded class whose longest window
 (below) is shorter than 128 ns + TX_LATENCY + R + T(0) + 64 ns, which
-includes a class whose gate never opens, does not hold the rest back. Once every recorded
-class has been open with room for the rest at some time since the list hold
-fell, the rest is also released whenever one of them is open with room for
-it. Such a rest can be on the wire while another of its classes is closed.
+includes a class whose gate never opens, does not hold the rest back. Once
+every recorded class has been open with room for the rest at some time since
+the list hold fell, the rest is also released whenever one of them is open
+with room for it. Such a rest can be on the wire while another of its classes is closed.
 This needs two recorded classes whose windows never hold the rest together,
 or a list or class map change that leaves a recorded class without a window
 long enough. When pmac_active_i falls, the overrun hold falls at once.
@@ -791,8 +791,8 @@ the MAC merge sublayer follows section 3.5, no byte of a frame is on the wire
 after its class gate closes or while it is closed, apart from a rest released
 without a window as above, and no first beat of a frame is presented before
 its class gate opened. An express frame waits on the wire only for the
-preemptable fragment in progress up to its next legal point (section 3.5),
-and within T(124) of a rise of hold_req_o for the uncut tail.
+preemptable fragment in progress to reach its next legal point (section
+3.5).
 
 8.6 Hold and release
 --------------------
@@ -802,9 +802,9 @@ section 8.5. The list hold rises at the start of a set-and-hold entry minus
 OPER_HOLD_ADVANCE, and falls at the start of a set-and-release entry minus
 OPER_RELEASE_ADVANCE, each in the first cycle whose schedule time is at or
 after that time. hold_req_o follows it in the same cycle, and stays high
-after it falls while a parked rest waits (section 8.5). These events take effect in list order, so when unequal
-advances put a release ahead of an earlier hold in time, the release takes
-effect in the cycle after that hold. The hold and release advances may be at most 5,000 ns (a
+after it falls while a parked rest waits (section 8.5). These events take
+effect in list order, so when unequal advances put a release ahead of an
+earlier hold in time, the release takes effect in the cycle after that hold. The hold and release advances may be at most 5,000 ns (a
 larger value returns SLVERR, BAD_VALUE).
 
 8.7 Config change

@@ -729,7 +729,9 @@ or by reasoning. None of them fails a test today.
        added to E_p, which the release adds again through the express wire
        end. A rest released because its classes never hold it together or
        have no window long enough for it is on the wire while a class of
-       it is closed (interface 8.5). None of these was measured. A
+       it is closed (interface 8.5). None of these was measured, and the
+       release for recorded classes that never have room together is not
+       simulated by any test. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

@@ -84,6 +84,7 @@ that measured them.
 | Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
 | Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
 | Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Express dispatch after its opening, 1,500-byte preemptable frames running and their class closing 1,300 ns later | 7 cycles | unit testbench, zone configuration | part of the 55-cycle express wait at 10 GbE | `make test` (sched express_wait) |
 | Hold and release events off their cycle, events in list order on every port | 4,590 and 4,608 of 263,770 cycles checked (known issues) | 1,798 and 1,810 of about 104,600 cycles checked (known issues) | 0 | `make test` (gate_hold_order) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
