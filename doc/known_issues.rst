@@ -244,7 +244,8 @@ unit.
      - 0
      - 275.4
      - elapsed_ns_i to the hold count of a shaper (met), with the shapers
-       at 11,703 cells and the express guard at 4,095
+       at 11,703 cells and the express guard at 4,095 (earlier tree, before
+       the overrun hold replaced the guard)
    * - sdr_egress
      - 93,330
      - 1
