@@ -76,38 +76,9 @@ table says.
        (57 and 63 cycles) and seed 2 on one (60 cycles). The first of seed 1
        and the one of seed 2 were 56 and 59 cycles before a held ingress
        write took its turn at the buffer port ahead of express reads. The
-       close search of sdr_gcl reports a class close only about one
-       longest frame ahead, and the express guard of sdr_sched then waits
-       for the preemptable frame in flight. The backbone build passes. The overrun
-       hold that replaces the guard is not in this tree (section 3).
-   * - gate_preempt_push (zone and backbone, 1 and 2)
-     - Every 1,500-byte class 0 frame is preempted twice by class 6 frames,
-       and the third class 6 frame pushes its last fragment past the class 0
-       close, on every frame (8 in the zone build and 16 in the backbone
-       build). The fragment ends up to 766 ns (zone) and 769 ns (backbone)
-       after the close. The MAC merge model holds up to
-       256 bytes ahead of its wire and cuts them after sdr_sched has handed
-       over the last beat (section 3).
-   * - gate_express_close (zone and backbone, 1 and 2)
-     - With a class 0 frame in flight at the class 7 opening, the class 7
-       frame reaches the wire up to 649 cycles (zone) and 657 cycles
-       (backbone) after the opening, 613 and 621 cycles more than in the
-       cycles without class 0 traffic (36), against 55. Ten of 14 loaded
-       openings fail in the zone build and 20 of 28 in the backbone build.
-   * - gate_random (backbone, 1)
-     - A class 1 express frame of 718 bytes that waited at its opening on
-       port 0 is presented 256 cycles after it, when the 1,518-byte class 0
-       frame in flight has ended 249 cycles after the opening, against a
-       bound of 95 cycles. Class 0 closes 948 ns after the opening, so the
-       express guard waits for the whole preemptable frame as in
-       gate_express_close. Seed 2 passes.
-   * - gate_hold_rest (zone and backbone, 1 and 2)
-     - The remainder of the class 2 frame stopped by the hold goes at the
-       release with class 2 closed, and a frame presented just before the
-       hold rose but not yet taken by the MAC merge goes whole at the
-       release, 5,000 ns after the class 2 close. In the zone build 13 and
-       12 fragments (seeds 1 and 2) end up to 6,135 ns past the close, and
-       in the backbone build 25 and 23 fragments up to 6,127 ns.
+       preemptable classes of this test never close, so the overrun hold of
+       sdr_sched takes no part, and the rest of the wait was not traced.
+       The backbone build passes.
 
 2 Targets and budgets missed
 ============================
@@ -124,12 +95,9 @@ architecture. Each names the make target that measured it.
    * - Express wait behind a preemptable frame
      - Up to 63 cycles against 55 on zone port 9 (gate_express_window,
        ``make test``). The backbone build waits at most 55 cycles there.
-       The wait is far longer when a preemptable class closes shortly after
-       an express class opens: with 1,500-byte class 0 frames running and
-       class 0 closing 1,300 ns after class 7 opens, the express guard holds
-       the first express frame until the whole preemptable frame has ended,
-       613 cycles (zone) and 621 cycles (backbone) later than on an idle
-       port (gate_express_close, ``make test``).
+       With 1,500-byte class 0 frames running and class 0 closing 1,300 ns
+       after class 7 opens, an express frame is dispatched at most 7 cycles
+       after its opening (sched express_wait, ``make test``).
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -267,7 +235,8 @@ unit.
      - 0
      - 275.4
      - elapsed_ns_i to the hold count of a shaper (met), with the shapers
-       at 11,703 cells and the express guard at 4,095
+       at 11,703 cells and the express guard at 4,095 (earlier tree, before
+       the overrun hold replaced the guard)
    * - sdr_egress
      - 93,330
      - 1
@@ -583,46 +552,6 @@ The items below are specified or required but not complete.
        unreachable state, so it is not in the target. The recovery proof holds the function state in its
        harness, so the banks, the forwarding and the take-any flags of
        sdr_frer_state are checked only in simulation.
-   * - Overrun hold, park and replay of preemptable frames
-     - Not in this tree. sdr_sched still holds an express frame back for the
-       close of the preemptable frame in flight (the express guard), so the
-       express wait target is missed (section 1), and a preemptable
-       remainder held by a list hold resumes at the release whatever its
-       class gate shows. A second build of the overrun hold with park,
-       abandon and replay (held copies released when the MAC takes their
-       last beat, abandoned copies returned to the head of their class
-       queue, the ABORTED port counter) and of a MAC merge model that aborts
-       on a new first beat passed its unit tests, but was not taken, because
-       on the merged tree the top-level runs showed faults that were not
-       traced in time: a copy sent again after its whole delivery (zone), a
-       parked frame not abandoned after class map commits so that another
-       class's windows sent nothing (backbone), an overrun hold that
-       chattered for 28 ns after rising, express frames past their close
-       with pmac_active toggled in mid-frame, and the backbone reconfig
-       test failing on both seeds. A third, smaller form (a port hold of its
-       own, raised when an express frame would push the preemptable frame
-       on the wire past its close, with the end of that frame estimated
-       from its start, its preemptions and the hold) kept a held remainder
-       back until its class reopened, but was not taken either: on its
-       branch gate_shared_close (both builds) sent a preemptable fragment
-       600 ns past its close, the sched unit test fit_pmac no longer
-       reached its trials, and the port held its preemptable side idle
-       under back-to-back express traffic after the frame had left.
-   * - Preemptable frames against gate closes
-     - The express guard checks an express frame against the close of the
-       preemptable frame in flight only until the core has handed over that
-       frame's last beat. A MAC merge sublayer that takes preemptable beats
-       ahead of its wire still preempts the bytes it holds, so an express
-       frame dispatched after that pushes the rest past the close
-       (gate_preempt_push). While the guard applies, it holds the express
-       frame until the whole preemptable frame has ended
-       (gate_express_close). A preemptable frame started before a
-       set-and-hold close with T(min(L_e, 124)) of room has its remainder
-       stopped by the hold and sent at the release, whatever its class gate
-       shows (gate_hold_rest). Random lists of short windows with a MAC
-       that buffers 256 bytes showed fragments up to 6.4 us past their
-       close in a run by hand. No listed test runs random lists with such
-       a MAC.
    * - Close checks of the top-level testbench
      - A fragment may end up to 16 cycles plus 2 ns past its class close
        before the gate checks report it, because 8.5 lets a frame within 16
@@ -664,9 +593,9 @@ The items below are specified or required but not complete.
        handles move between recovery functions, lose them, and switch
        between vector and match recovery while their frames are in flight.
        One limit is kept: only the last port gate entry releases the hold,
-       with no release advance, because a preempted frame resumes at the
-       release whatever its class gate then shows, so an earlier release
-       overruns a close by the configuration and not by the core. The
+       with no release advance. It was set while a preempted frame resumed
+       at the release whatever its class gate showed, which the overrun
+       hold of 8.5 now prevents, and it was not lifted. The
        checks are weaker in three places. A frame whose IPV class is left
        open, by a gate edge within its time band or by a list change, is
        not checked for order or against the port gates unless the side it
@@ -818,8 +747,19 @@ or by reasoning. None of them fails a test today.
        reach the case.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. With two long preemptable frames in flight the express guard can
-       hold an express frame past the minimum fragment plus 16 cycles. A
+       6. The overrun hold works from the estimated wire end E_p, so it can
+       rise for a preemptable frame that has in fact left the wire, and an
+       express frame dispatched within 128 ns + TX_LATENCY of E_p pushes
+       E_p although it reaches the wire after the frame has ended. A parked
+       rest then keeps the whole preemptable side of the port waiting until
+       its own classes open again, also where another preemptable class
+       is open. The rest taken at a park counts the express frames already
+       added to E_p, which the release adds again through the express wire
+       end. A rest released because its classes never hold it together or
+       have no window long enough for it is on the wire while a class of
+       it is closed (interface 8.5). None of these was measured, and the
+       release for recorded classes that never have room together is not
+       simulated by any test. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

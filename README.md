@@ -61,8 +61,10 @@ feature has failing tests or missed figures, the known issues name them.
   close, and realignment after a time step.
 - Dispatch per port on an express and a preemptable side by strict priority
   and credit-based shapers within open gates, with transmission-overrun
-  prevention, preemption and resumption, tag editing and padding. A head
-  frame that fits no window of its class is discarded and counted.
+  prevention, preemption and resumption, tag editing and padding. Express
+  frames never wait for a preemptable close, and an overrun hold keeps a
+  preemptable rest in the MAC until its class is open with room for it. A
+  head frame that fits no window of its class is discarded and counted.
 - The AXI4-Lite register file, versioned commits of every table and admin
   bank, 64-bit counters in RAM banks (port, stream filter and recovery
   function counters), egress timestamp FIFOs, interrupts and the PTP time
@@ -80,9 +82,9 @@ that measured them.
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
 | Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
-| Gate changes off their programmed cycle, early first beats | 0, 0 | 0, 0 | 0 | `make test` (gate tests) |
-| Transmissions past a close, worst | 6,135 ns (known issues) | 6,127 ns (known issues) | 0 | `make test` (gate_hold_rest) |
-| Express wait behind a preemptable frame, beyond the wait on an idle port | 613 cycles (known issues) | 621 cycles (known issues) | 55 cycles at 10 GbE | `make test` (gate_express_close) |
+| Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
+| Express wait behind a preemptable frame, beyond the wait of the same frame on an idle port | 29 cycles | 33 cycles | 55 cycles at 10 GbE | `make test` (gate_express_close) |
+| Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
 | Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,576 and 104,596 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
 | Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 585 and 384 of about 1,910,000 cycles checked (known issues) | 66 and 217 of about 355,000 cycles checked (known issues) | 0 | `make test` (gate_hold_change) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
