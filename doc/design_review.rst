@@ -414,6 +414,20 @@ or in the reference model, and given a directed test.
        the range. The switch was right.
      - Top-level test reconfig with +fixed_stream_gates (backbone, seed
        3, 1,000 commits).
+   * - 8
+     - On a backbone port a list with hold entries was followed by two
+       lists without any, so the third ran in the RAM bank of the first. A
+       commit truncated the third list, and the hold walker resumed past
+       the last hold event fired by the first list, at its entry 3, past
+       the end of the 3-entry list in force. It read an entry that no list
+       had written, and a_interval_min of sdr_gcl_walk stopped the run.
+     - medium
+     - The place of the last hold event fired is dropped at the takeover
+       that ends its list, so such a truncation replays from the entry in
+       force.
+     - sdr_gcl unit test hold_stale_place; top-level test reconfig
+       (backbone, seed 2, 1,000 commits) on a tree with later traffic
+       changes, where it was found.
 
 5 Faults found by directed cases at the top level
 =================================================

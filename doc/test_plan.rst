@@ -214,6 +214,11 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        across a commit with a change time 200 us ahead, each event checked
        every cycle in list order (8.6), and lists of 160 entries replaced by
        shorter ones on four ports at once
+   * - gcl hold_stale_place
+     - a list with hold entries followed by two shorter lists without any,
+       the last in the RAM bank of the first, and a truncation of that list
+       by the next commit, with the hold checked in list order after the
+       takeover
    * - psfp all
      - filters, meters and a stream gate against a model, with commits,
        register errors, a backward step and cancel

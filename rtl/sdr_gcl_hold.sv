@@ -85,6 +85,7 @@ module sdr_gcl_hold
   logic hold_fire;
   logic hold_level;
   logic hold_source;
+  logic fired_bank;
   logic hold_drop;
   logic hold_now;
   logic [31:0] adv;
@@ -285,6 +286,7 @@ module sdr_gcl_hold
   assign hold_fire = slot_valid_q[head_q] && slot_known[head_q] && slot_due[head_q];
   assign hold_level = hold_fire ? slot_set_q[head_q] : hold_level_q;
   assign hold_source = hold_fire ? slot_pos_q[head_q].bank : hold_source_q;
+  assign fired_bank = hold_fire ? slot_pos_q[head_q].bank : fired_pos_q.bank;
   assign hold_drop = drop_i || (takeover_i && (hold_source == oper_bank_i));
   assign hold_now = hold_drop ? 1'b0 : hold_level;
 
@@ -332,6 +334,14 @@ module sdr_gcl_hold
         head_q <= !head_q;
         fired_valid_q <= 1'b1;
       end
+
+      // The last event fired ends with its list at the takeover. The bank
+      // returns to the list after the next one, and a place kept from the
+      // old list would index into that list as if it were its own.
+      if (takeover_i && (fired_bank == oper_bank_i)) begin
+        fired_valid_q <= 1'b0;
+      end
+
       hold_level_q  <= hold_now;
       hold_source_q <= hold_source;
 

@@ -521,6 +521,7 @@ module sdr_gcl_tb;
       "hold_close": test_hold_close();
       "hold_commit": test_hold_commit();
       "short_takeover": test_short_takeover();
+      "hold_stale_place": test_hold_stale_place();
       "window": test_window();
       default: fail("unknown test");
     endcase

@@ -1070,6 +1070,89 @@ task automatic test_short_takeover();
   end
 endtask
 
+// A list with hold entries whose last entry ends 2,650 ns into the cycle,
+// followed by two lists of two entries without any, so the third list runs
+// in the bank of the first with a longer cycle. The next hold list commits
+// while the third runs, and its truncation must restart the hold walker
+// inside the running list, not past the last event fired two lists before.
+function automatic gcl_list hold_stale_first();
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 4;
+  list.interval[0] = 200;
+  list.interval[1] = 300;
+  list.interval[2] = 150;
+  list.interval[3] = 2000;
+  list.entry_op[0] = 2'd0;
+  list.entry_op[1] = 2'd0;
+  list.entry_op[2] = 2'd1;
+  list.entry_op[3] = 2'd2;
+  for (int i = 0; i < 4; i++) list.entry_gates[i] = 8'($urandom()) | 8'h01;
+  list.finish();
+  list.cycle = list.start[4];
+  list.ext = 0;
+  list.hold_adv = longint'($urandom_range(0, 400));
+  list.release_adv = longint'($urandom_range(0, 400));
+  list.base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 2000));
+  return list;
+endfunction
+
+task automatic test_hold_stale_place();
+  gcl_list list;
+  longint unsigned tc, t_from;
+  int checked, missed, total;
+  total = 0;
+  check_on[0] = 1'b1;
+  ttc_on[0] = 1'b1;
+  for (int round = 0; round < 3; round++) begin
+    list = hold_stale_first();
+    write_list(0, list);
+    commit_now(1, 2);
+    tc = model[0].lists[$].takeover;
+    list = model[0].lists[$];
+    if (round > 0) begin
+      t_from = tc + 2 * list.cycle;
+      order_events(list, t_from, t_from + 4 * list.cycle, NEVER);
+      check_hold_order(0, t_from, t_from + 1000, t_from + 4 * list.cycle, checked, missed);
+      total += checked;
+      if (missed != 0)
+        fail($sformatf("hold off the model in %0d of %0d cycles", missed, checked));
+    end
+    while (now.sched < tc + 10_000) @(negedge clk);
+    wait_refill(0);
+
+    for (int plain = 0; plain < 2; plain++) begin
+      list = new();
+      list.enable = 1;
+      list.gates = 8'hFF;
+      list.len = 2;
+      list.interval[0] = longint'($urandom_range(400, 700));
+      list.interval[1] = longint'($urandom_range(2500, 3500));
+      for (int i = 0; i < 2; i++) begin
+        list.entry_gates[i] = 8'($urandom()) | 8'h01;
+        list.entry_op[i] = 2'd0;
+      end
+      list.finish();
+      list.cycle = list.start[2];
+      list.ext = 0;
+      list.hold_adv = 0;
+      list.release_adv = 0;
+      list.base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 2000));
+      write_list(0, list);
+      commit_now(1, 2);
+      tc = model[0].lists[$].takeover;
+      while (now.sched < tc + 10_000) begin
+        @(negedge clk);
+        if (now.sched >= tc + 2 && gate[0].hold) fail("hold kept under a list without holds");
+      end
+      wait_refill(0);
+    end
+  end
+  $display("FIGURE gcl hold_stale_place checked %0d cycles", total);
+endtask
+
 // ============================================================================
 // Longest windows
 // ============================================================================
