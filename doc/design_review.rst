@@ -419,8 +419,9 @@ or in the reference model, and given a directed test.
        lists without any, so the third ran in the RAM bank of the first. A
        commit truncated the third list, and the hold walker resumed past
        the last hold event fired by the first list, at its entry 3, past
-       the end of the 3-entry list in force. It read an entry that no list
-       had written, and a_interval_min of sdr_gcl_walk stopped the run.
+       the end of the 3-entry list in force. It stepped on to entry 4,
+       which no list had written, and a_interval_min of sdr_gcl_walk
+       stopped the run.
      - medium
      - The place of the last hold event fired is dropped at the takeover
        that ends its list, so such a truncation replays from the entry in
