@@ -737,10 +737,10 @@ or by reasoning. None of them fails a test today.
        search restarts every 8.6 s of continuous running and reports 0 for
        about 14 cycles then (not simulated). When neither a waiting hold
        event nor the last one fired is valid at a truncation (no event
-       fired since a realignment or since the takeover of the running
-       list, or the last one fired lies in a cycle that the extension
-       stretches over), the hold walker replays from the
-       entry in force at about five cycles per entry, so with entries near
+       fired since a realignment, no event of the running list fired yet,
+       or the last one fired lies in a cycle that the extension stretches
+       over), the hold walker replays from the entry in force at about
+       five cycles per entry, so with entries near
        the 32 ns minimum, a time increment near 4 ns and an advance near
        5,000 ns the next hold or release can land late (found by
        reasoning, not simulated). The two hold slots make the third of
