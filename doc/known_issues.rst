@@ -55,7 +55,12 @@ table says.
        (hold_close, hold_commit, short_takeover) pass, and the gate tests
        that check hold_req_o against the gate model (gate_random,
        gate_change_lead, gate_dense_list and the others) pass in both
-       builds.
+       builds. Seed 2 of gate_short_takeover also gets SLVERR for a write
+       to offset 0x010 (backbone cycle 101,957, zone cycle 90,684) and
+       ends before its hold figures. In the backbone build this run gives
+       the same 13 errors with and without the drop of the stale fired
+       hold place (checked on a tree with other units changed), so that
+       change is not its cause. It was not traced.
    * - make reconfig (zone, 1 and 2, 1,000 commits)
      - Both runs complete all 1,001 commits and drain (16,135 and 15,886
        frames checked) with no frame lost, duplicated or sent outside its
