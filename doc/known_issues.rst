@@ -709,9 +709,10 @@ or by reasoning. None of them fails a test today.
        search restarts every 8.6 s of continuous running and reports 0 for
        about 14 cycles then (not simulated). When neither a waiting hold
        event nor the last one fired is valid at a truncation (no event
-       fired since a realignment, or the last one fired lies in a cycle
-       that the extension stretches over), the hold walker replays from the
-       entry in force at about five cycles per entry, so with entries near
+       fired since a realignment, no event of the running list fired yet,
+       or the last one fired lies in a cycle that the extension stretches
+       over), the hold walker replays from the entry in force at about
+       five cycles per entry, so with entries near
        the 32 ns minimum, a time increment near 4 ns and an advance near
        5,000 ns the next hold or release can land late (found by
        reasoning, not simulated). The two hold slots make the third of
@@ -736,15 +737,7 @@ or by reasoning. None of them fails a test today.
        seed 1 has no opening without such a restart, so the bound of 8.1
        is not checked there. A frame
        waiting at an opening on the takeover itself waited 543 cycles for
-       the refill (gate_random, zone seed 2). On a merge of this tree with
-       the sdr_sched and sdr_psfp changes of other branches, the assertion
-       a_interval_min of sdr_gcl_walk (an entry interval below the minimum)
-       stopped ``make reconfig`` (backbone, seed 2) a few dozen cycles after
-       a commit that latched a 2-entry list of port 3 while its 3-entry old
-       list was 16 ns before its cycle boundary. Every interval of both
-       lists was at least 349 ns. It was not traced, and the run of that
-       seed on this tree, whose host and traffic timing differ, does not
-       reach the case.
+       the refill (gate_random, zone seed 2).
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. The overrun hold works from the estimated wire end E_p, so it can
