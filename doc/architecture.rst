@@ -127,7 +127,10 @@ gives the new list and the takeover only sets flags. The lanes share the
 record and list position RAMs, which frames leave free in three cycles of
 four, and the parameter, list and change time RAMs, which the host and the
 change time unit take first. Each RAM is granted to the lanes round robin,
-and the reads of one advance may be granted in different cycles. The
+and the reads of one advance may be granted in different cycles. A list
+read granted to a lane waits one cycle in a register stage before it reaches
+the list and mask RAMs, so its data returns two cycles after the grant, or
+later where the host takes the list RAM in that cycle. The
 takeover unit leaves the gate that a lane holds to that lane, and one
 realignment job runs at a time in the lane that owns its gate.
 

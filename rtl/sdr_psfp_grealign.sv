@@ -39,6 +39,8 @@ module sdr_psfp_grealign
     output logic                             lr_req_o,
     output logic            [SG_ENTRY_W-1:0] lr_entry_o,
     input  logic                             lr_gnt_i,
+    input  logic                             lr_ret_i,
+    input  logic            [SG_ENTRY_W-1:0] lr_ret_entry_i,
     input  gentry_t                          lr_rdata_i,
     output logic                             found_o,
     output gentry_t                          found_entry_o,
@@ -139,8 +141,6 @@ module sdr_psfp_grealign
   job_t job_q;
   logic [SG_ENTRY_W:0] rd_entry_q;
   logic rd_end_q;
-  logic data_q;
-  logic [SG_ENTRY_W:0] data_entry_q;
   logic ent_valid_q;
   gentry_t ent_q;
   logic [SG_ENTRY_W:0] ent_index_q;
@@ -158,17 +158,15 @@ module sdr_psfp_grealign
       walk_busy_q <= 1'b0;
       walk_gate_q <= '0;
       rd_end_q    <= 1'b0;
-      data_q      <= 1'b0;
       ent_valid_q <= 1'b0;
     end else begin
-      ent_valid_q <= data_q && walk_i;
+      ent_valid_q <= lr_ret_i && walk_i;
       if (take_i) begin
         walk_busy_q <= 1'b1;
         walk_gate_q <= ph_tag_out.gate;
       end else if (done_i) begin
         walk_busy_q <= 1'b0;
       end
-      data_q <= rd_take;
       if (begin_i) begin
         rd_end_q <= 1'b0;
       end else if (rd_take) begin
@@ -194,12 +192,11 @@ module sdr_psfp_grealign
       job_q.stepped <= 1'b1;
     end
     ent_q       <= lr_rdata_i;
-    ent_index_q <= data_entry_q;
+    ent_index_q <= {1'b0, lr_ret_entry_i};
     if (begin_i) begin
       rd_entry_q <= '0;
     end else if (rd_take) begin
-      rd_entry_q   <= rd_entry_q + (SG_ENTRY_W + 1)'(1);
-      data_entry_q <= rd_entry_q;
+      rd_entry_q <= rd_entry_q + (SG_ENTRY_W + 1)'(1);
     end
     if (begin_i) begin
       left_q <= job_q.phase;

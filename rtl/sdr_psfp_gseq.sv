@@ -82,6 +82,7 @@ module sdr_psfp_gseq
     output logic                             lr_req_o,
     output logic            [    LIST_W-1:0] lr_addr_o,
     input  logic                             lr_gnt_i,
+    input  logic                             lr_ret_i,
     output logic                             tc_req_o,
     output logic            [    GATE_W-1:0] tc_addr_o,
     input  logic                             tc_gnt_i,
@@ -123,6 +124,7 @@ module sdr_psfp_gseq
   logic [2:0] got_now;
   logic [2:0] got_all;
   logic [2:0] cap_q;
+  logic lr_asked_q;
   logic take_q;
   logic own_job;
 
@@ -138,7 +140,7 @@ module sdr_psfp_gseq
   assign own_job = ph_valid_i && (ph_gate_i[SG_LANE_W-1:0] == LANE_BITS) && !job_busy_i;
   assign ph_take_o = (state_q == W_IDLE) && run_i && !watch_go && !new_go && own_job &&
       (turn_q == '0);
-  assign cap_o = cap_q;
+  assign cap_o = cap_q | {1'b0, lr_ret_i, 1'b0};
 
   // ===========================================================================
   // RAM requests
@@ -169,7 +171,7 @@ module sdr_psfp_gseq
       W_A_PARAM: begin
         ap_req_o = param_admin_i && !got_q[0];
         op_req_o = !param_admin_i && !got_q[0];
-        fsm_lr   = !front_i.still && !got_q[1];
+        fsm_lr   = !front_i.still && !got_q[1] && !lr_asked_q;
         tc_req_o = tc_known_q && !got_q[2];
       end
       W_T_OPRD: begin
@@ -206,10 +208,12 @@ module sdr_psfp_gseq
 
   // Other lanes share the parameter, list and change time RAMs, so the
   // reads of an advance may be granted in different cycles. Each is taken
-  // once and its data captured in the cycle after its grant.
+  // once and its data captured in the cycle after its grant. The list read
+  // waits in the list read stage of the walker after its grant, so its data
+  // is captured when it returns.
   assign got_now = {
     tc_req_o && tc_gnt_i,
-    lr_req_o && lr_gnt_i,
+    lr_ret_i,
     (ap_req_o && ap_gnt_i) || (op_req_o && op_gnt_i)
   };
   assign got_all = got_q | got_now | {!tc_known_q, front_i.still, 1'b0};
@@ -225,14 +229,17 @@ module sdr_psfp_gseq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      got_q <= '0;
-      cap_q <= '0;
+      got_q      <= '0;
+      cap_q      <= '0;
+      lr_asked_q <= 1'b0;
     end else if (state_q == W_A_PARAM) begin
-      got_q <= (&got_all) ? '0 : got_q | got_now;
-      cap_q <= got_now;
+      got_q      <= (&got_all) ? '0 : got_q | got_now;
+      cap_q      <= {got_now[2], 1'b0, got_now[0]};
+      lr_asked_q <= !(&got_all) && (lr_asked_q || (lr_req_o && lr_gnt_i));
     end else begin
-      got_q <= '0;
-      cap_q <= '0;
+      got_q      <= '0;
+      cap_q      <= '0;
+      lr_asked_q <= 1'b0;
     end
   end
 

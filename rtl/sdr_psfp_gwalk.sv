@@ -122,6 +122,8 @@ module sdr_psfp_gwalk
   logic rl_walk;
   logic rl_done;
   logic rl_lr_gnt;
+  logic rl_lr_ret;
+  logic [SG_ENTRY_W-1:0] rl_lr_ret_entry;
   logic walk_busy_q;
   logic [GATE_W-1:0] walk_gate_q;
   logic realign_any;
@@ -327,6 +329,8 @@ module sdr_psfp_gwalk
       .lr_req_o      (rl_lr_req),
       .lr_entry_o    (rl_lr_entry),
       .lr_gnt_i      (rl_lr_gnt),
+      .lr_ret_i      (rl_lr_ret),
+      .lr_ret_entry_i(rl_lr_ret_entry),
       .lr_rdata_i    (lr_rdata_i),
       .found_o       (walk_found),
       .found_entry_o (found_entry),
@@ -370,6 +374,7 @@ module sdr_psfp_gwalk
   logic [SG_LANES-1:0] lane_lr_req;
   logic [SG_LANES-1:0][LIST_W-1:0] lane_lr_addr;
   logic [SG_LANES-1:0] lane_lr_gnt;
+  logic [SG_LANES-1:0] lane_lr_ret;
   logic [SG_LANES-1:0] lane_tc_req;
   logic [SG_LANES-1:0][GATE_W-1:0] lane_tc_addr;
   logic [SG_LANES-1:0] lane_tc_gnt;
@@ -440,6 +445,7 @@ module sdr_psfp_gwalk
         .lr_req_o     (lane_lr_req[lane]),
         .lr_addr_o    (lane_lr_addr[lane]),
         .lr_gnt_i     (lane_lr_gnt[lane]),
+        .lr_ret_i     (lane_lr_ret[lane]),
         .lr_rdata_i   (lr_rdata_i),
         .tc_req_o     (lane_tc_req[lane]),
         .tc_addr_o    (lane_tc_addr[lane]),
@@ -536,6 +542,16 @@ module sdr_psfp_gwalk
   logic [SG_LANE_W-1:0] lr_lane;
   logic [SG_LANE_W-1:0] tc_lane;
   logic [SG_LANE_W-1:0] rec_lane;
+  logic lr_stage_q;
+  logic [LIST_W-1:0] lr_addr_q;
+  logic [SG_LANE_W-1:0] lr_stage_lane_q;
+  logic lr_stage_walk_q;
+  logic lr_ret_q;
+  logic [SG_LANE_W-1:0] lr_ret_lane_q;
+  logic lr_ret_walk_q;
+  logic [SG_ENTRY_W-1:0] lr_ret_entry_q;
+  logic lr_take;
+  logic lr_issue;
 
   assign ap_pick  = round_pick(lane_ap_req, ap_last_q);
   assign op_pick  = round_pick(lane_op_req, op_last_q);
@@ -550,7 +566,7 @@ module sdr_psfp_gwalk
 
   assign lane_ap_gnt  = ap_gnt_i ? ap_pick : '0;
   assign lane_op_gnt  = op_gnt_i ? op_pick : '0;
-  assign lane_lr_gnt  = lr_gnt_i ? lr_pick : '0;
+  assign lane_lr_gnt  = lr_take ? lr_pick : '0;
   assign lane_tc_gnt  = tc_gnt_i ? tc_pick : '0;
   assign lane_rec_gnt = rec_gnt_i ? rec_pick : '0;
 
@@ -569,6 +585,53 @@ module sdr_psfp_gwalk
       if (lane_rec_gnt != '0) rec_last_q <= rec_lane;
     end
   end
+
+  // ===========================================================================
+  // List read stage
+  // ===========================================================================
+
+  // The list read of a lane is registered after the lane grant and goes to
+  // the list and mask RAMs a cycle later, because the grant of eight lanes
+  // and the list walk do not fit before those RAM addresses. The host may
+  // still take the RAM in that cycle, so the stage holds its read until the
+  // gate grants it and the data returns with the lane it belongs to.
+  assign lr_issue = lr_stage_q && lr_gnt_i;
+  assign lr_take  = !lr_stage_q || lr_gnt_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lr_stage_q <= 1'b0;
+      lr_ret_q   <= 1'b0;
+    end else begin
+      lr_ret_q <= lr_issue;
+      if (lr_take) begin
+        lr_stage_q <= lane_lr_req != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lr_take && lane_lr_req != '0) begin
+      lr_addr_q       <= lane_lr_addr[lr_lane];
+      lr_stage_lane_q <= lr_lane;
+      lr_stage_walk_q <= lane_state[lr_lane] == W_R_WALK;
+    end
+    if (lr_issue) begin
+      lr_ret_lane_q  <= lr_stage_lane_q;
+      lr_ret_walk_q  <= lr_stage_walk_q;
+      lr_ret_entry_q <= lr_addr_q[SG_ENTRY_W-1:0];
+    end
+  end
+
+  always_comb begin
+    lane_lr_ret = '0;
+    if (lr_ret_q && !lr_ret_walk_q) begin
+      lane_lr_ret[lr_ret_lane_q] = 1'b1;
+    end
+  end
+
+  assign rl_lr_ret       = lr_ret_q && lr_ret_walk_q;
+  assign rl_lr_ret_entry = lr_ret_entry_q;
 
   // The launcher of realignment jobs reads the parameters of the next stale
   // gate in a cycle that no lane wants them.
@@ -592,8 +655,8 @@ module sdr_psfp_gwalk
     end
   end
 
-  assign lr_req_o    = lane_lr_req != '0;
-  assign lr_addr_o   = lane_lr_addr[lr_lane];
+  assign lr_req_o    = lr_stage_q;
+  assign lr_addr_o   = lr_addr_q;
   assign tc_req_o    = lane_tc_req != '0;
   assign tc_addr_o   = lane_tc_addr[tc_lane];
   assign rec_req_o   = lane_rec_req != '0;
@@ -611,6 +674,11 @@ module sdr_psfp_gwalk
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_list_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lr_ret_q && !lr_ret_walk_q |-> lane_state[lr_ret_lane_q] == W_A_PARAM)
+  else $error("sdr_psfp_gwalk: list data for lane %0d out of its advance", lr_ret_lane_q);
+
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_n) (walk_take & bulk_take_i) == '0)
   else $error("sdr_psfp_gwalk: walk and takeover unit take one gate together");
