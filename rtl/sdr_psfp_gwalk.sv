@@ -128,6 +128,10 @@ module sdr_psfp_gwalk
   logic [GATE_W-1:0] walk_gate_q;
   logic realign_any;
   logic [GATE_W-1:0] realign_pick;
+  logic realign_any_q;
+  logic [GATE_W-1:0] realign_pick_q;
+  logic pick_ready;
+  logic pick_admin;
   // the list walk keeps the phase, cycle and length of the job to itself
   /* verilator lint_off UNUSEDSIGNAL */
   job_t job_q;
@@ -302,6 +306,24 @@ module sdr_psfp_gwalk
   // Phase unit and list walk of realignment jobs
   // ===========================================================================
 
+  // The gate choice of the launcher is registered, because the search over
+  // every gate does not fit before the parameter RAM address. The choice is
+  // then a cycle old, so a gate that was realigned or taken by the walk in
+  // that cycle is not launched.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_any_q  <= 1'b0;
+      realign_pick_q <= '0;
+    end else begin
+      realign_any_q  <= realign_any;
+      realign_pick_q <= realign_pick;
+    end
+  end
+
+  assign pick_ready = realign_any_q && stale_i[realign_pick_q] &&
+      !(walk_busy_q && walk_gate_q == realign_pick_q);
+  assign pick_admin = param_share_i[realign_pick_q];
+
   sdr_psfp_grealign #(
       .CFG(CFG)
   ) u_realign (
@@ -309,9 +331,9 @@ module sdr_psfp_gwalk
       .rst_n         (rst_n),
       .run_i         (run_i),
       .now_i         (now_i),
-      .realign_any_i (realign_any),
-      .realign_pick_i(realign_pick),
-      .pick_admin_i  (param_share_i[realign_pick]),
+      .realign_any_i (pick_ready),
+      .realign_pick_i(realign_pick_q),
+      .pick_admin_i  (pick_admin),
       .launch_want_o (launch_want),
       .launch_rd_i   (launch_rd),
       .ap_rdata_i    (ap_rdata_i),
@@ -640,17 +662,17 @@ module sdr_psfp_gwalk
     ap_addr_o = lane_ap_addr[ap_lane];
     op_req_o  = lane_op_req != '0;
     op_addr_o = lane_op_addr[op_lane];
-    if (param_share_i[realign_pick]) begin
+    if (pick_admin) begin
       launch_rd = launch_want && !ap_req_o && ap_gnt_i;
       if (launch_rd) begin
         ap_req_o  = 1'b1;
-        ap_addr_o = realign_pick;
+        ap_addr_o = realign_pick_q;
       end
     end else begin
       launch_rd = launch_want && !op_req_o && op_gnt_i;
       if (launch_rd) begin
         op_req_o  = 1'b1;
-        op_addr_o = realign_pick;
+        op_addr_o = realign_pick_q;
       end
     end
   end
