@@ -166,10 +166,10 @@ architecture. Each names the make target that measured it.
        sdr_psfp missed it by 615.7 ps in its last unit synthesis; that
        path was cut by registers afterwards and the unit was not
        synthesized again, so its clock is not shown on this tree.
-       sdr_psfp_gate synthesized alone on this tree misses it by 12.7 ps
-       (TNS 46.2 ps), from the gate register of one walk lane through its
-       choice of parameter RAM and the parameter grant of the lanes to the
-       state of another lane. Before the walk lanes it met it by 3.0 ps.
+       sdr_psfp_gate synthesized alone on this tree (make synth
+       SYN_TOP=sdr_psfp_gate) meets it by 23.4 ps, from the gate register
+       of a walk lane to the cancel flag of the change time unit. Before
+       the walk lanes it met it by 3.0 ps.
 
 The unit syntheses gave the figures below (make synth SYN_TOP=<module>, zone
 configuration, worst setup slack before placement at the slow corner). The
@@ -772,9 +772,9 @@ or by reasoning. None of them fails a test today.
      - The stream gate walker is eight copies of a sequential walk, one
        per lane of 32 gates, not one pipeline. Each lane holds its own
        record, list position and parameter registers and three 64-bit
-       adders, so the walker takes 169,425 cells against 74,623 for the
+       adders, so the walker takes 169,248 cells against 74,623 for the
        single walk before the lanes (sdr_psfp_gate synthesized alone,
-       198,760 cells against 104,683). sdr_psfp was not synthesized
+       198,583 cells against 104,683). sdr_psfp was not synthesized
        again as a unit, and its area budget is missed by that much more.
        A lane spends about 11 cycles on an ordinary advance and about 30
        on a change placed in a record, and while it places new change

@@ -122,7 +122,7 @@ module sdr_psfp_gseq
   logic fsm_lr;
   logic [2:0] got_q;
   logic [2:0] got_now;
-  logic [2:0] got_all;
+  logic [2:0] got_done;
   logic [2:0] cap_q;
   logic lr_asked_q;
   logic take_q;
@@ -216,7 +216,7 @@ module sdr_psfp_gseq
     lr_ret_i,
     (ap_req_o && ap_gnt_i) || (op_req_o && op_gnt_i)
   };
-  assign got_all = got_q | got_now | {!tc_known_q, front_i.still, 1'b0};
+  assign got_done = got_q | {!tc_known_q, front_i.still, 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,9 +233,9 @@ module sdr_psfp_gseq
       cap_q      <= '0;
       lr_asked_q <= 1'b0;
     end else if (state_q == W_A_PARAM) begin
-      got_q      <= (&got_all) ? '0 : got_q | got_now;
+      got_q      <= got_q | got_now;
       cap_q      <= {got_now[2], 1'b0, got_now[0]};
-      lr_asked_q <= !(&got_all) && (lr_asked_q || (lr_req_o && lr_gnt_i));
+      lr_asked_q <= lr_asked_q || (lr_req_o && lr_gnt_i);
     end else begin
       got_q      <= '0;
       cap_q      <= '0;
@@ -360,9 +360,11 @@ module sdr_psfp_gseq
             end
           end
 
-          // advance: state and end of the interval that starts at t_after
+          // advance: state and end of the interval that starts at t_after.
+          // It moves on a cycle after its last read, which keeps the lane
+          // grants of the shared RAMs off the path to the lane state.
           W_A_PARAM: begin
-            if (&got_all) begin
+            if (&got_done) begin
               state_q <= W_A_ENTRY;
             end
           end

@@ -89,10 +89,10 @@ that measured them.
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
 | Stream gate realignment, 256 gates of 64 entries | 15,530 and 15,604 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
-| Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 332 to 373 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
-| Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 606 cycles, 878 and 879 with frames, 938 and 939 across one change time of all | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp min_interval, min_steady) |
-| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 428 and 453 cycles, no record | unit testbench, zone configuration | 1,024 cycles and every record | `make test` (psfp min_interval) |
-| Stream gate takeover of 128 gates at change times spread over about 20 us, worst after its own change time, and the record refresh meanwhile | 124 and 119 cycles, refresh within 1,564 and 1,275 cycles | unit testbench, zone configuration | 1,024 cycles, 2,048 cycles | `make test` (psfp spread_change) |
+| Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 318 to 469 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
+| Stream gate record refresh, 256 gates at the 10,000 ns minimum interval changing in one cycle, change to the last record moved on | 638 cycles, 916 and 904 with frames, 1,029 and 968 across one change time of all | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp min_interval, min_steady) |
+| Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 354 and 286 cycles, no record | unit testbench, zone configuration | 1,024 cycles and every record | `make test` (psfp min_interval) |
+| Stream gate takeover of 128 gates at change times spread over about 20 us, worst after its own change time, and the record refresh meanwhile | 97 and 110 cycles, refresh within 1,569 and 1,680 cycles | unit testbench, zone configuration | 1,024 cycles, 2,048 cycles | `make test` (psfp spread_change) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
 | Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 841 frames, passes | 51 commits each, 1,136 and 1,158 frames, seed 1 fails (known issues) | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
