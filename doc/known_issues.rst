@@ -40,36 +40,6 @@ table says.
        events repeat the level, which the pin does not show. That was
        reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
-   * - stream_gate_common_base_4ns (zone and backbone, 1 and 2)
-     - All 256 stream gates at the 10,000 ns minimum interval from one
-       base, with the time base at 4 ns per cycle. The walker round of
-       2,816 cycles (psfp min_interval) takes 11.3 us there, longer than
-       one interval, so the records fall further behind with every change.
-       From the first frames, 24 us after Tc, frames of 30 to 32 of the 32
-       gates with streams are dropped as GATE_REALIGN in open and closed
-       intervals alike. On backbone seeds 1 and 2, 212 of 312
-       and 162 of 316 frames of open intervals are dropped, and 440 and 350
-       frames are counted as GATE_REALIGN. In the zone build 108
-       of 319 and 133 of 315 are dropped, and 213 and 244 are counted.
-       The same test at the reset increment (stream_gate_common_base)
-       passes.
-   * - stream_gate_same_change (backbone, 1 and 2)
-     - One commit gives all 256 stream gates one Tc about 870 ns after R.
-       Gates 216 to 255 still read PENDING 6.7 to 7.1 us after Tc, and 22
-       of 100 (seed 1) and 27 of 98 (seed 2) frames with rx_sched at or
-       after Tc are dropped, the latest 9,155 and 9,322 ns after Tc. Most
-       are dropped as GATE_CLOSED by the old list on gates 156 to 255, and
-       on seed 1 five frames of gate 0 as GATE_REALIGN. The zone build,
-       whose CONFIG_LEAD of 40 us leaves the walker time to place every
-       change before Tc, passes.
-   * - stream_gate_old_base (backbone, 2 and 3)
-     - One commit replaces the lists of 128 running stream gates, with
-       bases up to 3 ms back. On seed 2 a frame of gate 117 with rx_sched
-       479 ns after the gate's Tc is dropped as GATE_CLOSED by the old
-       list. On seed 3 gate 176 still reads PENDING 1,024 cycles after its
-       Tc and clears at most 13,535 cycles after it, and two frames of
-       other gates, 611 ns and less after their Tc, are dropped as
-       GATE_REALIGN. Seed 1 and the zone build (seeds 1 and 2) pass.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings

@@ -104,16 +104,20 @@ The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
-recovery functions and port gate lists. The express wait misses in both
-builds, and preemptable fragments pass their close in gate_preempt_push
-and gate_hold_rest (known issues).
+recovery functions and port gate lists. The express wait misses on zone
+port 9 in gate_express_window (known issues).
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
-and the 1,000 random commits). The six runs below were made on this tree
-with the arguments of the target, two at a time on the shared 8-core host,
-and took 32 minutes 12 seconds of wall time together. The commits and the
-frames and copies checked by the scoreboard are listed below.
+and the 1,000 random commits). The six runs below were made with the
+arguments of the target on the tree before the latest changes to sdr_sched,
+sdr_psfp and sdr_gcl, two at a time on the shared 8-core host, and took 32
+minutes 12 seconds of wall time together. The commits and the frames and
+copies checked by the scoreboard are listed below. On a merge with the
+sdr_sched and sdr_psfp changes, backbone seed 2 stopped on an assertion of
+the port gate hold walker, which the sdr_gcl change mends (design review,
+section 4), and that seed then passed all 1,001 commits with 19,856 frames
+checked. The other runs were not repeated on this tree.
 
 | Build | Seed | Commits | Frames checked | Copies checked | Wall time | Result |
 |---|---|---|---|---|---|---|
@@ -124,7 +128,7 @@ frames and copies checked by the scoreboard are listed below.
 | backbone | 2 | 1,001 | 19,878 | 20,761 | 427 s | passes |
 | backbone | 3 | 1,001 | 20,664 | 21,790 | 392 s | passes |
 
-A first `make reconfig JOBS=2` on this tree, before two faults of the
+A first `make reconfig JOBS=2` on that tree, before two faults of the
 testbench were mended, took 31 minutes 5 seconds. Its zone runs and
 backbone seed 1 passed with the same counts, and backbone seeds 2 and 3
 stopped on the class map side check, where the scoreboard was at fault
