@@ -101,10 +101,12 @@ architecture. Each names the make target that measured it.
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
-     - Missed by sdr_gcl (48,946 cells per engine against 15,000, ten
+     - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
        engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
-       it the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
-       (170,285 against 160,000) and sdr_regs (69,469 against 60,000). The
+       it the shapers, on a tree before the overrun hold), sdr_ingress
+       (166,863 against 120,000), sdr_psfp (170,285 against 160,000 in its
+       last unit synthesis, before the stream gate walk lanes added 93,900
+       cells to sdr_psfp_gate) and sdr_regs (69,469 against 60,000). The
        whole zone build of an earlier tree has 1,808,012 cells
        (section 2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,200 cells and a 10 GbE one about
@@ -181,6 +183,12 @@ unit.
        35 macros and 143.4 ps, with 51,565 cells in the staging FIFO
        slices, 14,029 in a descriptor FIFO of six entries and 2,627 in the
        shared change time unit.
+   * - sdr_psfp_gate
+     - 198,583
+     - 27
+     - 23.4
+     - the gate register of a walk lane to the cancel flag of the change
+       time unit. The eight walk lanes take 169,248 cells.
    * - sdr_frer
      - 138,204
      - 7
@@ -193,12 +201,14 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 48,946
+     - 53,984
      - 4
-     - 31.2
-     - sched_i (the schedule time of the next cycle) to the close cap
-       register of the config change. Every output leaves from a register,
-       and the worst hold slack at the fast corner is 28.3 ps.
+     - 59.7
+     - with two hold events in flight. The worst path of this run was not
+       recorded. The run before that change (48,946 cells, 31.2 ps) had
+       it from sched_i (the schedule time of the next cycle) to the close
+       cap register of the config change, every output leaving from a
+       register and a worst hold slack of 28.3 ps at the fast corner.
    * - sdr_sched_port
      - 30,600
      - 0
