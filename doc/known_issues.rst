@@ -716,7 +716,14 @@ or by reasoning. None of them fails a test today.
        seed 1 has no opening without such a restart, so the bound of 8.1
        is not checked there. A frame
        waiting at an opening on the takeover itself waited 543 cycles for
-       the refill (gate_random, zone seed 2).
+       the refill (gate_random, zone seed 2). A run of make reconfig (zone,
+       seed 3) on a merge of the tree before this one with the sdr_sched
+       and sdr_psfp changes reported one gate_o sample of port 8 that
+       showed the next entry (ab) in the cycle that the gate model puts
+       less than 1 ns before that entry starts. Whether the engine changed
+       a cycle early or the model's time, which takes a servo increment
+       change from the cycle after both TIME_INCR writes, was off by a
+       fraction of a ns at that boundary was not traced.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
        6. The overrun hold works from the estimated wire end E_p, so it can
