@@ -102,11 +102,11 @@ architecture. Each names the make target that measured it.
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
-       engines), sdr_sched (about 30,600 per port against 15,000, 11,703 of
-       it the shapers, on a tree before the overrun hold), sdr_ingress
-       (166,863 against 120,000), sdr_psfp (170,285 against 160,000 in its
-       last unit synthesis, before the stream gate walk lanes added 93,900
-       cells to sdr_psfp_gate) and sdr_regs (69,469 against 60,000). The
+       engines), sdr_sched (35,545 per port against 15,000, 11,592 of it
+       the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
+       (170,285 against 160,000 in its last unit synthesis, before the
+       stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
+       sdr_regs (69,469 against 60,000). The
        whole zone build of an earlier tree has 1,808,012 cells
        (section 2.1). In sdr_ingress a 1 GbE
        receive context takes about 5,200 cells and a 10 GbE one about
@@ -210,12 +210,13 @@ unit.
        cap register of the config change, every output leaving from a
        register and a worst hold slack of 28.3 ps at the fast corner.
    * - sdr_sched_port
-     - 30,600
+     - 35,545
      - 0
-     - 275.4
-     - elapsed_ns_i to the hold count of a shaper (met), with the shapers
-       at 11,703 cells and the express guard at 4,095 (earlier tree, before
-       the overrun hold replaced the guard)
+     - 220.7
+     - elapsed_ns_i to the quiet count of a shaper, with the shapers at
+       11,592 cells, the overrun hold unit (sdr_sched_guard) at 4,019 and
+       the window check at 3,551. The path from the list hold to
+       hold_o has 627.6 ps of slack.
    * - sdr_egress
      - 93,330
      - 1
