@@ -1327,7 +1327,7 @@ file, the line number and the names around the fault changed.
      - sdr_egress_edit, the same text
    * - M35
      - sdr_psfp_gwalk, line 381
-     - sdr_psfp_gwalk, line 258, the same text
+     - sdr_psfp_gwalk, line 281, the same text
    * - M36
      - sdr_psfp_gwalk, ``realign_any = 1'b0``
      - sdr_psfp_gflags, ``rest_any = 1'b0``
@@ -1345,8 +1345,11 @@ The lowest-gate choices of sdr_psfp_gflags are now one function shared by the
 change time, realignment and watch choices, so the initial value that M36
 forced no longer belongs to the realignment choice alone. M36 now forces the
 realignment output itself (``assign realign_any_o = realign_rest.any`` to
-``1'b1``), which has the effect of the drawn fault and leaves the other
-choices alone. It is caught by psfp realign, seed 1. M05, M14 and M24 follow
+``1'b0``), which has the effect of the drawn fault and leaves the other
+choices alone. It is caught by psfp realign, seed 1. An earlier form that
+forced it to ``1'b1`` survived once the walk lanes registered the
+realignment choice, because the launcher checks again that the chosen gate
+is stale, so that form changes no behaviour. M05, M14 and M24 follow
 their lines from sdr_ing_ctx into sdr_ing_frame, the same text.
 
 The old text of M10, M11, M12, M19 and M38 occurs more than once in its file,
