@@ -1138,7 +1138,7 @@ The files below are left out of the figures.
 6.2 Measured figures
 --------------------
 
-``make coverage`` in one run of .ci/run on this tree merged the 353 runs of
+``make coverage`` in one run of .ci/run on this tree merged the 464 runs of
 the test list and gave the figures below.
 
 .. list-table::
@@ -1150,20 +1150,22 @@ the test list and gave the figures below.
      - Points
      - Coverage
    * - Line
-     - 1,541
-     - 1,603
-     - 96.13%
+     - 1,604
+     - 1,658
+     - 96.74%
    * - Branch
-     - 2,321
-     - 2,366
-     - 98.10%
+     - 2,458
+     - 2,492
+     - 98.64%
 
 Every cover point bin of the top-level covergroups was hit in both builds
 except the NO_QENTRY drop reason, which is listed as a known miss. The files
 below 90% in line or branch coverage in that run were sdr_buf_port,
-sdr_fifo_ram, sdr_gcl_close, sdr_gcl_host, sdr_psfp_gchange,
-sdr_psfp_gphase, sdr_psfp_gstep, sdr_regs_cnt, sdr_regs_commit, sdr_sched
-and sdr_time. No test was added for them after that run.
+sdr_fifo_ram, sdr_gcl_close, sdr_gcl_host, sdr_regs_cnt, sdr_regs_commit,
+sdr_sched and sdr_time. That run counted sdr_psfp_gengine, which has no
+coverage points, as an error of the target. It was excluded afterwards and
+the report gave 0 errors on the same data. No test was added for these
+files after that run.
 
 7 Regression time
 =================
@@ -1366,8 +1368,12 @@ whose units have no testbench of their own, rebuild the zone bench.
 7.2.3 Runs of the restored rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole table ran in the .ci/run of this tree (44 killed, 4 proved
-equivalent, 2 waived, 0 not killed, 0 not run). Before that, each restored
+The whole table ran in the .ci/run of this tree (43 killed, 4 proved
+equivalent, 2 waived, 1 not killed, 0 not run). The one not killed was M36
+in its forced-on form, which changes nothing once the walk lanes register
+the realignment choice. It was drawn again as the forced-off form and
+killed by psfp realign, seed 1, in a run of scripts/run_mutants on that row
+alone (38 s). Before that, each restored
 or changed row was run by ``scripts/run_mutants`` on a table of its own bench,
 one row after another, at ``JOBS=2`` with the shared compiler cache, and gave
 the results below. M39 was applied to a copy by hand and run against every
