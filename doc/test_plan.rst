@@ -336,6 +336,34 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        advance of T(124) plus 150 ns, and a release while class 2 is still
        closed. The remainder of the frame stopped by the hold must wait for
        the next class 2 window
+   * - gate_rest_two_classes
+     - 10 GbE ports with the MAC merge model of gate_preempt_push and
+       TX_LATENCY 0. Preemptable classes 1 and 2 share a window of
+       1,700 ns, class 1 stays open for 950 ns more and opens again from
+       10,000 to 16,000 ns in a 20,000-ns cycle, and express class 6 is
+       open from 3,000 to 16,000 ns. A 1,500-byte class 2 frame waits in
+       the closed entry, a 1,500-byte class 1 frame arrives at the opening
+       and is dispatched behind it, and a 300-byte class 6 frame, whose
+       last byte arrives 3,990 to 4,149 ns into the cycle over eight
+       loaded cycles, preempts one of them and raises the overrun hold. No fragment of the class 2 frame may be on the wire
+       while class 2 is closed. This test and the two below fail when a
+       port parks no rest of the class under test or no rest fragment is
+       judged against the gate model
+   * - gate_rest_sent_class
+     - the setup of gate_rest_two_classes with preemptable classes 5 and
+       1. A 900-byte class 5 frame leaves the wire before a 458-byte
+       class 1 frame, open from 3,600 to 4,500 ns, is preempted by one or
+       two class 6 frames of up to 1,500 bytes. Class 1 opens again alone
+       from 6,000 to 8,000 ns and class 5 alone from 10,000 to 16,000 ns,
+       and the rest of the class 1 frame must go in a class 1 window
+   * - gate_rest_second_hold
+     - the setup of gate_rest_two_classes with preemptable class 7 and a
+       hold advance of 485 ns. A class 7 frame of 780 to 939 bytes is
+       stopped by the hold of a set-and-hold entry, class 7 opens again
+       from 9,544 to 21,544 ns, where a second set-and-hold entry closes
+       it for the rest of the 40,000-ns cycle, and 1,500-byte class 6
+       frames are queued back to back across the second hold. The rest
+       must be parked by the second hold and wait for a class 7 window
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold

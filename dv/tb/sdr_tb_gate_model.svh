@@ -92,6 +92,7 @@ class sdr_tb_gate_model;
   bit                       pin_last          [NMAC];
   int                       frames_checked;
   int                       fragments_checked;
+  int                       rest_fragments_checked;
   int                       skipped;
   real                      worst_margin_ns;
   longint                   gate_error_cycles;
@@ -600,6 +601,7 @@ class sdr_tb_gate_model;
         continue;
       end
       fragments_checked++;
+      if (preemptable && i > 0) rest_fragments_checked++;
       from = longint'($floor(start_ns)) + 1;
       if (i == 0 && !gates_at(port, from)[cls] && gates_at(port, from + 4)[cls]) from += 4;
       close = next_close(port, cls, from, longint'(end_ns - start_ns) + 16);

@@ -193,5 +193,9 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_host_commit.svh"
   `include "sdr_tb_test_line_rate_ready.svh"
   `include "sdr_tb_test_gate_long_frame.svh"
+  `include "sdr_tb_test_gate_rest.svh"
+  `include "sdr_tb_test_gate_rest_two_classes.svh"
+  `include "sdr_tb_test_gate_rest_sent_class.svh"
+  `include "sdr_tb_test_gate_rest_second_hold.svh"
 
 endpackage

@@ -479,6 +479,21 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_rest_two_classes": begin
+        sdr_tb_test_gate_rest_two_classes t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_rest_sent_class": begin
+        sdr_tb_test_gate_rest_sent_class t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_rest_second_hold": begin
+        sdr_tb_test_gate_rest_second_hold t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end

@@ -60,6 +60,13 @@ class sdr_tb_tx_port;
   int               preemptions;
   int               express_behind;
 
+  // rests held by hold_req_o with no express frame in the way
+  bit               park_counted;
+  longint           park_from;
+  longint           park_cycles_max;
+  int               parked_rests;
+  int               parked_class      [8];
+
   // express wait behind a preemptable fragment
   longint           exp_present_cycle;
   bit               exp_waiting;
@@ -119,6 +126,8 @@ class sdr_tb_tx_port;
     fragment_open  = 1'b0;
     carry          = 0;
     cut_at         = -1;
+    park_counted   = 1'b0;
+    park_from      = -1;
     exp_waiting    = 1'b0;
     pre_frame      = null;
     present_cycle  = '{-1, -1};
@@ -401,11 +410,14 @@ class sdr_tb_tx_port;
       wire_busy_ps += GAP * ps_per_byte;
       fragment_open = 1'b0;
       pre_stopped   = 1'b1;
+      park_counted  = 1'b0;
+      park_from     = -1;
       cut_at        = -1;
       if (exp_waiting) exp_wait_cut = 1'b1;
       preemptions++;
       check_prefix("preempted");
     end
+    watch_park(express_wants, hold);
     if (pre_stopped && !express_wants && !hold) pre_stopped = 1'b0;
 
     // resume the bytes already in the MAC without waiting for a beat
@@ -418,6 +430,22 @@ class sdr_tb_tx_port;
     if (pre_in_mac && pre_last_taken && fragment_open && cut_at < 0 && !cut_possible(now_ps)) begin
       close_frame(PRE);
     end
+  endfunction
+
+  // A stopped frame whose rest waits on hold_req_o while no express frame
+  // wants the wire counts once as parked, with its class when it is known.
+  function void watch_park(bit express_wants, bit hold);
+    bit parked = pre_in_mac && pre_stopped && !fragment_open && hold && !express_wants;
+    if (!parked) begin
+      park_from = -1;
+      return;
+    end
+    if (park_from < 0) park_from = cycle;
+    if (cycle - park_from + 1 > park_cycles_max) park_cycles_max = cycle - park_from + 1;
+    if (park_counted) return;
+    park_counted = 1'b1;
+    parked_rests++;
+    if (pre_frame != null) parked_class[pre_frame.cls]++;
   endfunction
 
   // ===========================================================================
