@@ -40,6 +40,27 @@ table says.
        events repeat the level, which the pin does not show. That was
        reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
+   * - gate_rest_two_classes (zone and backbone, 1 and 2)
+     - The rest of a preempted class 2 frame is parked and then released
+       at 10,034.8 ns into the cycle, when class 1 opens, while class 2
+       has been closed since 4,700 ns. This happens in the loaded cycles
+       whose class 6 frame arrives up to about 4,060 ns into the cycle: 12
+       and 13 of 32 rests in the backbone build and 6 and 7 of 16 in the
+       zone build. The release lets the rest go once each recorded class
+       has had room at some time since the park, whenever one of them has
+       room.
+   * - gate_rest_sent_class (zone and backbone, 1 and 2)
+     - The rest of a preempted class 1 frame is released at 10,034.8 ns
+       into the cycle, when class 5 opens, while class 1 has been closed
+       since 8,000 ns. Class 5 stays recorded although its frame left the
+       wire before the preemption. 8 and 10 of 32 rests fail in the
+       backbone build and 5 and 4 of 16 in the zone build.
+   * - gate_rest_second_hold (zone and backbone, 1 and 2)
+     - A class 7 rest released into back-to-back express frames is no
+       longer recorded, so the list hold at 21,059 ns does not park it
+       again, and it is sent at about 32,212 ns into the cycle, 10,668 ns
+       after class 7 closed. Every rest fails, 32 of 32 in the backbone
+       build and 16 of 16 in the zone build.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -546,7 +567,7 @@ The items below are specified or required but not complete.
        check. Only gate_express_close compares the wait with that of the
        same frame on an idle port, at every opening. The
        MAC merge model takes beats ahead of its wire only in
-       gate_preempt_push and line_rate_ready. The hold checks of the gate
+       gate_preempt_push, line_rate_ready and the three gate_rest tests. The hold checks of the gate
        model accept a hold_req_o edge one cycle after its event, and only
        gate_hold_order, gate_short_takeover and gate_hold_change judge the
        exact cycle.
@@ -688,6 +709,16 @@ or by reasoning. None of them fails a test today.
 
    * - Unit
      - Weakness
+   * - sdr_sched
+     - When preemptable classes 1 and 2 open together with a 1,500-byte
+       frame waiting in each, and both fit before their closes, the class
+       1 frame is started first and the class 2 frame waits for the next
+       cycle. This was seen on every 10 GbE port of both builds, with
+       either frame queued first, in a form of gate_rest_two_classes that
+       is not kept. Section 8.1 asks for the highest eligible class. No
+       test checks strict priority between preemptable classes at a common
+       opening, and gate_rest_two_classes queues its class 1 frame at the
+       opening to avoid it.
    * - sdr_gcl
      - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
