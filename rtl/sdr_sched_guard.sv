@@ -17,7 +17,6 @@ module sdr_sched_guard
     input  logic [  NCLS-1:0]                open_i,
     input  logic [  NCLS-1:0][SDR_TTC_W-1:0] ttc_i,
     input  logic [  NCLS-1:0]                hold_close_i,
-    input  logic [  NCLS-1:0][SDR_WIN_W-1:0] window_i,
     input  logic [  NCLS-1:0]                cur_mask_i,
     input  logic [  NCLS-1:0]                old_mask_i,
     input  logic [WIRE_W-1:0]                cur_diff_i,
@@ -26,12 +25,13 @@ module sdr_sched_guard
     input  logic                             busy_i,
     input  logic                             pre_commit_i,
     input  logic [  TX_W-1:0]                commit_ns_i,
-    input  logic [BASE_W-1:0]                lat_i,
     input  logic [BASE_W-1:0]                base_i,
     input  logic [  TX_W-1:0]                gap_ns_i,
+    input  logic [  TX_W-1:0]                tail_ns_i,
     output logic                             hold_o,
     output logic                             release_o,
-    output logic [WIRE_W-1:0]                rest_o
+    output logic [WIRE_W-1:0]                rest_o,
+    output logic [WIRE_W-1:0]                rest_old_o
 );
 
   // ===========================================================================
@@ -42,19 +42,22 @@ module sdr_sched_guard
   // remainder is that long.
   localparam int unsigned CLOSE_W = BASE_W + 1;
   localparam int unsigned NEED_W = CLOSE_W + 1;
-
-  // A window within 64 ns of the remainder may never pass the fit, because
-  // the time to close trails by up to that much.
-  localparam int unsigned AGE_NS = 64;
+  localparam int unsigned SUM_W = WIRE_W + 1;
 
   // A release waits until no dispatch has changed the wire ends for as many
-  // cycles as the release base and the fit results take to follow them.
+  // cycles as the rests, the release base and the fit results take to
+  // follow them.
   localparam logic [2:0] SETTLED = 3'd7;
 
   typedef logic [WIRE_W-1:0] left_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
   function automatic left_t ahead(input logic [WIRE_W-1:0] diff);
     return diff[WIRE_W-1] ? '0 : diff;
+  endfunction
+
+  function automatic left_t least(input sum_t a, input sum_t b);
+    return left_t'((a < b) ? a : b);
   endfunction
 
   // ===========================================================================
@@ -66,17 +69,19 @@ module sdr_sched_guard
   logic [NCLS-1:0] exempt_q;
   left_t cur_left_q;
   left_t old_left_q;
-  left_t rest_cand_q;
+  left_t cur_cand_q;
+  left_t old_cand_q;
   logic check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_q     <= '0;
-      exempt_q    <= '0;
-      cur_left_q  <= '0;
-      old_left_q  <= '0;
-      rest_cand_q <= '0;
-      check_q     <= 1'b0;
+      close_q    <= '0;
+      exempt_q   <= '0;
+      cur_left_q <= '0;
+      old_left_q <= '0;
+      cur_cand_q <= '0;
+      old_cand_q <= '0;
+      check_q    <= 1'b0;
     end else begin
       for (int c = 0; c < NCLS; c++) begin
         if (!open_i[c]) begin
@@ -92,7 +97,8 @@ module sdr_sched_guard
       old_left_q <= ahead(old_diff_i);
       check_q    <= check_i;
       if (check_i) begin
-        rest_cand_q <= cur_left_q;
+        cur_cand_q <= cur_left_q;
+        old_cand_q <= old_left_q;
       end
     end
   end
@@ -117,19 +123,69 @@ module sdr_sched_guard
   end
 
   // ===========================================================================
+  // Wire time bound of the preemptable frames
+  // ===========================================================================
+
+  // Each part is bounded by the transmission times of its frames as well as
+  // by its end. A frame cut at a legal point has sent at least 60 bytes, more
+  // than the 24 bytes that its next fragment adds, so T(L_e) covers what is
+  // left of it after a resume. The older part is capped by its end when the
+  // newest frame joins, so it cannot grow across a long run of frames.
+  left_t bound_cur_q;
+  left_t bound_old_q;
+  sum_t  bound_sum_q;
+  sum_t  bound_cap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_cur_q <= '0;
+      bound_old_q <= '0;
+      bound_sum_q <= '0;
+      bound_cap_q <= '0;
+    end else begin
+      bound_sum_q <= SUM_W'(bound_old_q) + SUM_W'(bound_cur_q);
+      bound_cap_q <= SUM_W'(cur_left_q) + SUM_W'(gap_ns_i);
+      if (pre_commit_i) begin
+        bound_cur_q <= WIRE_W'(commit_ns_i);
+        bound_old_q <= (old_mask_i == '0) ? '0 : least(bound_sum_q, bound_cap_q);
+      end else begin
+        if (cur_mask_i == '0) begin
+          bound_cur_q <= '0;
+        end
+        if (old_mask_i == '0) begin
+          bound_old_q <= '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Park and release
   // ===========================================================================
 
+  // The rest of every part is the lower of its time to its end, plus T(0)
+  // for the fragment that the resume adds, and its bound. Every recorded
+  // class must be open with room for the part up to the end of its own
+  // frames: the newest class for the whole rest and the older classes for
+  // the older part. A class whose close is a set-and-hold entry needs room
+  // for T(124) only, because the list hold stops the rest before it.
   logic gate_hold_q;
   logic park;
   logic [NCLS-1:0] mask;
   logic [2:0] settle_q;
-  left_t rest_q;
-  logic [NEED_W-1:0] need_q;
-  logic [NEED_W-1:0] span_q;
-  logic [NCLS-1:0] fit_q;
-  logic [NCLS-1:0] short_q;
-  logic [NCLS-1:0] seen_q;
+  left_t rest_cur_q;
+  left_t rest_old_q;
+  sum_t padded_cur_q;
+  sum_t padded_old_q;
+  left_t bounded_cur_q;
+  left_t bounded_old_q;
+  logic [NEED_W-1:0] need_cur_q;
+  logic [NEED_W-1:0] need_old_q;
+  logic [NEED_W-1:0] need_part_q;
+  logic [NCLS-1:0] fit_cur_q;
+  logic [NCLS-1:0] fit_old_q;
+  logic [NCLS-1:0] fit_part_q;
+  logic [NCLS-1:0] ready;
   logic release_now;
 
   assign mask = cur_mask_i | old_mask_i;
@@ -138,37 +194,52 @@ module sdr_sched_guard
   // overrun does, with all of their time left as the rest.
   assign park = active_i && !hold_o && (overrun || (gate_hold_i && !gate_hold_q && mask != '0));
 
-  // The rest goes when every class of it is open with room for it. A class
-  // whose longest window is too short for the rest alone, not counting the
-  // express frames ahead of it, and classes that never
-  // have room together, would hold it for ever. The rest therefore goes
-  // without a short class, and once every class has had room since the
-  // park it goes whenever one of them has room, although it then overruns
-  // the close of another.
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      ready[c] = open_i[c] && (!cur_mask_i[c] || fit_cur_q[c] || fit_part_q[c])
+          && (!old_mask_i[c] || fit_old_q[c] || fit_part_q[c]);
+    end
+  end
+
   assign release_now = hold_o && !gate_hold_i && !busy_i && (settle_q == SETTLED)
-      && ((&(~mask | fit_q | short_q)) || ((&(~mask | seen_q)) && (mask & fit_q) != '0));
+      && (&(~mask | ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gate_hold_q <= 1'b0;
-      hold_o      <= 1'b0;
-      release_o   <= 1'b0;
-      settle_q    <= '0;
-      rest_q      <= '0;
-      need_q      <= '1;
-      span_q      <= '1;
-      fit_q       <= '0;
-      short_q     <= '0;
-      seen_q      <= '0;
+      gate_hold_q   <= 1'b0;
+      hold_o        <= 1'b0;
+      release_o     <= 1'b0;
+      settle_q      <= '0;
+      rest_cur_q    <= '0;
+      rest_old_q    <= '0;
+      padded_cur_q  <= '1;
+      padded_old_q  <= '1;
+      bounded_cur_q <= '1;
+      bounded_old_q <= '1;
+      need_cur_q    <= '1;
+      need_old_q    <= '1;
+      need_part_q   <= '1;
+      fit_cur_q     <= '0;
+      fit_old_q     <= '0;
+      fit_part_q    <= '0;
     end else begin
       gate_hold_q <= gate_hold_i;
-      release_o   <= 1'b0;
-      need_q      <= NEED_W'(base_i) + NEED_W'(rest_q) + NEED_W'(gap_ns_i);
-      span_q      <= NEED_W'(lat_i) + NEED_W'(rest_q) + NEED_W'(gap_ns_i) + NEED_W'(AGE_NS);
+      release_o <= 1'b0;
+
+      // rests, bounded, then against every close
+      padded_cur_q <= SUM_W'(rest_cur_q) + SUM_W'(gap_ns_i);
+      padded_old_q <= SUM_W'(rest_old_q) + SUM_W'(gap_ns_i);
+      bounded_cur_q <= least(padded_cur_q, bound_sum_q);
+      bounded_old_q <= least(padded_old_q, SUM_W'(bound_old_q));
+      need_cur_q <= NEED_W'(base_i) + NEED_W'(bounded_cur_q);
+      need_old_q <= NEED_W'(base_i) + NEED_W'(bounded_old_q);
+      need_part_q <= NEED_W'(base_i) + NEED_W'(tail_ns_i);
       for (int c = 0; c < NCLS; c++) begin
-        fit_q[c]   <= NEED_W'(close_q[c]) >= need_q;
-        short_q[c] <= !(&window_i[c]) && (NEED_W'(window_i[c]) < span_q);
+        fit_cur_q[c]  <= NEED_W'(close_q[c]) >= need_cur_q;
+        fit_old_q[c]  <= NEED_W'(close_q[c]) >= need_old_q;
+        fit_part_q[c] <= exempt_q[c] && (NEED_W'(close_q[c]) >= need_part_q);
       end
+
       if (busy_i) begin
         settle_q <= '0;
       end else if (settle_q != SETTLED) begin
@@ -178,23 +249,22 @@ module sdr_sched_guard
       if (park) begin
         hold_o <= 1'b1;
         settle_q <= '0;
-        seen_q <= '0;
-        rest_q <= (overrun ? rest_cand_q : cur_left_q) + (pre_commit_i ? WIRE_W'(commit_ns_i) : '0);
+        rest_cur_q <= (overrun ? cur_cand_q : cur_left_q)
+            + (pre_commit_i ? WIRE_W'(commit_ns_i) : '0);
+        rest_old_q <= overrun ? old_cand_q : old_left_q;
       end else if (!active_i || release_now) begin
         hold_o    <= 1'b0;
         release_o <= hold_o;
-      end else if (hold_o) begin
-        if (pre_commit_i) begin
-          rest_q <= rest_q + WIRE_W'(commit_ns_i);
-        end
-        if (!gate_hold_i && settle_q == SETTLED) begin
-          seen_q <= seen_q | fit_q | short_q;
-        end
+      end else if (hold_o && pre_commit_i) begin
+        // a frame dispatched just before the park lands behind the rest
+        rest_cur_q <= rest_cur_q + WIRE_W'(commit_ns_i);
+        rest_old_q <= rest_cur_q;
       end
     end
   end
 
-  assign rest_o = rest_q;
+  assign rest_o     = bounded_cur_q;
+  assign rest_old_o = bounded_old_q;
 
   // ===========================================================================
   // Assertions
@@ -215,6 +285,9 @@ module sdr_sched_guard
   a_list_hold_keeps :
   assert property (@(posedge clk) disable iff (!rst_n) hold_o && gate_hold_i && active_i |=> hold_o)
   else $error("sdr_sched_guard: rest released under the list hold");
+  a_release_open :
+  assert property (@(posedge clk) disable iff (!rst_n) release_now |-> (mask & ~open_i) == '0)
+  else $error("sdr_sched_guard: rest released with a recorded class closed");
 `endif
 
 endmodule

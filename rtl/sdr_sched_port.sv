@@ -478,14 +478,17 @@ module sdr_sched_port
   logic pre_live;
   logic pre_gone;
   logic old_gone;
+  logic [NCLS-1:0] cls_busy;
+  logic pre_alive;
+  logic old_alive;
   // the guard inputs are left unread on a port without a preemptable side
   /* verilator lint_off UNUSEDSIGNAL */
   logic check_q;
-  logic [BASE_W-1:0] rest_lat_q;
   logic [BASE_W-1:0] rest_base_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rest_release;
   logic [WIRE_W-1:0] rest_ns;
+  logic [WIRE_W-1:0] rest_old_ns;
   logic [WIRE_W-1:0] rest_end;
   logic [WIRE_W-1:0] rest_diff;
 
@@ -502,7 +505,7 @@ module sdr_sched_port
   assign old_gone   = old_diff[WIRE_W-1] || (old_diff == '0);
   assign tail_wait  = !tail_diff[WIRE_W-1] && (tail_diff != '0);
   assign pre_live   = (cur_mask_q | old_mask_q) != '0;
-  assign rest_end   = start_q[EXP_ONLY] + rest_ns + WIRE_W'(gap_ns_q);
+  assign rest_end   = start_q[EXP_ONLY] + rest_ns;
   assign rest_diff  = rest_end - wire_end_q[ALL];
 
   // A preemptable frame may be on the wire until its estimated end has
@@ -580,7 +583,9 @@ module sdr_sched_port
 
   // A released rest starts after the express frames dispatched meanwhile.
   // While the rest is parked both ends follow now, and the rest itself is
-  // kept by the guard.
+  // kept by the guard. An express frame pushes only an end that it can still
+  // precede on the wire, so a class whose frames are gone is not kept alive
+  // by the pushes of later express frames.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_end_q   <= '0;
@@ -588,32 +593,30 @@ module sdr_sched_port
       cur_mask_q  <= '0;
       old_mask_q  <= '0;
       check_q     <= 1'b0;
-      rest_lat_q  <= '0;
       rest_base_q <= '0;
       held_q      <= 1'b0;
       tail_end_q  <= '0;
     end else begin
       check_q     <= exp_push && !overrun_hold;
-      rest_lat_q  <= BASE_W'(lat_q);
       rest_base_q <= BASE_W'(lat_q) + BASE_W'(left_q[EXP_ONLY]);
 
       if (rest_release) begin
         pre_end_q <= rest_end;
-        old_end_q <= rest_end;
+        old_end_q <= start_q[EXP_ONLY] + rest_old_ns;
       end else if (overrun_hold) begin
         pre_end_q <= now_q;
         old_end_q <= now_q;
       end else begin
         if (pre_commit) begin
           pre_end_q <= start_q[ALL] + WIRE_W'(commit_ns_q);
-        end else if (exp_push) begin
+        end else if (exp_push && pre_alive) begin
           pre_end_q <= pre_end_q + WIRE_W'(commit_ns_q) + WIRE_W'(gap_ns_q);
         end else if (pre_diff[WIRE_W-1]) begin
           pre_end_q <= now_q;
         end
         if (load[PRE]) begin
           old_end_q <= pre_end_q;
-        end else if (exp_push && !old_gone) begin
+        end else if (exp_push && old_alive) begin
           old_end_q <= old_end_q + WIRE_W'(commit_ns_q) + WIRE_W'(gap_ns_q);
         end else if (old_diff[WIRE_W-1]) begin
           old_end_q <= now_q;
@@ -637,13 +640,19 @@ module sdr_sched_port
     end
   end
 
-  // a class leaves the masks once its frames are sent and past their end
+  // A class leaves the masks once its frames are sent and past their end. A
+  // parked rest keeps its classes, also in the release cycle, in which the
+  // ends still follow now and take the end of the rest only at its close.
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
-      cur_keep[c] = cur_mask_q[c] && (overrun_hold || !pre_gone || cls_cnt_q[c] != '0);
-      old_keep[c] = old_mask_q[c] && (overrun_hold || !old_gone || cls_cnt_q[c] != '0);
+      cls_busy[c] = cls_cnt_q[c] != '0;
+      cur_keep[c] = cur_mask_q[c] && (overrun_hold || rest_release || !pre_gone || cls_busy[c]);
+      old_keep[c] = old_mask_q[c] && (overrun_hold || rest_release || !old_gone || cls_busy[c]);
     end
   end
+
+  assign pre_alive = !pre_gone || (cur_mask_q & cls_busy) != '0;
+  assign old_alive = !old_gone || (old_mask_q & cls_busy) != '0;
 
   // ===========================================================================
   // Fit check and eligibility
@@ -759,7 +768,6 @@ module sdr_sched_port
         .open_i      (gate_i.open),
         .ttc_i       (gate_i.ttc),
         .hold_close_i(gate_i.hold_close),
-        .window_i    (gate_i.window),
         .cur_mask_i  (cur_mask_q),
         .old_mask_i  (old_mask_q),
         .cur_diff_i  (pre_diff),
@@ -768,17 +776,19 @@ module sdr_sched_port
         .busy_i      (load_any || commit_q != '0 || defer_q != '0),
         .pre_commit_i(pre_commit),
         .commit_ns_i (commit_ns_q),
-        .lat_i       (rest_lat_q),
         .base_i      (rest_base_q),
         .gap_ns_i    (gap_ns_q),
+        .tail_ns_i   (tail_ns_q),
         .hold_o      (overrun_hold),
         .release_o   (rest_release),
-        .rest_o      (rest_ns)
+        .rest_o      (rest_ns),
+        .rest_old_o  (rest_old_ns)
     );
   end else begin : g_no_guard
     assign overrun_hold = 1'b0;
     assign rest_release = 1'b0;
     assign rest_ns      = '0;
+    assign rest_old_ns  = '0;
   end
 
   // ===========================================================================

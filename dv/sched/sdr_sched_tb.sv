@@ -186,6 +186,13 @@ module sdr_sched_tb;
   bit                         periodic_on;
   longint                     periodic_open    [ NMAC] [8];
 
+  // gate list of the preemptable port, repeated every list_cycle ns
+  bit                         list_on;
+  longint                     list_base;
+  longint                     list_cycle;
+  longint                     list_len         [$];
+  logic                 [7:0] list_gates       [$];
+
   // set-and-hold closes and the hold level
   bit                         hold_close_in    [ NMAC] [8];
   bit                         hold_drv1        [ NMAC];
@@ -939,6 +946,7 @@ module sdr_sched_tb;
     end
     if (gate_cycling) step_windows();
     if (periodic_on) step_periodic();
+    if (list_on) step_list();
     update_map();
     if (trial_on && !trial_done && cycle == trial_offer + REACT)
       trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
@@ -1070,6 +1078,7 @@ module sdr_sched_tb;
     discard_either = 0;
     periodic_on = 1'b0;
     for (int p = 0; p < NMAC; p++) for (int c = 0; c < 8; c++) periodic_open[p][c] = 0;
+    list_on = 1'b0;
     cbs_checked = 0;
     cbs_compared = 0;
     cbs_prev_ns = SCHED_BASE;
@@ -1966,7 +1975,8 @@ module sdr_sched_tb;
   endtask
 
   // A class 2 frame started shortly before a set-and-hold close is stopped
-  // by the hold, and its rest must wait for the next class 2 window.
+  // by the hold, and its rest must wait for the next class 2 window, or for
+  // preemption to be turned off where the list no longer opens class 2.
   task automatic test_hold_rest(input bit never_again);
     longint start;
     preempt_port(8'h04);
@@ -1987,16 +1997,22 @@ module sdr_sched_tb;
       run_until(start + 8000);
       hold_in[PRE_PORT] = 1'b0;
       if (never_again) begin
-        // the list no longer opens class 2, so the rest must go anyway
-        longint released;
+        // The list no longer opens class 2, so the rest stays parked until
+        // preemption is turned off, which drops the overrun hold at once.
+        longint parked;
         win_in[PRE_PORT][2] = 0;
         win_hold_in[PRE_PORT][2] = 0;
+        parked = cycle;
+        while (cycle - parked < 6000) begin
+          tick();
+          if (!hold_req[PRE_PORT]) fail("rest released with no window for its class");
+        end
         check_pre_close = 1'b0;
-        released = cycle;
-        run(1);
+        pmac_active[PRE_PORT] = 1'b0;
+        parked = cycle;
         while (hold_req[PRE_PORT]) begin
           tick();
-          if (cycle - released > 64) fail("overrun hold kept with no window for the rest");
+          if (cycle - parked > 4) fail("overrun hold kept after preemption was turned off");
         end
         break;
       end
@@ -2011,6 +2027,207 @@ module sdr_sched_tb;
     if (hold_cuts == 0) fail("no preemptable frame stopped by the hold");
     $display("hold_rest: %0d fragments checked, %0d stopped by hold, %0d resumed", segments_checked,
              hold_cuts, resumes);
+  endtask
+
+
+  // ===========================================================================
+  // Tests: parked rests against a repeating list
+  // ===========================================================================
+
+  // Gates of the preemptable port from the list entry in force. A class
+  // closes at the first later entry without it, and never when every entry
+  // holds it.
+  task automatic step_list();
+    longint phase, start, run_end;
+    int entry;
+    phase = (now_ns - list_base) % list_cycle;
+    start = 0;
+    entry = 0;
+    while (phase >= start + list_len[entry]) begin
+      start += list_len[entry];
+      entry++;
+    end
+    for (int c = 0; c < 8; c++) begin
+      gate_enable[PRE_PORT][c] = list_gates[entry][c];
+      gate_close[PRE_PORT][c]  = -1;
+      if (!list_gates[entry][c]) continue;
+      run_end = now_ns - phase + start;
+      for (int k = 0; k < list_len.size(); k++) begin
+        int at;
+        at = (entry + k) % list_len.size();
+        if (!list_gates[at][c]) begin
+          gate_close[PRE_PORT][c] = run_end;
+          break;
+        end
+        run_end += list_len[at];
+      end
+    end
+  endtask
+
+  // The list starts phase ns into its cycle, and every class gets its longest
+  // window, joined across the cycle end.
+  task automatic list_begin(input longint cycle_ns, input longint phase);
+    int count;
+    count = list_len.size();
+    list_cycle = cycle_ns;
+    list_base = now_ns - phase;
+    for (int c = 0; c < 8; c++) begin
+      longint best;
+      bit always_open;
+      best = 0;
+      always_open = 1'b1;
+      for (int e = 0; e < count; e++) if (!list_gates[e][c]) always_open = 1'b0;
+      for (int e = 0; e < count && !always_open; e++) begin
+        longint span;
+        if (!list_gates[e][c] || list_gates[(e+count-1)%count][c]) continue;
+        span = 0;
+        for (int k = 0; k < count && list_gates[(e+k)%count][c]; k++) span += list_len[(e+k)%count];
+        if (span > best) best = span;
+      end
+      win_in[PRE_PORT][c] = always_open ? -1 : best;
+      win_hold_in[PRE_PORT][c] = 0;
+    end
+    list_on = 1'b1;
+    step_list();
+  endtask
+
+  task automatic express_now(input int unsigned len);
+    push_frame(8 * PRE_PORT + 6, len, 1'b0, 1'b0, 1'b0);
+    head_wait[8*PRE_PORT+6] = 0;
+    head_visible[8*PRE_PORT+6] = 1'b1;
+  endtask
+
+  // Classes 2 and 1 open together for 1,500 ns, class 1 alone for 1,150 ns
+  // more and again from 10,000 ns. A class 1 frame dispatched behind a class
+  // 2 frame is pushed past its close by an express frame. The rest must wait
+  // for a window of both classes, never go in the class 1 window alone.
+  task automatic test_rest_two_class();
+    int trials;
+    preempt_port(8'h06);
+    watchdog   = 700_000;
+    list_len   = '{3000, 1500, 1150, 4350, 6000, 4000};
+    list_gates = '{8'h00, 8'h46, 8'h42, 8'h40, 8'h42, 8'h00};
+    list_begin(20_000, 0);
+    trials = 0;
+    for (int round = 0; round < 24 && trials < 8; round++) begin
+      longint origin;
+      int first, second, pre;
+      origin = list_base + longint'(round) * 20_000;
+      pre = 2 * PRE_PORT + 1;
+      run_until(origin + 1000);
+
+      // a fresh pair only when the last one has left
+      if (in_flight(PRE_PORT) == 0 && queued(PRE_PORT) == 0) begin
+        first = int'(next_id);
+        push_frame(8 * PRE_PORT + 2, 1500, 1'b0, 1'b0, 1'b0);
+        second = int'(next_id);
+        push_frame(8 * PRE_PORT + 1, 1500, 1'b0, 1'b0, 1'b0);
+
+        // an express frame shortly after the class 1 dispatch
+        while (now_ns < origin + 4500 && !(flight[pre].size() == 2 &&
+                                           flight[pre][0].id == first && flight[pre][1].id == second))
+        tick();
+        if (now_ns >= origin + 4500)
+          fail("class 1 frame never dispatched behind the class 2 frame");
+        run(4 * trials);
+        express_now(300);
+        trials++;
+      end
+      run_until(origin + 20_000);
+    end
+    list_on = 1'b0;
+    drain(40_000);
+    if (trials < 8) fail($sformatf("only %0d rounds with a fresh pair", trials));
+    if (overrun_rises < 8) fail($sformatf("only %0d overrun holds", overrun_rises));
+    $display("rest_two_class: %0d fragments checked, %0d overrun holds", segments_checked,
+             overrun_rises);
+  endtask
+
+  // A class 5 frame has left the wire, but its estimated end has not passed,
+  // when an express frame pushes the class 1 frame behind it past its close.
+  // Class 1 then has room alone, later class 5 alone. The rest must wait for
+  // both.
+  task automatic test_rest_gone_class();
+    preempt_port(8'h22);
+    watchdog   = 400_000;
+    list_len   = '{1400, 1600, 2000, 3000, 2000, 10_000};
+    list_gates = '{8'h62, 8'h40, 8'h42, 8'h40, 8'h60, 8'h40};
+    list_begin(20_000, 18_000);
+    for (int trial = 0; trial < 4; trial++) begin
+      longint origin;
+      origin = list_base + longint'(2 * trial + 1) * 20_000;
+      push_frame(8 * PRE_PORT + 5, 1000, 1'b0, 1'b0, 1'b0);
+      push_frame(8 * PRE_PORT + 1, 458, 1'b0, 1'b0, 1'b0);
+      while (now_ns < origin + 1400 &&
+             !(class_flight[PRE_PORT][5][1] == 0 && class_flight[PRE_PORT][1][1] != 0 &&
+               wire_ctx[PRE_PORT] == 2 * PRE_PORT + 1))
+      tick();
+      if (now_ns >= origin + 1400) fail("class 1 frame never followed the class 5 frame");
+      run(8 * trial);
+      express_now(300);
+      run_until(origin + 38_000);
+      if (in_flight(PRE_PORT) != 0) fail("rest still parked after a window of both classes");
+    end
+    list_on = 1'b0;
+    drain(40_000);
+    if (overrun_rises < 4) fail($sformatf("only %0d overrun holds", overrun_rises));
+    $display("rest_gone_class: %0d fragments checked, %0d overrun holds", segments_checked,
+             overrun_rises);
+  endtask
+
+  // A class 7 rest stopped by a set-and-hold hold is released into the next
+  // class 7 window, while express frames fill the wire and the MAC keeps it.
+  // The class must stay recorded, so that the next list hold parks the rest
+  // again before class 7 closes for good.
+  task automatic test_rest_release_keep();
+    longint start;
+    preempt_port(8'h80);
+    mac_lead_bytes = 256;
+    pres_low = 15;
+    pres_high = 15;
+    hold_close_in[PRE_PORT][7] = 1'b1;
+    win_in[PRE_PORT][7] = 12_000;
+    win_hold_in[PRE_PORT][7] = 12_000;
+    gate_enable[PRE_PORT][6] = 1'b1;
+    gate_close[PRE_PORT][6] = -1;
+    run(40);
+
+    start = now_ns;
+    gate_enable[PRE_PORT][7] = 1'b1;
+    gate_close[PRE_PORT][7] = start + 4550;
+    run_until(start + 3350);
+    push_frame(8 * PRE_PORT + 7, 903, 1'b0, 1'b0, 1'b0);
+    run_until(start + 4065);
+    hold_in[PRE_PORT] = 1'b1;
+    run_until(start + 4550);
+    gate_enable[PRE_PORT][7] = 1'b0;
+    run_until(start + 4800);
+    repeat (13) push_frame(8 * PRE_PORT + 6, 1500, 1'b0, 1'b0, 1'b0);
+    run_until(start + 5050);
+    hold_in[PRE_PORT] = 1'b0;
+    run_until(start + 5094);
+    gate_enable[PRE_PORT][7] = 1'b1;
+    gate_close[PRE_PORT][7]  = start + 17_094;
+    run_until(start + 16_609);
+    hold_in[PRE_PORT] = 1'b1;
+    run_until(start + 17_094);
+    gate_enable[PRE_PORT][7] = 1'b0;
+    run_until(start + 17_389);
+    hold_in[PRE_PORT] = 1'b0;
+    run_until(start + 18_000);
+    if (hold_cuts == 0) fail("class 7 frame not stopped by the first list hold");
+    if (!hold_req[PRE_PORT]) fail("class 7 rest not parked by the second list hold");
+    run_until(start + 24_000);
+    if (!hold_req[PRE_PORT]) fail("class 7 rest released with its class closed");
+
+    // the next class 7 window takes the rest
+    gate_enable[PRE_PORT][7] = 1'b1;
+    gate_close[PRE_PORT][7]  = start + 30_000;
+    run_until(start + 30_000);
+    gate_enable[PRE_PORT][7] = 1'b0;
+    drain(20_000);
+    $display("rest_release_keep: %0d fragments checked, %0d stopped by hold, %0d resumed",
+             segments_checked, hold_cuts, resumes);
   endtask
 
   // ===========================================================================
@@ -2046,8 +2263,11 @@ module sdr_sched_tb;
       "pre_lead": test_pre_lead();
       "express_wait": test_express_wait();
       "hold_rest": test_hold_rest(1'b0);
-      "hold_escape": test_hold_rest(1'b1);
+      "hold_no_window": test_hold_rest(1'b1);
       "rest_backlog": test_rest_backlog();
+      "rest_two_class": test_rest_two_class();
+      "rest_gone_class": test_rest_gone_class();
+      "rest_release_keep": test_rest_release_keep();
       default: fail("unknown test");
     endcase
     pass();
