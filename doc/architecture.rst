@@ -207,17 +207,27 @@ negative, which may see a credit turn non-negative up to about 12 cycles late
 but never loses growth.
 
 The overrun hold (sdr_sched_guard) keeps the estimated wire end E_p of the
-newest preemptable frame and the end of the frames before it, each with the
-mask of its classes, against the local ns clock of the wire ends. A mask bit
-stays until its end has passed and the class has no frame in flight, so the
-bytes a MAC merge sublayer holds ahead of its wire stay covered. Express
-frames are never held back for a preemptable close. The cycle after an
-express dispatch has moved the ends, eight comparators set the overrun hold
-when a masked class would pass its close. A rise of the hold with a masked
-class parks E_p - now as the rest, and the release compares the rest plus the
-express wire end against every masked close in two registered stages.
-hold_req_o is gate_i.hold ORed with the registered overrun hold, so the pin
-still changes in the cycle of the gate engine's event.
+newest preemptable frame and the end E_o of the frames before it, each with
+the mask of its classes, against the local ns clock of the wire ends. A mask
+bit stays until its end has passed and the class has no frame in flight, so
+the bytes a MAC merge sublayer holds ahead of its wire stay covered, and it
+stays through the cycle that releases a parked rest. An express dispatch
+pushes only the ends that are still live. Express frames are never held
+back for a preemptable close. The cycle after an express dispatch has moved
+the ends, eight comparators set the overrun hold when a masked class would
+pass its close.
+
+A rise of the hold with a masked class parks the time left to each end. The
+guard also keeps the sum of T(L_e) over the frames of each part, cut to the
+time left when a newer frame joins, and each rest is the lower of the two,
+so neither the dispatch latency margin of the ends nor repeated express
+pushes make a rest longer than its frames. The release adds each rest to the
+express wire end and compares the whole rest against the close of the newest
+class and the older part against the older classes, in four registered
+stages on values that stay fixed while the rest is parked. A class whose
+close is a set-and-hold entry needs room for T(124) only. hold_req_o is
+gate_i.hold ORed with the registered overrun hold, so the pin still changes
+in the cycle of the gate engine's event.
 
 One tag editor serves every egress context, because at most one beat is read
 per cycle. It patches the first beat of each frame in place: DA, SA and a kept

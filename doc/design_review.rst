@@ -461,7 +461,7 @@ The cases below were worked through the design at its ports, each against a
 rule of the specification. Each fault was fixed in the design and given a
 test that fails without the fix. The discard of a frame that fits no window
 changes the architecture and has not been reviewed by anyone apart from its
-designer, and neither has the overrun hold of case 7.
+designer, and neither has the overrun hold of cases 7 and 8.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +547,24 @@ designer, and neither has the overrun hold of case 7.
        wire end of its preemptable frames until it has passed, raises an
        overrun hold when an express frame would push one past its close,
        and keeps every rest stopped by a hold until its classes are open
-       with room for it, with a release that cannot hang (interface 8.5).
-     - sched pre_lead, express_wait, hold_rest, hold_escape, rest_backlog,
-       pre_close; top-level gate tests (both builds).
+       with room for it (interface 8.5).
+     - sched pre_lead, express_wait, hold_rest, hold_no_window,
+       rest_backlog, pre_close; top-level gate tests (both builds).
+   * - 8
+     - A parked rest was still released with a class of it closed. With a
+       class 1 frame behind a class 2 frame pushed past its close, class 2
+       counted as too short for the rest, and the rest of the class 2 frame
+       went in the next class 1 window, 5.3 us after class 2 closed. Once
+       every recorded class had had room since the park, any one of them
+       released the rest. A class whose beats the MAC had all taken left
+       the record in the release cycle, so the next list hold did not park
+       its rest, which went after an express burst with its class closed.
+     - high
+     - No release without room in every recorded class, each judged
+       against the part of the rest up to the end of its own frames. Each
+       rest is also bounded by the transmission times of its frames, a
+       push reaches only ends that are still live, and a class stays
+       recorded through the release. A rest that no window of the list in
+       force can take now waits for a list change (interface 8.5).
+     - sched rest_two_class, rest_gone_class, rest_release_keep,
+       hold_no_window.

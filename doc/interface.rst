@@ -731,13 +731,17 @@ T(124), the preemptable frame counts as stopped and T(124) is no longer added.
 
 Each MAC port keeps E_p, the latest wire end of the preemptable frames
 dispatched on it, and the classes of those frames. A preemptable dispatch
-sets E_p to W + T(L_e). Every express frame dispatched while a preemptable
-frame may be on the wire and hold_req_o is low adds T(L_e) + T(0) to it,
-where T(0) covers the mCRC, preamble and interframe gap that a preemption
-adds. A class stays recorded until the schedule time has passed E_p and the
-last beats of its frames have been accepted. The class of the newest
-preemptable frame is judged against E_p and the classes of the frames before
-it against the end of those frames, which is kept in the same way.
+sets E_p to W + T(L_e). The end of the frames before the newest one (E_o) is
+kept in the same way, with their classes. Every express frame dispatched
+while a class is recorded and hold_req_o is low adds T(L_e) + T(0) to each
+of these ends that the schedule time has not passed or whose frames still
+have beats to be accepted. T(0) covers the mCRC, preamble and interframe gap
+that a preemption adds. An end that has passed with every beat of its frames
+accepted is not moved, because no later express frame can precede those
+frames on the wire. A class stays recorded until the schedule time has
+passed its end and the last beats of its frames have been accepted. The
+class of the newest preemptable frame is judged against E_p and the classes
+of the frames before it against E_o.
 
 An express frame that passes its own fit check is dispatched without waiting
 for a preemptable frame. When a recorded class would then be on the wire
@@ -749,25 +753,36 @@ of a set-and-hold entry is exempt, because the list hold stops the frame
 before it.
 
 When hold_req_o rises, from the list or from the overrun hold, while a class
-is recorded, the rest of the preemptable frames is parked. The port takes R =
-E_p - now as the rest, an upper bound of what the MAC merge sublayer still
-has to send, and keeps the overrun hold high after the list hold falls. The
-preemptable dispatcher starts no frame meanwhile. The rest is released, and
-the overrun hold falls, once the list hold is low, no dispatch has changed
-the wire ends for 7 cycles, and every recorded class is open with W_x + R +
-T(0) <= close, where W_x is the later of now + 128 ns + TX_LATENCY and the
-end of the express frames dispatched. E_p and W then restart at W_x + R +
-T(0).
+is recorded, the rest of the preemptable frames is parked. The port takes two
+upper bounds of what the MAC merge sublayer still has to send, the whole
+rest R up to E_p and the older part R_o up to E_o. Each is the lower of its
+end - now + T(0) and the sum of T(L_e) over its frames, and the sum for the
+older frames is cut to E_p - now + T(0) when a newer frame is dispatched. A
+frame that was cut has sent at least 60 bytes, more than the 24 bytes that
+its next fragment adds, so T(L_e) still covers what is left of it. The port
+keeps the overrun hold high after the list hold falls, and the preemptable
+dispatcher starts no frame meanwhile.
 
-A parked rest never waits for ever. A recorded class whose longest window
-(below) is shorter than 128 ns + TX_LATENCY + R + T(0) + 64 ns, which
-includes a class whose gate never opens, does not hold the rest back. Once
-every recorded class has been open with room for the rest at some time since
-the list hold fell, the rest is also released whenever one of them is open
-with room for it. Such a rest can be on the wire while another of its classes is closed.
-This needs two recorded classes whose windows never hold the rest together,
-or a list or class map change that leaves a recorded class without a window
-long enough. When pmac_active_i falls, the overrun hold falls at once.
+The rest is released, and the overrun hold falls, once the list hold is low,
+no dispatch has changed the wire ends for 7 cycles and every recorded class
+is open with room for the part of the rest up to the end of its own frames.
+W_x is the later of now + 128 ns + TX_LATENCY and the end of the express
+frames dispatched. The class of the newest frame needs W_x + R <= close and
+the classes before it need W_x + R_o <= close. A class whose next close is
+at the start of a set-and-hold entry needs only W_x + T(124) <= close,
+because the list hold stops the rest before that close. E_p and W then
+restart at W_x + R and E_o at W_x + R_o, and the classes of the rest stay
+recorded through the release.
+
+A parked rest waits for such a window however long that takes. Where no
+window of the list in force gives every recorded class its room, the rest
+and every preemptable frame behind it wait until the list changes or
+pmac_active_i falls. This is the case when a list change leaves a recorded
+class no window with room for its part, and when the windows in which the
+older classes have room for R_o never give the class of the newest frame
+room for R. Express frames dispatched early in every such window can also
+take its room. When pmac_active_i falls, the overrun hold falls at once, and
+the MAC merge sublayer may then send the rest whatever its gate shows.
 
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
@@ -794,8 +809,8 @@ already queued.
 The result seen at the ports is as follows. When the MAC starts each frame on
 the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, and
 the MAC merge sublayer follows section 3.5, no byte of a frame is on the wire
-after its class gate closes or while it is closed, apart from a rest released
-without a window as above, and no first beat of a frame is presented before
+after its class gate closes or while it is closed, apart from a rest sent
+after pmac_active_i fell as above, and no first beat of a frame is presented before
 its class gate opened. An express frame waits on the wire only for the
 preemptable fragment in progress to reach its next legal point (section
 3.5).

@@ -732,19 +732,27 @@ or by reasoning. None of them fails a test today.
        fraction of a ns at that boundary was not traced.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. The overrun hold works from the estimated wire end E_p, so it can
-       rise for a preemptable frame that has in fact left the wire, and an
-       express frame dispatched within 128 ns + TX_LATENCY of E_p pushes
-       E_p although it reaches the wire after the frame has ended. A parked
-       rest then keeps the whole preemptable side of the port waiting until
-       its own classes open again, also where another preemptable class
-       is open. The rest taken at a park counts the express frames already
-       added to E_p, which the release adds again through the express wire
-       end. A rest released because its classes never hold it together or
-       have no window long enough for it is on the wire while a class of
-       it is closed (interface 8.5). None of these was measured, and the
-       release for recorded classes that never have room together is not
-       simulated by any test. A
+       6. The overrun hold works from estimated wire ends, which can lie up
+       to 128 ns + TX_LATENCY after the true end. An express frame
+       dispatched before such an end still pushes it, because the core
+       cannot tell that the frame has left the wire, so while express
+       frames follow each other within that margin the class of a frame
+       that has gone stays recorded. A rest parked meanwhile then also
+       waits for a window of that class (sched rest_gone_class). A parked
+       rest and every preemptable frame of its port wait until the list
+       changes or pmac_active_i falls when a list change leaves a recorded
+       class no window with room for its part, or when the windows in
+       which the older classes have room never give the newest class room
+       for the whole rest (interface 8.5). Express frames dispatched early
+       in every window of the rest keep it waiting as well. The rest is
+       released whole. Releasing the older part alone and raising the hold
+       before the newest frame starts was not built, because the MAC merge
+       sublayer would also stop the older part at its next legal point.
+       Each rest is bounded by the transmission times of its frames, which
+       exceed what a cut frame still has to send by the part already
+       sent. After pmac_active_i falls, a parked rest may go on the wire
+       with its class closed. None of these waits was measured at the top
+       level. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

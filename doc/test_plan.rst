@@ -149,13 +149,31 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - a preemptable frame stopped by a set-and-hold hold: its rest waits
        through the release until its class opens again, and every fragment
        lies inside an open window of its class
-   * - sched hold_escape
+   * - sched hold_no_window
      - the same rest after a list change leaves its class no window: the
-       overrun hold falls within 64 cycles of the list release
+       overrun hold stays high for 6,000 cycles and falls within 4 cycles of
+       pmac_active_i falling
    * - sched rest_backlog
      - a rest parked behind three 1,500-byte express frames, with a class 0
        window of 2,500 ns that holds the rest but not the express frames
        too: the rest waits for the next class 0 window
+   * - sched rest_two_class
+     - a repeating list at 10 GbE with classes 1 and 2 open together for
+       1,500 ns, class 1 alone for 1,150 ns more and again from 10,000 ns,
+       and a 300-byte express frame over a 1,500-byte class 2 frame with a
+       class 1 frame behind it, in eight rounds: every fragment inside an
+       open window of its class
+   * - sched rest_gone_class
+     - a class 5 frame off the wire before its estimated end, a 458-byte
+       class 1 frame behind it pushed past its close by an express frame,
+       then windows of class 1 alone and of class 5 alone: every fragment
+       inside an open window of its class, and the rest gone after the next
+       window of both
+   * - sched rest_release_keep
+     - a class 7 rest stopped by a set-and-hold hold, released into the
+       next class 7 window while 1,500-byte express frames fill the wire
+       and the MAC has taken its last beat: the next list hold parks it,
+       and it waits with class 7 closed
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad

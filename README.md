@@ -63,7 +63,7 @@ feature has failing tests or missed figures, the known issues name them.
   and credit-based shapers within open gates, with transmission-overrun
   prevention, preemption and resumption, tag editing and padding. Express
   frames never wait for a preemptable close, and an overrun hold keeps a
-  preemptable rest in the MAC until its class is open with room for it. A
+  preemptable rest in the MAC until its classes are open with room for it. A
   head frame that fits no window of its class is discarded and counted.
 - The AXI4-Lite register file, versioned commits of every table and admin
   bank, 64-bit counters in RAM banks (port, stream filter and recovery
