@@ -40,27 +40,6 @@ table says.
        events repeat the level, which the pin does not show. That was
        reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
-   * - gate_rest_two_classes (zone and backbone, 1 and 2)
-     - The rest of a preempted class 2 frame is parked and then released
-       at 10,034.8 ns into the cycle, when class 1 opens, while class 2
-       has been closed since 4,700 ns. This happens in the loaded cycles
-       whose class 6 frame arrives up to about 4,060 ns into the cycle: 12
-       and 13 of 32 rests in the backbone build and 6 and 7 of 16 in the
-       zone build. The release lets the rest go once each recorded class
-       has had room at some time since the park, whenever one of them has
-       room.
-   * - gate_rest_sent_class (zone and backbone, 1 and 2)
-     - The rest of a preempted class 1 frame is released at 10,034.8 ns
-       into the cycle, when class 5 opens, while class 1 has been closed
-       since 8,000 ns. Class 5 stays recorded although its frame left the
-       wire before the preemption. 8 and 10 of 32 rests fail in the
-       backbone build and 5 and 4 of 16 in the zone build.
-   * - gate_rest_second_hold (zone and backbone, 1 and 2)
-     - A class 7 rest released into back-to-back express frames is no
-       longer recorded, so the list hold at 21,059 ns does not park it
-       again, and it is sent at about 32,212 ns into the cycle, 10,668 ns
-       after class 7 closed. Every rest fails, 32 of 32 in the backbone
-       build and 16 of 16 in the zone build.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
