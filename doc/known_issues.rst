@@ -694,7 +694,8 @@ or by reasoning. None of them fails a test today.
        1 frame is started first and the class 2 frame waits for the next
        cycle. This was seen on every 10 GbE port of both builds, with
        either frame queued first, in a form of gate_rest_two_classes that
-       is not kept. Section 8.1 asks for the highest eligible class. No
+       is not kept, and again in the backbone build with the current
+       release rule of the overrun hold. Section 8.1 asks for the highest eligible class. No
        test checks strict priority between preemptable classes at a common
        opening, and gate_rest_two_classes queues its class 1 frame at the
        opening to avoid it.
