@@ -567,4 +567,5 @@ designer, and neither has the overrun hold of cases 7 and 8.
        recorded through the release. A rest that no window of the list in
        force can take now waits for a list change (interface 8.5).
      - sched rest_two_class, rest_gone_class, rest_release_keep,
-       hold_no_window.
+       hold_no_window; top-level tests gate_rest_two_classes,
+       gate_rest_sent_class and gate_rest_second_hold (both builds).
