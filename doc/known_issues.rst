@@ -102,7 +102,7 @@ architecture. Each names the make target that measured it.
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
-       engines), sdr_sched (35,545 per port against 15,000, 11,592 of it
+       engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
        the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
@@ -210,13 +210,14 @@ unit.
        cap register of the config change, every output leaving from a
        register and a worst hold slack of 28.3 ps at the fast corner.
    * - sdr_sched_port
-     - 35,545
+     - 38,165
      - 0
      - 220.7
      - elapsed_ns_i to the quiet count of a shaper, with the shapers at
-       11,592 cells, the overrun hold unit (sdr_sched_guard) at 4,019 and
-       the window check at 3,551. The path from the list hold to
-       hold_o has 627.6 ps of slack.
+       11,592 cells, the overrun hold unit (sdr_sched_guard) at 6,044 and
+       the window check at 3,679. The worst path of the overrun hold runs
+       from the list hold to the parked rest (254.7 ps), and the path from
+       the list hold to hold_o has 631.5 ps of slack.
    * - sdr_egress
      - 93,330
      - 1
