@@ -752,8 +752,8 @@ or by reasoning. None of them fails a test today.
        Each rest is bounded by the transmission times of its frames, which
        exceed what a cut frame still has to send by the part already
        sent. After pmac_active_i falls, a parked rest may go on the wire
-       with its class closed. None of these waits was measured at the top
-       level. A
+       with its class closed. Only sched hold_no_window leaves a rest
+       without a window, and there it waits until pmac_active_i falls. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands
