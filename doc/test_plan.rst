@@ -149,13 +149,31 @@ The tests that exist are listed below. Each runs in both builds unless noted.
      - a preemptable frame stopped by a set-and-hold hold: its rest waits
        through the release until its class opens again, and every fragment
        lies inside an open window of its class
-   * - sched hold_escape
+   * - sched hold_no_window
      - the same rest after a list change leaves its class no window: the
-       overrun hold falls within 64 cycles of the list release
+       overrun hold stays high for 6,000 cycles and falls within 4 cycles of
+       pmac_active_i falling
    * - sched rest_backlog
      - a rest parked behind three 1,500-byte express frames, with a class 0
        window of 2,500 ns that holds the rest but not the express frames
        too: the rest waits for the next class 0 window
+   * - sched rest_two_class
+     - a repeating list at 10 GbE with classes 1 and 2 open together for
+       1,500 ns, class 1 alone for 1,150 ns more and again from 10,000 ns,
+       and a 300-byte express frame over a 1,500-byte class 2 frame with a
+       class 1 frame behind it, in eight rounds: every fragment inside an
+       open window of its class
+   * - sched rest_gone_class
+     - a class 5 frame off the wire before its estimated end, a 458-byte
+       class 1 frame behind it pushed past its close by an express frame,
+       then windows of class 1 alone and of class 5 alone: every fragment
+       inside an open window of its class, and the rest gone after the next
+       window of both
+   * - sched rest_release_keep
+     - a class 7 rest stopped by a set-and-hold hold, released into the
+       next class 7 window while 1,500-byte express frames fill the wire
+       and the MAC has taken its last beat: the next list hold parks it,
+       and it waits with class 7 closed
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
@@ -336,6 +354,34 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        advance of T(124) plus 150 ns, and a release while class 2 is still
        closed. The remainder of the frame stopped by the hold must wait for
        the next class 2 window
+   * - gate_rest_two_classes
+     - 10 GbE ports with the MAC merge model of gate_preempt_push and
+       TX_LATENCY 0. Preemptable classes 1 and 2 share a window of
+       1,700 ns, class 1 stays open for 950 ns more and opens again from
+       10,000 to 16,000 ns in a 20,000-ns cycle, and express class 6 is
+       open from 3,000 to 16,000 ns. A 1,500-byte class 2 frame waits in
+       the closed entry, a 1,500-byte class 1 frame arrives at the opening
+       and is dispatched behind it, and a 300-byte class 6 frame, whose
+       last byte arrives 3,990 to 4,149 ns into the cycle over eight
+       loaded cycles, preempts one of them and raises the overrun hold. No fragment of the class 2 frame may be on the wire
+       while class 2 is closed. This test and the two below fail when a
+       port parks no rest of the class under test or no rest fragment is
+       judged against the gate model
+   * - gate_rest_sent_class
+     - the setup of gate_rest_two_classes with preemptable classes 5 and
+       1. A 900-byte class 5 frame leaves the wire before a 458-byte
+       class 1 frame, open from 3,600 to 4,500 ns, is preempted by one or
+       two class 6 frames of up to 1,500 bytes. Class 1 opens again alone
+       from 6,000 to 8,000 ns and class 5 alone from 10,000 to 16,000 ns,
+       and the rest of the class 1 frame must go in a class 1 window
+   * - gate_rest_second_hold
+     - the setup of gate_rest_two_classes with preemptable class 7 and a
+       hold advance of 485 ns. A class 7 frame of 780 to 939 bytes is
+       stopped by the hold of a set-and-hold entry, class 7 opens again
+       from 9,544 to 21,544 ns, where a second set-and-hold entry closes
+       it for the rest of the 40,000-ns cycle, and 1,500-byte class 6
+       frames are queued back to back across the second hold. The rest
+       must be parked by the second hold and wait for a class 7 window
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold
