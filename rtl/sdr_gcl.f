@@ -1,6 +1,8 @@
 rtl/sdr_pkg.sv
 rtl/sdr_gcl_pkg.sv
 rtl/sdr_ram_sp.sv
+rtl/sdr_ram_1r1w.sv
+rtl/sdr_fifo_ram.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_gate_cc.sv
 rtl/sdr_gcl_due.sv

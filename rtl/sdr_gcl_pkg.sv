@@ -23,6 +23,8 @@ package sdr_gcl_pkg;
   localparam int unsigned GCL_MIN_INTERVAL = 32;
   localparam int unsigned GCL_MIN_CYCLE = 1000;
   localparam int unsigned GCL_MAX_ADVANCE = 5000;
+  // hold events that the hold walker may queue ahead of their time
+  localparam int unsigned GCL_HOLD_QUEUE = 192;
 
   // ===========================================================================
   // Records
@@ -80,6 +82,14 @@ package sdr_gcl_pkg;
     logic [1:0] op;
     gcl_pos_t pos;
   } gcl_event_t;
+
+  // hold or release event waiting for its time, the start of its entry less
+  // the advance
+  typedef struct packed {
+    logic [SDR_TIME_W-1:0] due;
+    logic set;
+    gcl_pos_t pos;
+  } gcl_hold_t;
 
   // ===========================================================================
   // Helpers
