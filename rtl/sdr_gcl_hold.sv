@@ -244,7 +244,7 @@ module sdr_gcl_hold
     logic [GCL_OFF_W-1:0] off;
 
     assign start = place_pos[s].start;
-    assign off = place_pos[s].off;
+    assign off   = place_pos[s].off;
 
     // the entry start is the cycle start plus a signed offset of 35 bits
     always_ff @(posedge clk) begin
@@ -253,8 +253,10 @@ module sdr_gcl_hold
       gap_high_q <= change_time_i[63:32] - start[63:32];
       off_high_q <= off[GCL_OFF_W-1:32];
       cycle_gap_q <= gcl_clip(gap_high_q - 32'(cycle_low_q[32]), cycle_low_q[31:0]);
-      gap_q <= gcl_clip(gap_high_q - {{29{off_high_q[2]}}, off_high_q} +
-                        {{30{gap_low_q[33]}}, gap_low_q[33:32]}, gap_low_q[31:0]);
+      gap_q <= gcl_clip(
+          gap_high_q - {{29{off_high_q[2]}}, off_high_q} + {{30{gap_low_q[33]}}, gap_low_q[33:32]},
+          gap_low_q[31:0]
+      );
       started_q <= (start == current_i.start);
     end
 
@@ -331,8 +333,11 @@ module sdr_gcl_hold
   assign take_hold = take && (ev_op_i != GCL_OP_SET);
 
   assign queue_flush = cut_i || realign_start_i;
-  assign queue_in = '{due: {calc_high_q - 32'(calc_borrow_q), calc_low_q}, set: calc_set_q,
-                      pos: calc_pos_q};
+  assign queue_in = '{
+          due: {calc_high_q - 32'(calc_borrow_q), calc_low_q},
+          set: calc_set_q,
+          pos: calc_pos_q
+      };
 
   sdr_fifo_ram #(
       .T    (gcl_hold_t),
