@@ -41,18 +41,18 @@ module sdr_gcl_tb;
   logic            [31:0] frac;
   longint unsigned        step_ns;
   bit                     step_req;
+  logic            [39:0] incr;
 
-  // the schedule time advances by 1.739130 ns per cycle, as sdr_time does,
-  // and is given one cycle ahead as well
+  // the schedule time advances by incr per cycle (1.739130 ns unless a test
+  // sets it), as sdr_time does, and is given one cycle ahead as well
   always @(posedge clk) begin
     logic [32:0] sum;
     cycle <= cycle + 1;
-    sum = {1'b0, frac} + {1'b0, SDR_INCR_DEFAULT[31:0]};
+    sum = {1'b0, frac} + {1'b0, incr[31:0]};
     frac <= sum[31:0];
     now.sched <= now.sched_next;
     now.step <= now.step_next;
-    now.sched_next <= now.sched_next + 64'(SDR_INCR_DEFAULT[39:32]) + 64'(sum[32]) +
-        (step_req ? step_ns : 0);
+    now.sched_next <= now.sched_next + 64'(incr[39:32]) + 64'(sum[32]) + (step_req ? step_ns : 0);
     now.step_next <= step_req;
     step_req <= 1'b0;
   end
@@ -477,6 +477,7 @@ module sdr_gcl_tb;
     now.sched = GATE_BASE;
     now.sched_next = GATE_BASE + 1;
     frac = '0;
+    incr = SDR_INCR_DEFAULT;
     step_req = 1'b0;
     step_ns = 0;
     rcfg = '0;
@@ -522,6 +523,9 @@ module sdr_gcl_tb;
       "hold_commit": test_hold_commit();
       "short_takeover": test_short_takeover();
       "hold_stale_place": test_hold_stale_place();
+      "hold_run": test_hold_run();
+      "hold_run_list": test_hold_run_list();
+      "hold_run_realign": test_hold_run_realign();
       "window": test_window();
       default: fail("unknown test");
     endcase

@@ -1154,6 +1154,312 @@ task automatic test_hold_stale_place();
 endtask
 
 // ============================================================================
+// Runs of hold events due in consecutive cycles
+// ============================================================================
+
+// Whether the hold unit of a port takes an event in this cycle. Sampled at
+// the falling edge, it belongs to the schedule time seen at the next one.
+function automatic bit hold_event_now(input int port);
+  unique case (port)
+    0: return u_dut.g_port[0].u_port.u_hold.hold_fire;
+    1: return u_dut.g_port[1].u_port.u_hold.hold_fire;
+    2: return u_dut.g_port[2].u_port.u_hold.hold_fire;
+    default: return u_dut.g_port[3].u_port.u_hold.hold_fire;
+  endcase
+endfunction
+
+// Events of old_list from the cycle that holds t_from until tc, then those of
+// new_list from tc on, each marked with the list it belongs to.
+bit order_new[$];
+
+function automatic void order_change(input gcl_list old_list, input gcl_list new_list,
+                                     input longint unsigned t_from, input longint unsigned t_to,
+                                     input longint unsigned tc);
+  longint unsigned cs, at;
+  order_events(old_list, t_from, t_to, tc);
+  order_new.delete();
+  foreach (order_due[i]) order_new.push_back(1'b0);
+  if (tc == NEVER) return;
+  cs = tc;
+  while (cs < t_to + 6000) begin
+    for (int i = 0; i < new_list.len; i++) begin
+      if (new_list.start[i] >= new_list.cycle || new_list.entry_op[i] == 0) continue;
+      at = cs + new_list.start[i];
+      order_due.push_back(at - ((new_list.entry_op[i] == 1) ? new_list.hold_adv :
+                                new_list.release_adv));
+      order_set.push_back(new_list.entry_op[i] == 1);
+      order_new.push_back(1'b1);
+    end
+    cs += new_list.cycle;
+  end
+endfunction
+
+// Each event takes effect in the first cycle at or after its time, and never
+// before the cycle after the event ahead of it. A hold of the old list falls
+// at tc. The cycle of every event is worked out ahead on the grid of the
+// schedule time, which the increment, a whole number of ns, keeps. From
+// t_check on, the hold and the cycle of every event taken by the hold unit
+// are compared with it, starting from the level given.
+task automatic check_hold_run(input int port, input bit level_start,
+                              input longint unsigned t_check, input longint unsigned t_to,
+                              input longint unsigned tc, output int checked, output int missed,
+                              output int late);
+  longint unsigned fire[$];
+  longint unsigned step, ref_time, at;
+  int next;
+  bit level;
+  bit from_new;
+  bit fired;
+  bit taken;
+  if (incr[31:0] != 0) fail("hold run model needs a whole increment");
+  step = longint'(incr[39:32]);
+  ref_time = now.sched;
+  foreach (order_due[k]) begin
+    if (order_due[k] <= ref_time) at = ref_time - ((ref_time - order_due[k]) / step) * step;
+    else at = ref_time + ((order_due[k] - ref_time + step - 1) / step) * step;
+    if (k > 0 && at <= fire[k-1]) at = fire[k-1] + step;
+    fire.push_back(at);
+  end
+  next = 0;
+  level = level_start;
+  from_new = 1'b0;
+  taken = 1'b0;
+  checked = 0;
+  missed = 0;
+  late = 0;
+  while (now.sched < t_check) @(negedge clk);
+  while (now.sched < t_to) begin
+    fired = 1'b0;
+    while (next < fire.size() && fire[next] <= now.sched) begin
+      fired = (fire[next] == now.sched);
+      level = order_set[next];
+      from_new = order_new[next];
+      next++;
+    end
+    if (now.sched >= tc && !from_new) level = 1'b0;
+    if (now.sched > t_check) begin
+      checked++;
+      if (gate[port].hold !== level) begin
+        if (missed == 0)
+          $display("port %0d hold %0d, model %0d at %0d (event %0d due %0d)", port,
+                   gate[port].hold, level, now.sched, next - 1, order_due[next-1]);
+        missed++;
+      end
+      if (taken != fired) begin
+        if (late == 0)
+          $display("port %0d event taken %0d, model %0d at %0d (event %0d due %0d)", port, taken,
+                   fired, now.sched, next - 1, order_due[next-1]);
+        late++;
+      end
+    end
+    taken = hold_event_now(port);
+    @(negedge clk);
+  end
+endtask
+
+// one list of the change case: entries of the given interval, all open,
+// alternately set-and-hold and set-and-release, after or before a set entry
+// that fills the cycle of 10,000 ns
+function automatic gcl_list hold_run_change_list(input bit set_first, input longint unsigned adv,
+                                                 input longint unsigned base,
+                                                 input longint unsigned interval, input int count);
+  gcl_list list;
+  int first;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = count + 1;
+  first = set_first ? 1 : 0;
+  for (int i = 0; i <= count; i++) begin
+    list.entry_gates[i] = 8'hFF;
+    list.interval[i] = interval;
+    list.entry_op[i] = ((i - first) % 2 == 0) ? 2'd1 : 2'd2;
+  end
+  list.interval[set_first ? 0 : count] = 10_000 - interval * longint'(count);
+  list.entry_op[set_first ? 0 : count] = 2'd0;
+  list.finish();
+  list.cycle = 10_000;
+  list.ext = 0;
+  list.hold_adv = adv;
+  list.release_adv = adv;
+  list.base = base;
+  return list;
+endfunction
+
+// List A (advances 0) is replaced by list B with the same base and advances
+// of 3,000, 2,000 and 5,000 ns, at 4 ns a cycle. The events of B whose time
+// falls before the last event of A follow it one per cycle. The last round
+// has 160 entries of 32 ns and advances of 5,000 ns, a run of 178 events.
+task automatic test_hold_run();
+  gcl_list list_a, list_b;
+  longint unsigned base, tc, t_from, adv, interval;
+  int checked, missed, late, total, count;
+  incr = {8'd4, 32'd0};
+  total = 0;
+  check_on[1] = 1'b1;
+  base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 2000));
+  for (int round = 0; round < 4; round++) begin
+    adv = (round == 0) ? 3000 : (round == 1) ? 2000 : 5000;
+    interval = (round == 3) ? 32 : 64;
+    count = (round == 3) ? 160 : 60;
+    list_a = hold_run_change_list(1'b1, 0, base, interval, count);
+    write_list(1, list_a);
+    commit_now(2, 2);
+    tc = model[1].lists[$].takeover;
+    while (now.sched < tc + 12_000) @(negedge clk);
+    wait_refill(1);
+
+    // A is checked from one of its cycle starts, where its hold is low, and
+    // B is committed 100 ns later, so that Tc lies two cycles ahead
+    list_b = hold_run_change_list(1'b0, adv, base, interval, count);
+    write_list(1, list_b);
+    list_a = model[1].lists[$];
+    t_from = list_a.cycle_start(now.sched) + list_a.cycle;
+    tc = t_from + 2 * list_a.cycle;
+    order_change(list_a, list_b, t_from, tc + 2 * list_b.cycle, tc);
+    fork
+      begin
+        while (now.sched < t_from + 100) @(negedge clk);
+        commit_now(2, 2);
+        if (model[1].lists[$].takeover != tc) fail("change time off the expected boundary");
+      end
+      begin
+        check_hold_run(1, 1'b0, t_from, tc + 2 * list_b.cycle + 200, tc, checked, missed, late);
+      end
+    join
+    total += checked;
+    $display("FIGURE gcl hold_run advance %0d: %0d cycles, hold off in %0d, events off in %0d",
+             adv, checked, missed, late);
+    if (missed != 0 || late != 0)
+      fail($sformatf("advance %0d: hold off in %0d and events off in %0d of %0d cycles", adv,
+                     missed, late, checked));
+    wait_refill(1);
+  end
+  $display("FIGURE gcl hold_run checked %0d cycles", total);
+endtask
+
+// A set entry, then one event of the smaller advance followed by 150 of the
+// larger one, all due by then, and a last event of the smaller advance. Both
+// kinds lead in turn, at 4 ns a cycle.
+function automatic gcl_list hold_run_one_list(input bit hold_leads, input longint unsigned base);
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 153;
+  list.interval[0] = 2000;
+  list.entry_gates[0] = 8'hFF;
+  list.entry_op[0] = 2'd0;
+  for (int i = 1; i < 153; i++) begin
+    list.interval[i] = 32;
+    list.entry_gates[i] = 8'hFF;
+    list.entry_op[i] = ((i == 1) || (i == 152)) == hold_leads ? 2'd1 : 2'd2;
+  end
+  list.interval[152] = 5168;
+  list.finish();
+  list.cycle = 12_000;
+  list.ext = 0;
+  list.hold_adv = hold_leads ? 0 : 5000;
+  list.release_adv = hold_leads ? 5000 : 0;
+  list.base = base;
+  return list;
+endfunction
+
+task automatic test_hold_run_list();
+  gcl_list list;
+  longint unsigned tc, t_from;
+  int checked, missed, late, total;
+  incr = {8'd4, 32'd0};
+  total = 0;
+  check_on[2] = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    list = hold_run_one_list(round == 0, now.sched - 64'd1_000_000 +
+                             longint'($urandom_range(0, 2000)));
+    write_list(2, list);
+    commit_now(4, 2);
+    tc = model[2].lists[$].takeover;
+    list = model[2].lists[$];
+    t_from = tc + 2 * list.cycle;
+    order_change(list, list, t_from, t_from + 3 * list.cycle, NEVER);
+    check_hold_run(2, list.entry_op[152] == 2'd1, t_from, t_from + 3 * list.cycle, NEVER, checked,
+                   missed, late);
+    total += checked;
+    $display("FIGURE gcl hold_run_list round %0d: %0d cycles, hold off in %0d, events off in %0d",
+             round, checked, missed, late);
+    if (missed != 0 || late != 0)
+      fail($sformatf("hold off in %0d and events off in %0d of %0d cycles", missed, late,
+                     checked));
+    wait_refill(2);
+  end
+  $display("FIGURE gcl hold_run_list checked %0d cycles", total);
+endtask
+
+// A forward step lands in the last entry of a cycle of the list above or in
+// the first entry of the next, so that the realignment ends about 500 or
+// 200 ns before the run of that cycle starts, or 200 or 600 ns after it. A
+// run that starts during the realignment must have drained when it ends,
+// and hold_req_o is compared from then on.
+task automatic test_hold_run_realign();
+  gcl_list list;
+  longint unsigned tc, target, t_end, run_cycle, lead;
+  longint gap;
+  int checked, missed, late, total, closed;
+  incr = {8'd4, 32'd0};
+  total = 0;
+  lead = 2500;
+  list = hold_run_one_list(1'b1, now.sched - 64'd1_000_000);
+  write_list(0, list);
+  check_on[0] = 1'b1;
+  commit_now(1, 2);
+  tc = model[0].lists[$].takeover;
+  list = model[0].lists[$];
+  while (now.sched < tc + 2 * list.cycle) @(negedge clk);
+  wait_refill(0);
+  for (int round = 0; round < 8; round++) begin
+    target = list.cycle_start(now.sched) + longint'(3 + round) * list.cycle - lead +
+        longint'($urandom_range(0, 100));
+    run_cycle = list.cycle_start(target);
+    if (target - run_cycle >= list.start[152]) run_cycle += list.cycle;
+    else if (target - run_cycle >= list.start[1]) fail("step lands past the run start");
+    check_on[0] = 1'b0;
+    @(negedge clk);
+    step_ns = target - now.sched_next - 4;
+    step_req = 1'b1;
+    closed = 0;
+    do begin
+      @(negedge clk);
+      closed++;
+      if (closed > 8) fail("no realignment after a step");
+    end while (!stat.realign);
+    closed = 0;
+    while (stat.realign) begin
+      @(negedge clk);
+      closed++;
+      if (closed > REALIGN_CYCLES) fail("realignment over 1,024 cycles");
+    end
+    t_end = now.sched;
+    check_on[0] = 1'b1;
+    order_change(list, list, run_cycle, run_cycle + 2 * list.cycle, NEVER);
+    check_hold_run(0, 1'b1, t_end, run_cycle + 2 * list.cycle, NEVER, checked, missed, late);
+    total += checked;
+    gap = longint'(run_cycle + list.start[1]) - longint'(t_end);
+    $display("FIGURE gcl hold_run_realign round %0d: realigned in %0d cycles, ending %0d ns before the run, %0d cycles checked, hold off in %0d, events off in %0d",
+             round, closed, gap, checked, missed, late);
+    if (missed != 0 || late != 0)
+      fail($sformatf("hold off in %0d and events off in %0d of %0d cycles", missed, late,
+                     checked));
+    unique case (round % 4)
+      0: gap = 500;
+      1: gap = 200;
+      2: gap = -200;
+      default: gap = -600;
+    endcase
+    lead = 64'(4 * longint'(closed) + gap - longint'(list.start[1]));
+  end
+  $display("FIGURE gcl hold_run_realign checked %0d cycles", total);
+endtask
+
+// ============================================================================
 // Longest windows
 // ============================================================================
 
