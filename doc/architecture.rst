@@ -165,14 +165,37 @@ flight.
 Each gate engine walks its oper list ahead of time into a queue of gate and
 hold events. It compares the next event time one cycle early and registers the
 result, so gates change on the programmed cycle without a 64-bit compare in
-one cycle. Hold events wait in two slots in list order, each with its own
-compare, so a release that unequal advances put at or ahead of its hold
-takes effect in the next cycle. A longer run of events that are already due
-takes effect one event every several cycles, because a taken event needs
-five cycles before it can fire and the walker gives one entry every three
-or four cycles (known issues). When a known change time truncates the
-list, the hold walker resumes past the newest hold event that stays valid,
-and replays from the entry in force only when none does. For each open class it searches forward for the next close, one
+one cycle.
+
+The hold walker runs up to 8,192 ns ahead of the entry starts and gives an
+entry every three cycles while the hold queue has room (four when the gate
+walker takes the list RAM first). Each hold or release event enters the
+queue in list order with its time less the advance. Four slots take the
+oldest events from the queue in turn, each with its own compare. A slot
+freed in one cycle is loaded in the next and its compare is known three
+cycles later, so a run of events that are already due takes effect one
+event per cycle. When a known change time truncates the list, the slot
+events that stay valid are kept, the queue is emptied, and the hold walker
+resumes past the newest kept event, or past the last event fired. It
+replays from the entry in force only when neither is valid. A realignment
+ends only once the hold walker has passed every entry that starts within
+5,000 ns, or the queue is full, or the walker has nothing to give, so a run
+right after it also finds its events queued.
+
+The queue holds 192 events, sized for the longest run. Entries last at
+least 32 ns and advances are at most 5,000 ns, so at a list change about
+156 events of the new list can fall due before the last event of the old
+one, and more fall due at one per 32 ns while the run drains. At a time
+increment of 4 ns the run ends after 178 events, and the walker adds one
+event per four cycles meanwhile, so the slots and the queue must hold 134
+events when it starts. They are the new list's events up to 4,300 ns past
+Tc, well within the walker's lead. At 8 ns a cycle the run is 207 events
+and needs 156, and at the reset increment of 1.739 ns it is 164 events and
+needs 123. Above about 8 ns a cycle the walker is slower than a list of
+32 ns entries. The queue sits on nine 64 x 64 register file macros (192
+events of 175 bits) behind sdr_fifo_ram, with flops in simulation.
+
+For each open class the engine searches forward for the next close, one
 entry per cycle, and reports the span covered so far as a lower bound until
 the search ends.
 
@@ -395,6 +418,8 @@ stream filters, meters         512 entries each                 4 slots per desc
 stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
 port gate lists                per MAC port 512 x 42            walker and close search
+port gate hold events          per MAC port 192 x 175 (9        one write and one read per cycle on
+                               macros)                          64 x 64 register file macros
 register shadow                2 x 256 x 32                     one host access per cycle, reset
                                                                 sweep
 counters                       344,576 bits                     one event per bank every two cycles

@@ -461,7 +461,8 @@ The cases below were worked through the design at its ports, each against a
 rule of the specification. Each fault was fixed in the design and given a
 test that fails without the fix. The discard of a frame that fits no window
 changes the architecture and has not been reviewed by anyone apart from its
-designer, and neither has the overrun hold of case 7.
+designer, and neither have the overrun hold of case 7 and the hold event
+queue of case 8.
 
 .. list-table::
    :header-rows: 1
@@ -550,3 +551,17 @@ designer, and neither has the overrun hold of case 7.
        with room for it, with a release that cannot hang (interface 8.5).
      - sched pre_lead, express_wait, hold_rest, hold_escape, rest_backlog,
        pre_close; top-level gate tests (both builds).
+   * - 8
+     - At 4 ns a cycle, a list with advances of 0 was replaced by one with
+       advances of 3,000 ns. About 47 events of the new list fell due
+       before the last event of the old one and had to take effect one per
+       cycle behind it, but the engine gave one every three to six cycles,
+       so hold_req_o was wrong in 176 cycles per change. Runs within one
+       list were as slow inside the engine.
+     - high
+     - The hold walker runs ahead into a queue of 192 events, four slots
+       with their own compares fire one event per cycle, a truncation keeps
+       the valid slot events and walks the rest again, and a realignment
+       ends once the walker is 5,000 ns ahead.
+     - gcl hold_run, hold_run_list, hold_run_realign; top-level test
+       gate_hold_change (both builds).

@@ -19,27 +19,6 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - gate_hold_change (zone and backbone, 1 and 2)
-     - The test compares hold_req_o of every MAC port in every cycle
-       across three list changes, each list with its own advance. When
-       the new list has the larger advance, its first events fall before
-       the last events of the old list, and by 8.6 they take effect
-       behind them one per cycle. In the dumped cases the engine gave
-       the first two of such a run on time and the later ones late,
-       because sdr_gcl_hold keeps two events in flight, a taken event
-       needs five cycles before it can fire, and the hold walker gives
-       one entry every three or four cycles. The runs report 585 and 384
-       of about 1,910,000 cycles off (zone) and 66 and 217 of about
-       355,000 (backbone), with the longest run off on one port 49, 32,
-       24 and 30 cycles. A late hold of the new list shortens the lead
-       that its hold advance gives the MAC merge sublayer by as much.
-       The first 30 cycles off of every failing port in seed 1 (both
-       builds) were dumped, and each lay in such a run. Within one list
-       the events of each kind keep the order of their entries, so such
-       a run holds at most two changes of the level, and its later
-       events repeat the level, which the pin does not show. That was
-       reasoned out and not run. One event per cycle for a long run
-       needs a walker that gives one entry per cycle.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -620,15 +599,17 @@ The items below are specified or required but not complete.
        build and past 20 in the backbone build, and without, it stopped on
        FIFO bits that ``opt`` had merged with the constant. M39 sets the first
        stage of sdr_gcl_due whenever no event loads. It changes only the
-       pace check of the hold walker, because the gate and hold slots load
-       only when empty and become valid only after a load (found by
-       reasoning). The pace check is then known one cycle sooner with the
-       same value, as the walker holds its event, and every hold still
-       fires in its own cycle. The walker reports settled a cycle sooner,
-       so a realignment may end a cycle sooner, which 8.8 leaves free
-       within 1,024 cycles. It is not equivalent, so no proof can show it,
-       and no test taken from the specification can see it. Every gcl test
-       and seed of the list passed with it.
+       pace and lead checks of the hold walker, because the gate and hold
+       slots load only when empty and become valid only after a load (found
+       by reasoning). Those checks compare the entry given last and reload
+       when the walker takes the next one. Under the fault they are known
+       one cycle sooner, still with the value of the entry before, in a
+       cycle in which the walker has no entry to give, so every hold still
+       fires in its own cycle. The walker may report settled a cycle
+       sooner, so a realignment may end a cycle sooner, which 8.8 leaves
+       free within 1,024 cycles. It is not equivalent, so no proof can show
+       it, and no test taken from the specification can see it. The gcl
+       tests were not run with it after the hold event queue came in.
 
 4 Regression time and CI
 ========================
@@ -700,14 +681,16 @@ or by reasoning. None of them fails a test today.
        five cycles per entry, so with entries near
        the 32 ns minimum, a time increment near 4 ns and an advance near
        5,000 ns the next hold or release can land late (found by
-       reasoning, not simulated). The two hold slots make the third of
-       three events due in consecutive cycles take effect up to four
-       cycles late, and later events of a longer run later still. Within
-       one list such a run needs two set-and-hold or two set-and-release
-       entries in a row, so the late event repeats the level of the one
-       before it and hold_req_o does not change (found by reasoning). At a
-       change to a list with a larger advance the late events do change
-       it (gate_hold_change, section 1). From commit done until the takeover no close counts
+       reasoning, not simulated). A truncation empties the hold event
+       queue, and the walker gives its events again at three cycles an
+       entry. A truncation at a known change time leaves the whole lead
+       before Tc for that, but after a cancel a run of one list within
+       about 600 cycles can find the queue short and take effect late,
+       with the level repeated (found by reasoning, not simulated). Runs
+       of hold events take effect one per cycle at time increments up to
+       about 8 ns. Above that the walker is slower than a list of 32 ns
+       entries, and a run at a list change can outgrow the queue of 192
+       events (found by reasoning, not simulated). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open

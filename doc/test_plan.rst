@@ -246,6 +246,14 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        across a commit with a change time 200 us ahead, each event checked
        every cycle in list order (8.6), and lists of 160 entries replaced by
        shorter ones on four ports at once
+   * - gcl hold_run, hold_run_list, hold_run_realign
+     - at 4 ns a cycle, a list of 64 ns hold and release entries with
+       advances of 0 replaced at a boundary by one with advances of 3,000,
+       2,000 and 5,000 ns, a set-and-hold entry followed by 150
+       set-and-release entries of 32 ns due before it (and the reverse),
+       and the same list after forward steps that end the realignment a
+       few hundred ns before such a run. Every cycle, hold_req_o and every
+       event that the hold unit takes are compared with 8.6
    * - gcl hold_stale_place
      - a list with hold entries followed by two shorter lists without any,
        the last in the RAM bank of the first, and a truncation of that list
