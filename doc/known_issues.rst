@@ -40,6 +40,18 @@ table says.
        events repeat the level, which the pin does not show. That was
        reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
+   * - gate_hold_run (zone and backbone, 1 and 2)
+     - At 4 ns a cycle, a list whose 60 hold and release entries of 64 ns
+       open its cycle takes over from a list whose last release falls 64 ns
+       before Tc. With an advance of 2,000, 3,000 or 5,000 ns, 8.6 puts the
+       first 33, about 50 or all 60 events of the new list in consecutive
+       cycles behind that release, because each falls due before the cycle
+       of the event ahead of it. The engine takes them at a slower pace,
+       and hold_req_o differs from the model in 143, 176 and 179 cycles per
+       change, from the cycle after that release (Tc - 54 ns) to at most
+       Tc + 1,355 ns, in both builds and on both seeds. No change of
+       hold_req_o comes before the model's. The failure was not traced in
+       the engine, and it fits the cause given for gate_hold_change.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -548,8 +560,13 @@ The items below are specified or required but not complete.
        MAC merge model takes beats ahead of its wire only in
        gate_preempt_push and line_rate_ready. The hold checks of the gate
        model accept a hold_req_o edge one cycle after its event, and only
-       gate_hold_order, gate_short_takeover and gate_hold_change judge the
-       exact cycle.
+       gate_hold_order, gate_short_takeover, gate_hold_change and
+       gate_hold_run judge the exact cycle. gate_hold_run places the cycle
+       in which its 4 ns increment takes effect where the events of the
+       first cycle of its first list land exactly, searched over the 64
+       cycles after the write, so a delay common to every hold event is not
+       seen there. gate_hold_order judges single events at the reset
+       increment.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -707,7 +724,7 @@ or by reasoning. None of them fails a test today.
        entries in a row, so the late event repeats the level of the one
        before it and hold_req_o does not change (found by reasoning). At a
        change to a list with a larger advance the late events do change
-       it (gate_hold_change, section 1). From commit done until the takeover no close counts
+       it (gate_hold_change and gate_hold_run, section 1). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
@@ -844,6 +861,14 @@ or by reasoning. None of them fails a test today.
        filter rows at their rate of 0.13, but the carry and tx_pair unit
        tests drive egress events faster than a one-port bank takes them. That
        change was not made.
+   * - sdr_time
+     - A write of TIME_INCR_NS took effect 9 cycles after the cycle in
+       which the core took it, 3 cycles after its write response, where
+       section 9.1 gives the next cycle. This was derived in gate_hold_run
+       from the hold events of both builds on seeds 1 and 2 together, each
+       run bounding it to two adjacent cycles. Section 9.1 does not say
+       whether the write is counted from the AXI4-Lite handshake, from the
+       response or from the update of the core register.
    * - preempt_rx_limit
      - The test accepts delivery or a drop for an express frame that starts
        while the long preemptable frame of its port holds cells within two

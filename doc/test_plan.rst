@@ -313,6 +313,18 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        later change time, where
        the events of the new list follow those of the old one and a hold of
        the old list falls at Tc (8.6, 8.7)
+   * - gate_hold_run
+     - at 4 ns a cycle, every MAC port runs [all open, set, 6,160 ns] and
+       60 entries of 64 ns, alternately set-and-hold and set-and-release
+       with no advance, in a 10,000 ns cycle. A list of the same 60 entries
+       followed by [all open, set, 6,160 ns] then takes over at a cycle
+       boundary with an advance of 2,000, 3,000 or 5,000 ns, so its first
+       events fall due before Tc and must follow the last release of the
+       old list one per cycle. The change is made three times, with every
+       advance on every port. hold_req_o is compared with the list-order
+       model in every cycle from two cycles before Tc to two cycles after
+       it, and over the whole run no change of hold_req_o may come before
+       the model's change of the same rank (8.6, 8.7)
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
        traffic, with no byte past a close. gate_dense_list and gate_random

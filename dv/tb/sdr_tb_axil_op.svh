@@ -15,5 +15,6 @@ class sdr_tb_axil_op;
   bit                           done;
   bit                           aborted;
   longint                       issue_cycle;
+  longint                       taken_cycle;
 
 endclass

@@ -56,6 +56,9 @@ class sdr_tb_host;
           current.data_done    = 1'b1;
           vif.axil_req.w_valid = 1'b0;
         end
+        if ((vif.aw_fire || vif.w_fire) && current.addr_done && current.data_done) begin
+          current.taken_cycle = cycle;
+        end
         if (vif.b_fire) begin
           if (!(current.addr_done && current.data_done)) begin
             report.fail("write response before its address and data were taken");

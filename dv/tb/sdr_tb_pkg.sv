@@ -149,6 +149,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_gate_hold_order.svh"
   `include "sdr_tb_test_gate_short_takeover.svh"
   `include "sdr_tb_test_gate_hold_change.svh"
+  `include "sdr_tb_test_gate_hold_run.svh"
   `include "sdr_tb_test_egress_ts.svh"
   `include "sdr_tb_test_cbs_slope.svh"
   `include "sdr_tb_test_preempt_threshold.svh"

@@ -14,21 +14,19 @@ class sdr_tb_test_gate_hold_change extends sdr_tb_test_gate_short_takeover;
   // The events of each list follow those of the list it replaced, from the
   // entry at its change time. A hold that the old list raised falls at the
   // change time unless an event of the new list has set the level since.
-  function int misses_across(int port, longint first, longint check, longint last,
-                             sdr_tb_gate_list lists[$], longint changes[$]);
+  // The level of cycle c lands in level[c - first], and the cycle in which
+  // each event takes effect in taken, in list order.
+  function void hold_model(longint first, longint last, sdr_tb_gate_list lists[$],
+                           longint changes[$], ref bit level[$], ref longint taken[$]);
     longint due          [$];
     bit     set          [$];
     int     owner        [$];
     longint part_due     [$];
     bit     part_set     [$];
     int     next = 0;
-    int     edge_index = 0;
     int     change_index = 0;
     int     source = 0;
-    int     missed = 0;
-    bit     level = 1'b0;
-    bit     pin = 1'b0;
-    int     run = 0;
+    bit     now_level = 1'b0;
 
     // events of every list in list order
     foreach (lists[k]) begin
@@ -41,31 +39,51 @@ class sdr_tb_test_gate_hold_change extends sdr_tb_test_gate_short_takeover;
       end
     end
 
-    // level of every cycle against the pin
+    // one event per cycle
+    level.delete();
+    taken.delete();
     for (longint c = first; c <= last; c++) begin
       longint sched = env.gm.sched_of_cycle(c);
       if (next < due.size() && due[next] <= sched) begin
-        level  = set[next];
-        source = owner[next];
+        now_level = set[next];
+        source    = owner[next];
+        taken.push_back(c);
         next++;
       end
       while (change_index + 1 < changes.size() && changes[change_index+1] <= sched) begin
         change_index++;
-        if (source < change_index) level = 1'b0;
+        if (source < change_index) now_level = 1'b0;
       end
+      level.push_back(now_level);
+    end
+  endfunction
+
+  function int misses_across(int port, longint first, longint check, longint last,
+                             sdr_tb_gate_list lists[$], longint changes[$]);
+    bit     level     [$];
+    longint taken     [$];
+    int     edge_index = 0;
+    int     missed = 0;
+    bit     pin = 1'b0;
+    int     run = 0;
+
+    hold_model(first, last, lists, changes, level, taken);
+    for (longint c = first; c <= last; c++) begin
+      longint sched = env.gm.sched_of_cycle(c);
+      bit     want = level[c-first];
       while (edge_index < env.gm.hold_cycle[port].size() &&
              env.gm.hold_cycle[port][edge_index] <= c) begin
         pin = env.gm.hold_value[port][edge_index];
         edge_index++;
       end
-      if (c >= check && pin != level) begin
+      if (c >= check && pin != want) begin
         if (missed == 0) begin
           env.report.error($sformatf(
                            "port %0d: hold_req_o is %0b at schedule time %0d ns, expected %0b",
                            port,
                            pin,
                            sched,
-                           level
+                           want
                            ));
         end
         missed++;

@@ -264,6 +264,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_hold_run": begin
+        sdr_tb_test_gate_hold_run t;
+        t    = new(env);
+        test = t;
+      end
       "egress_ts": begin
         sdr_tb_test_egress_ts t;
         t    = new(env);
