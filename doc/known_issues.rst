@@ -92,8 +92,8 @@ architecture. Each names the make target that measured it.
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
-     - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
-       engines), sdr_sched (35,545 per port against 15,000, 11,592 of it
+     - Missed by sdr_gcl (80,285 cells and 13 macros per engine against
+       15,000 cells, ten engines), sdr_sched (35,545 per port against 15,000, 11,592 of it
        the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
@@ -104,11 +104,16 @@ architecture. Each names the make target that measured it.
        9,570. Of the unit's 26,533 flops most carry an enable, which maps to
        an AND2 and an AO21 beside the flop. The unit's cells are listed by
        module in the table below.
-       A gate engine, against its budget of 15,000, holds 6,548
-       flops. Its close search takes 9,920 cells, the gate event slots
-       7,889, the config change with its change-time unit 6,258, the two
-       walkers 11,663 and the hold events 5,398. Most of it is 64-bit
-       times that could be offsets within the cycle.
+       A gate engine, against its budget of 15,000, holds 10,850
+       flops. Its hold events take 22,351 cells beside the nine register
+       file macros of their queue (5,398 cells with two events in flight
+       on an earlier tree), the longest-window unit 15,210, the close
+       search 8,559, the gate event slots 7,916, the config change with
+       its change-time unit 6,308 and the two walkers 11,453. Most of the
+       hold unit is its four event slots with their compares, the keep
+       checks of a truncation, the take stages and the queue head, and
+       most of the engine is 64-bit times that could be offsets within
+       the cycle.
    * - Clock of 575 MHz
      - Missed before placement. The first zone synthesis (section 2.1)
        was dominated by the unbuffered net from the core reset
@@ -192,14 +197,15 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 53,984
-     - 4
-     - 59.7
-     - with two hold events in flight. The worst path of this run was not
-       recorded. The run before that change (48,946 cells, 31.2 ps) had
-       it from sched_i (the schedule time of the next cycle) to the close
-       cap register of the config change, every output leaving from a
-       register and a worst hold slack of 28.3 ps at the fast corner.
+     - 80,285
+     - 13
+     - 37.1
+     - sched_i (the schedule time of the next cycle) through the gate
+       event compare and the entry in force to the cycle start check of a
+       hold slot in the keep check of a truncation. The hold event queue
+       added nine register file macros and about 17,000 cells to the hold
+       unit. The run before it, on an earlier tree with two hold events in
+       flight, gave 53,984 cells, 4 macros and 59.7 ps.
    * - sdr_sched_port
      - 35,545
      - 0
