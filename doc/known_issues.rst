@@ -713,7 +713,12 @@ or by reasoning. None of them fails a test today.
        of hold events take effect one per cycle at time increments up to
        about 8 ns. Above that the walker is slower than a list of 32 ns
        entries, and a run at a list change can outgrow the queue of 192
-       events (found by reasoning, not simulated). From commit done until the takeover no close counts
+       events (found by reasoning, not simulated). A realignment ends only
+       once the hold walker is 5,000 ns ahead and no hold event is due, so
+       a run that falls due during it lengthens it. gcl hold_run_realign
+       measured up to 891 cycles at 4 ns a cycle against the 1,024 of 8.8,
+       and a 256-entry list whose seek is long with such a run inside the
+       realignment may come closer (found by reasoning, not simulated). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
