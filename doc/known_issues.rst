@@ -19,18 +19,6 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - gate_hold_run (zone and backbone, 1 and 2)
-     - At 4 ns a cycle, a list whose 60 hold and release entries of 64 ns
-       open its cycle takes over from a list whose last release falls 64 ns
-       before Tc. With an advance of 2,000, 3,000 or 5,000 ns, 8.6 puts the
-       first 33, about 50 or all 60 events of the new list in consecutive
-       cycles behind that release, because each falls due before the cycle
-       of the event ahead of it. The engine takes them at a slower pace,
-       and hold_req_o differs from the model in 143, 176 and 179 cycles per
-       change, from the cycle after that release (Tc - 54 ns) to at most
-       Tc + 1,355 ns, in both builds and on both seeds. No change of
-       hold_req_o comes before the model's. The failure was not traced in
-       the engine, and it fits the cause given for gate_hold_change.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
