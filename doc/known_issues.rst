@@ -19,27 +19,6 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - gate_hold_change (zone and backbone, 1 and 2)
-     - The test compares hold_req_o of every MAC port in every cycle
-       across three list changes, each list with its own advance. When
-       the new list has the larger advance, its first events fall before
-       the last events of the old list, and by 8.6 they take effect
-       behind them one per cycle. In the dumped cases the engine gave
-       the first two of such a run on time and the later ones late,
-       because sdr_gcl_hold keeps two events in flight, a taken event
-       needs five cycles before it can fire, and the hold walker gives
-       one entry every three or four cycles. The runs report 585 and 384
-       of about 1,910,000 cycles off (zone) and 66 and 217 of about
-       355,000 (backbone), with the longest run off on one port 49, 32,
-       24 and 30 cycles. A late hold of the new list shortens the lead
-       that its hold advance gives the MAC merge sublayer by as much.
-       The first 30 cycles off of every failing port in seed 1 (both
-       builds) were dumped, and each lay in such a run. Within one list
-       the events of each kind keep the order of their entries, so such
-       a run holds at most two changes of the level, and its later
-       events repeat the level, which the pin does not show. That was
-       reasoned out and not run. One event per cycle for a long run
-       needs a walker that gives one entry per cycle.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -101,8 +80,8 @@ architecture. Each names the make target that measured it.
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
-     - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
-       engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
+     - Missed by sdr_gcl (80,285 cells and 13 macros per engine against
+       15,000 cells, ten engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
        the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
@@ -113,11 +92,16 @@ architecture. Each names the make target that measured it.
        9,570. Of the unit's 26,533 flops most carry an enable, which maps to
        an AND2 and an AO21 beside the flop. The unit's cells are listed by
        module in the table below.
-       A gate engine, against its budget of 15,000, holds 6,548
-       flops. Its close search takes 9,920 cells, the gate event slots
-       7,889, the config change with its change-time unit 6,258, the two
-       walkers 11,663 and the hold events 5,398. Most of it is 64-bit
-       times that could be offsets within the cycle.
+       A gate engine, against its budget of 15,000, holds 10,850
+       flops. Its hold events take 22,351 cells beside the nine register
+       file macros of their queue (5,398 cells with two events in flight
+       on an earlier tree), the longest-window unit 15,210, the close
+       search 8,559, the gate event slots 7,916, the config change with
+       its change-time unit 6,308 and the two walkers 11,453. Most of the
+       hold unit is its four event slots with their compares, the keep
+       checks of a truncation, the take stages and the queue head, and
+       most of the engine is 64-bit times that could be offsets within
+       the cycle.
    * - Clock of 575 MHz
      - Missed before placement. The first zone synthesis (section 2.1)
        was dominated by the unbuffered net from the core reset
@@ -201,14 +185,15 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 53,984
-     - 4
-     - 59.7
-     - with two hold events in flight. The worst path of this run was not
-       recorded. The run before that change (48,946 cells, 31.2 ps) had
-       it from sched_i (the schedule time of the next cycle) to the close
-       cap register of the config change, every output leaving from a
-       register and a worst hold slack of 28.3 ps at the fast corner.
+     - 80,285
+     - 13
+     - 37.1
+     - sched_i (the schedule time of the next cycle) through the gate
+       event compare and the entry in force to the cycle start check of a
+       hold slot in the keep check of a truncation. The hold event queue
+       added nine register file macros and about 17,000 cells to the hold
+       unit. The run before it, on an earlier tree with two hold events in
+       flight, gave 53,984 cells, 4 macros and 59.7 ps.
    * - sdr_sched_port
      - 38,165
      - 0
@@ -549,8 +534,13 @@ The items below are specified or required but not complete.
        MAC merge model takes beats ahead of its wire only in
        gate_preempt_push, line_rate_ready and the three gate_rest tests. The hold checks of the gate
        model accept a hold_req_o edge one cycle after its event, and only
-       gate_hold_order, gate_short_takeover and gate_hold_change judge the
-       exact cycle.
+       gate_hold_order, gate_short_takeover, gate_hold_change and
+       gate_hold_run judge the exact cycle. gate_hold_run places the cycle
+       in which its 4 ns increment takes effect where the events of the
+       first cycle of its first list land exactly, searched over the 64
+       cycles after the write, so a delay common to every hold event is not
+       seen there. gate_hold_order judges single events at the reset
+       increment.
    * - Layout and gate-level test from X
      - Not run. ``make pnr`` is not written.
    * - Top-level stream tests
@@ -621,15 +611,17 @@ The items below are specified or required but not complete.
        build and past 20 in the backbone build, and without, it stopped on
        FIFO bits that ``opt`` had merged with the constant. M39 sets the first
        stage of sdr_gcl_due whenever no event loads. It changes only the
-       pace check of the hold walker, because the gate and hold slots load
-       only when empty and become valid only after a load (found by
-       reasoning). The pace check is then known one cycle sooner with the
-       same value, as the walker holds its event, and every hold still
-       fires in its own cycle. The walker reports settled a cycle sooner,
-       so a realignment may end a cycle sooner, which 8.8 leaves free
-       within 1,024 cycles. It is not equivalent, so no proof can show it,
-       and no test taken from the specification can see it. Every gcl test
-       and seed of the list passed with it.
+       pace and lead checks of the hold walker, because the gate and hold
+       slots load only when empty and become valid only after a load (found
+       by reasoning). Those checks compare the entry given last and reload
+       when the walker takes the next one. Under the fault they are known
+       one cycle sooner, still with the value of the entry before, in a
+       cycle in which the walker has no entry to give, so every hold still
+       fires in its own cycle. The walker may report settled a cycle
+       sooner, so a realignment may end a cycle sooner, which 8.8 leaves
+       free within 1,024 cycles. It is not equivalent, so no proof can show
+       it, and no test taken from the specification can see it. The gcl
+       tests were not run with it after the hold event queue came in.
 
 4 Regression time and CI
 ========================
@@ -712,14 +704,21 @@ or by reasoning. None of them fails a test today.
        five cycles per entry, so with entries near
        the 32 ns minimum, a time increment near 4 ns and an advance near
        5,000 ns the next hold or release can land late (found by
-       reasoning, not simulated). The two hold slots make the third of
-       three events due in consecutive cycles take effect up to four
-       cycles late, and later events of a longer run later still. Within
-       one list such a run needs two set-and-hold or two set-and-release
-       entries in a row, so the late event repeats the level of the one
-       before it and hold_req_o does not change (found by reasoning). At a
-       change to a list with a larger advance the late events do change
-       it (gate_hold_change, section 1). From commit done until the takeover no close counts
+       reasoning, not simulated). A truncation empties the hold event
+       queue, and the walker gives its events again at three cycles an
+       entry. A truncation at a known change time leaves the whole lead
+       before Tc for that, but after a cancel a run of one list within
+       about 600 cycles can find the queue short and take effect late,
+       with the level repeated (found by reasoning, not simulated). Runs
+       of hold events take effect one per cycle at time increments up to
+       about 8 ns. Above that the walker is slower than a list of 32 ns
+       entries, and a run at a list change can outgrow the queue of 192
+       events (found by reasoning, not simulated). A realignment ends only
+       once the hold walker is 5,000 ns ahead and no hold event is due, so
+       a run that falls due during it lengthens it. gcl hold_run_realign
+       measured up to 891 cycles at 4 ns a cycle against the 1,024 of 8.8,
+       and a 256-entry list whose seek is long with such a run inside the
+       realignment may come closer (found by reasoning, not simulated). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
@@ -864,6 +863,14 @@ or by reasoning. None of them fails a test today.
        filter rows at their rate of 0.13, but the carry and tx_pair unit
        tests drive egress events faster than a one-port bank takes them. That
        change was not made.
+   * - sdr_time
+     - A write of TIME_INCR_NS took effect 9 cycles after the cycle in
+       which the core took it, 3 cycles after its write response, where
+       section 9.1 gives the next cycle. This was derived in gate_hold_run
+       from the hold events of both builds on seeds 1 and 2 together, each
+       run bounding it to two adjacent cycles. Section 9.1 does not say
+       whether the write is counted from the AXI4-Lite handshake, from the
+       response or from the update of the core register.
    * - preempt_rx_limit
      - The test accepts delivery or a drop for an express frame that starts
        while the long preemptable frame of its port holds cells within two
