@@ -40,18 +40,6 @@ table says.
        events repeat the level, which the pin does not show. That was
        reasoned out and not run. One event per cycle for a long run
        needs a walker that gives one entry per cycle.
-   * - gate_hold_run (zone and backbone, 1 and 2)
-     - At 4 ns a cycle, a list whose 60 hold and release entries of 64 ns
-       open its cycle takes over from a list whose last release falls 64 ns
-       before Tc. With an advance of 2,000, 3,000 or 5,000 ns, 8.6 puts the
-       first 33, about 50 or all 60 events of the new list in consecutive
-       cycles behind that release, because each falls due before the cycle
-       of the event ahead of it. The engine takes them at a slower pace,
-       and hold_req_o differs from the model in 143, 176 and 179 cycles per
-       change, from the cycle after that release (Tc - 54 ns) to at most
-       Tc + 1,355 ns, in both builds and on both seeds. No change of
-       hold_req_o comes before the model's. The failure was not traced in
-       the engine, and it fits the cause given for gate_hold_change.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -724,7 +712,7 @@ or by reasoning. None of them fails a test today.
        entries in a row, so the late event repeats the level of the one
        before it and hold_req_o does not change (found by reasoning). At a
        change to a list with a larger advance the late events do change
-       it (gate_hold_change and gate_hold_run, section 1). From commit done until the takeover no close counts
+       it (gate_hold_change, section 1). From commit done until the takeover no close counts
        as a set-and-hold close, so preemptable frames near such a close
        must fit whole for that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
