@@ -86,7 +86,7 @@ that measured them.
 | Express wait behind a preemptable frame, beyond the wait of the same frame on an idle port | 29 cycles | 33 cycles | 55 cycles at 10 GbE | `make test` (gate_express_close) |
 | Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
 | Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,576 and 104,596 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
-| Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 585 and 384 of about 1,910,000 cycles checked (known issues) | 66 and 217 of about 355,000 cycles checked (known issues) | 0 | `make test` (gate_hold_change) |
+| Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 0 of 1,883,240 and 1,880,180 cycles checked | 0 of 361,004 and 336,364 cycles checked | 0 | `make test` (gate_hold_change) |
 | Hold and release events off their cycle around a change that puts a run of events in consecutive cycles, seeds 1 and 2 | 0 of 300,030 cycles checked on each seed | 0 of 120,012 cycles checked on each seed | 0 | `make test` (gate_hold_run) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
