@@ -619,8 +619,8 @@ The items below are specified or required but not complete.
        fires in its own cycle. The walker may report settled a cycle
        sooner, so a realignment may end a cycle sooner, which 8.8 leaves
        free within 1,024 cycles. It is not equivalent, so no proof can show
-       it, and no test taken from the specification can see it. The gcl
-       tests were not run with it after the hold event queue came in.
+       it, and no test taken from the specification can see it. Every gcl
+       test and seed of the list passed with it on this tree.
 
 4 Regression time and CI
 ========================
