@@ -14,10 +14,11 @@ module sdr_ing_arb
     input  logic      [N-1:0] req_valid_i,
     output logic      [N-1:0] req_ready_o,
     input  sdr_desc_t [N-1:0] req_desc_i,
-    // commit token
+    // commit token, inserted only while the queue behind has room
     input  logic              commit_req_i,
     output logic              commit_ack_o,
-    // classification pipeline
+    input  logic              token_room_i,
+    // descriptor queue
     output logic              desc_valid_o,
     input  logic              desc_ready_i,
     output sdr_desc_t         desc_o
@@ -35,6 +36,7 @@ module sdr_ing_arb
   logic [GAP_W-1:0] gap_q;
   logic token_done_q;
   logic token_pending;
+  logic token_go;
   logic slot_free;
   logic load;
   logic load_frame;
@@ -49,14 +51,18 @@ module sdr_ing_arb
   assign accept = out_valid_q && desc_ready_i;
   assign slot_free = !out_valid_q && (gap_q == '0);
   assign token_pending = commit_req_i && !token_done_q;
-  assign load = slot_free && (token_pending || gnt_valid);
-  assign load_frame = load && !token_pending;
+  assign token_go = token_pending && token_room_i;
+  assign load = slot_free && (token_go || gnt_valid);
+  assign load_frame = load && !token_go;
 
+  // While a token waits for the queue to drain, frames are spaced one cycle
+  // wider, so the queue shrinks even under frames offered above the line
+  // rate. At the line rate this costs the contexts nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_q <= '0;
     end else if (accept) begin
-      gap_q <= GAP_W'(GAP - 2);
+      gap_q <= (token_pending && !token_room_i) ? GAP_W'(GAP - 1) : GAP_W'(GAP - 2);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - GAP_W'(1);
     end
@@ -86,7 +92,7 @@ module sdr_ing_arb
       out_token_q <= 1'b0;
     end else if (load) begin
       out_valid_q <= 1'b1;
-      out_token_q <= token_pending;
+      out_token_q <= token_go;
     end else if (accept) begin
       out_valid_q <= 1'b0;
       out_token_q <= 1'b0;
@@ -95,7 +101,7 @@ module sdr_ing_arb
 
   always_ff @(posedge clk) begin
     if (load) begin
-      if (token_pending) begin
+      if (token_go) begin
         out_q <= '0;
         out_q.token <= 1'b1;
       end else begin

@@ -445,6 +445,11 @@ module sdr_ingress
   // Descriptor arbiter
   // ===========================================================================
 
+  logic      arb_valid;
+  logic      arb_ready;
+  sdr_desc_t arb_desc;
+  logic      token_room;
+
   sdr_ing_arb #(
       .CFG(CFG)
   ) u_arb (
@@ -455,9 +460,31 @@ module sdr_ingress
       .req_desc_i  (ctx_desc),
       .commit_req_i(commit_req_i),
       .commit_ack_o(commit_ack_o),
-      .desc_valid_o(desc_valid_o),
-      .desc_ready_i(desc_ready_i),
-      .desc_o      (desc_o)
+      .token_room_i(token_room),
+      .desc_valid_o(arb_valid),
+      .desc_ready_i(arb_ready),
+      .desc_o      (arb_desc)
+  );
+
+  // ===========================================================================
+  // Descriptor queue
+  // ===========================================================================
+
+  // A context's frame slot is free once its descriptor is queued, so commit
+  // holds further down stall the queue and not the MAC ports.
+  sdr_ing_descq #(
+      .CFG   (CFG),
+      .desc_t(sdr_desc_t)
+  ) u_descq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid_i  (arb_valid),
+      .in_ready_o  (arb_ready),
+      .in_i        (arb_desc),
+      .out_valid_o (desc_valid_o),
+      .out_ready_i (desc_ready_i),
+      .out_o       (desc_o),
+      .token_room_o(token_room)
   );
 
   // ===========================================================================

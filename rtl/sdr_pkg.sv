@@ -115,6 +115,10 @@ package sdr_pkg;
     int unsigned stage_frer;
     // descriptor spacing of the classification pipeline, in cycles
     int unsigned desc_interval;
+    // descriptor queue ahead of classification, and the most descriptors
+    // it may hold when a commit token goes in
+    int unsigned desc_queue;
+    int unsigned token_backlog;
     // config-change lead in ns
     int unsigned config_change_lead_ns;
   } sdr_cfg_t;
@@ -152,6 +156,8 @@ package sdr_pkg;
       stage_psfp: 64,
       stage_frer: 64,
       desc_interval: 4,
+      desc_queue: 256,
+      token_backlog: 4,
       config_change_lead_ns: 40_000
   };
 
@@ -188,6 +194,8 @@ package sdr_pkg;
       stage_psfp: 64,
       stage_frer: 64,
       desc_interval: 4,
+      desc_queue: 256,
+      token_backlog: 4,
       config_change_lead_ns: 10_000
   };
 
@@ -674,6 +682,8 @@ package sdr_pkg;
     logic bad_bank;
     logic realign;
     logic gate_change;
+    // a latched bank waits for a change time reference slot
+    logic ref_wait;
   } sdr_bank_stat_t;
 
   // ===========================================================================

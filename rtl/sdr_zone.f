@@ -12,6 +12,7 @@ rtl/sdr_rst_sync.sv
 rtl/sdr_rst_ctrl.sv
 rtl/macros/sdr_fakeram.sv
 rtl/sdr_ing_arb.sv
+rtl/sdr_ing_descq.sv
 rtl/sdr_ing_bank.sv
 rtl/sdr_ing_frame.sv
 rtl/sdr_ing_ctx.sv
