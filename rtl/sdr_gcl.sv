@@ -201,6 +201,7 @@ module sdr_gcl
   assign stat_o.bad_bank = |bad_bank;
   assign stat_o.realign = |realign;
   assign stat_o.gate_change = |gate_change;
+  assign stat_o.ref_wait = 1'b0;
 
   // ===========================================================================
   // Assertions

@@ -125,7 +125,6 @@ module sdr_psfp
   logic meter_init_done;
   logic gate_init_done;
   logic meter_busy;
-  logic gate_commit_hold;
   logic pipe_busy;
   logic token_go;
   logic commit_end;
@@ -277,7 +276,7 @@ module sdr_psfp
   assign meter_cw = mode_commit && stage_head_valid && !stage_head.marker &&
       (stage_head.tbl == SDR_TBL_METER) && meter_cw_ready;
   assign commit_end = mode_commit && stage_head_valid && stage_head.marker &&
-      !meter_busy && !gate_commit_hold && desc_ready && verdict_ready;
+      !meter_busy && desc_ready && verdict_ready;
   assign stage_pop = filter_cw || meter_cw || commit_end;
 
   // ===========================================================================
@@ -554,8 +553,7 @@ module sdr_psfp
       .ureg_i          (ureg_i),
       .ureg_rsp_valid_o(ureg_rsp_valid_o),
       .ureg_rsp_o      (ureg_rsp_o),
-      .stat_o          (stat_o),
-      .commit_hold_o   (gate_commit_hold)
+      .stat_o          (stat_o)
   );
 
   // ===========================================================================

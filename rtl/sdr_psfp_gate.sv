@@ -33,9 +33,7 @@ module sdr_psfp_gate
     input  ureg_req_t                         ureg_i,
     output logic                              ureg_rsp_valid_o,
     output ureg_rsp_t                         ureg_rsp_o,
-    output sdr_bank_stat_t                    stat_o,
-    // a commit that latched a bank waits for a free reference slot
-    output logic                              commit_hold_o
+    output sdr_bank_stat_t                    stat_o
 );
 
   localparam int unsigned GATES = CFG.num_stream_gates;
@@ -68,6 +66,8 @@ module sdr_psfp_gate
   logic [GATES-1:0] param_share_clr;
   logic [GATES-1:0] cp_done;
   logic ref_free;
+  logic ref_ready;
+  logic ref_wait;
 
   // A latched bank stays pending until its takeover. The change
   // request waits for the walker, which clears it when it takes the change
@@ -105,16 +105,25 @@ module sdr_psfp_gate
     end
   end
 
+  // The commit engine holds the token of a commit that latched a bank until
+  // a reference slot is free. The latch of this cycle is counted at once, so
+  // the registered flag is high in the first cycle the engine looks at it.
+  assign ref_wait = ((latched_q != '0) || (commit_i.latch && (written_q != '0))) &&
+      !(ref_ready && !commit_i.done);
+
   // registered, because the takeover comes from the walker's state decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_o <= '0;
     end else begin
-      stat_o <= '{bad_bank: |(bad_q & written_q), realign: |stale_q, gate_change: |takeover};
+      stat_o <= '{
+          bad_bank: |(bad_q & written_q),
+          realign: |stale_q,
+          gate_change: |takeover,
+          ref_wait: ref_wait
+      };
     end
   end
-
-  assign commit_hold_o = (latched_q != '0) && !ref_free;
 
   // ===========================================================================
   // RAMs: admin and oper parameters, lists, change times
@@ -412,6 +421,7 @@ module sdr_psfp_gate
       .realigned_o   (realigned),
       .change_taken_o(change_taken),
       .ref_free_o    (ref_free),
+      .ref_ready_o   (ref_ready),
       .take_ready_o  (take_ready),
       .lane_gate_o   (lane_gate),
       .bulk_take_i   (bulk_take),
@@ -558,6 +568,11 @@ module sdr_psfp_gate
   assert property (@(posedge clk) disable iff (!rst_n)
       (param_share_clr & pending_q) == '0)
   else $error("sdr_psfp_gate: admin bank of a pending gate unshared");
+
+  a_ref_slot_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_i.done && (latched_q != '0) |-> ref_free)
+  else $error("sdr_psfp_gate: commit done with every reference slot in use");
 
   a_takeover_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (takeover & ~pending_q) == '0)

@@ -24,6 +24,7 @@ module sdr_psfp_gchange
     input  logic    [     GATES-1:0] want_i,
     input  logic    [     GATES-1:0] recalc_i,
     output logic                     ref_free_o,
+    output logic                     ref_ready_o,
     output logic                     issue_o,
     output logic                     finish_o,
     output logic    [    GATE_W-1:0] finish_gate_o,
@@ -106,6 +107,10 @@ module sdr_psfp_gchange
   end
 
   assign ref_free_o = |slot_free;
+
+  // A commit done claims its slot at the reload a few cycles later, so a
+  // free slot is offered to the next commit only once no reload waits.
+  assign ref_ready_o = ref_free_o && !ref_wait_q;
 
   // after a step every slot holds the same reference, so the gates that a
   // step finds untagged take the reserved slot and leave the free ones free

@@ -31,6 +31,7 @@ module sdr_psfp_gwalk
     output logic            [     GATES-1:0] realigned_o,
     output logic            [     GATES-1:0] change_taken_o,
     output logic                             ref_free_o,
+    output logic                             ref_ready_o,
     // takeovers at the change time, ahead of the walk
     output logic            [     GATES-1:0] take_ready_o,
     output logic [SG_LANES-1:0][GATE_W-1:0] lane_gate_o,
@@ -258,6 +259,7 @@ module sdr_psfp_gwalk
       .want_i       (change_i | recalc_q),
       .recalc_i     (recalc_q),
       .ref_free_o   (ref_free_o),
+      .ref_ready_o  (ref_ready_o),
       .issue_o      (cc_issue),
       .finish_o     (cc_finish),
       .finish_gate_o(cc_finish_gate),

@@ -79,7 +79,10 @@ module sdr_regs
     output ureg_req_t                            gcl_ureg_o,
     input  logic                                 gcl_ureg_rsp_valid_i,
     input  ureg_rsp_t                            gcl_ureg_rsp_i,
+    // port gates take their change times without reference slots
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_bank_stat_t                       gcl_stat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // stream gate registers
     output logic                                 sg_ureg_valid_o,
     input  logic                                 sg_ureg_ready_i,
@@ -592,6 +595,7 @@ module sdr_regs
       .stage_valid_o(lane_valid),
       .stage_ready_i(lane_ready),
       .stage_o(lane_stage),
+      .token_wait_i(sg_stat_i.ref_wait),
       .commit_req_o(commit_req_o),
       .commit_ack_i(commit_ack_i),
       .commit_done_i(commit_done_i),

@@ -30,7 +30,9 @@ module sdr_regs_commit
     output logic       [          NLANE-1:0]                      stage_valid_o,
     input  logic       [          NLANE-1:0]                      stage_ready_i,
     output sdr_stage_t [          NLANE-1:0]                      stage_o,
-    // commit token
+    // commit token, held back while a latched stream gate bank waits for a
+    // reference slot
+    input  logic                                                  token_wait_i,
     output logic                                                  commit_req_o,
     input  logic                                                  commit_ack_i,
     input  logic                                                  commit_done_i,
@@ -46,9 +48,10 @@ module sdr_regs_commit
   // Commit sequence
   // ===========================================================================
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     COMMIT_IDLE,
     COMMIT_MARKER,
+    COMMIT_SLOT,
     COMMIT_TOKEN,
     COMMIT_DRAIN
   } commit_state_e;
@@ -84,9 +87,16 @@ module sdr_regs_commit
         COMMIT_MARKER: begin
           marked_q <= marked_q | marker_take;
           if (markers_in) begin
-            state_q <= COMMIT_TOKEN;
+            state_q <= COMMIT_SLOT;
           end else if (host_fence_i && (marked_q == '0)) begin
             state_q <= COMMIT_IDLE;
+          end
+        end
+        // A slot seen free stays free until this commit is done, because
+        // only a commit done claims one.
+        COMMIT_SLOT: begin
+          if (!token_wait_i) begin
+            state_q <= COMMIT_TOKEN;
           end
         end
         COMMIT_TOKEN: begin

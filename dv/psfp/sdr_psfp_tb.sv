@@ -1058,7 +1058,7 @@ module sdr_psfp_tb;
     @(posedge clk);
     commit <= '0;
     repeat (3) @(posedge clk);
-    while (now.sched < done_time) @(posedge clk);
+    while (now.sched < done_time || bank_stat.ref_wait) @(posedge clk);
     commit <= '{latch: 1'b0, done: 1'b1, done_time: now.sched};
     @(posedge clk);
     commit <= '0;
