@@ -55,14 +55,15 @@ module sdr_ing_arb
   assign load = slot_free && (token_go || gnt_valid);
   assign load_frame = load && !token_go;
 
-  // While a token waits for the queue to drain, frames are spaced one cycle
-  // wider, so the queue shrinks even under frames offered above the line
-  // rate. At the line rate this costs the contexts nothing.
+  // While a token waits for the queue to drain, frames are spaced two cycles
+  // wider, one more than the queue output in catch-up, so the queue shrinks
+  // even under frames offered above the line rate. At the line rate this
+  // costs the contexts nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_q <= '0;
     end else if (accept) begin
-      gap_q <= (token_pending && !token_room_i) ? GAP_W'(GAP - 1) : GAP_W'(GAP - 2);
+      gap_q <= (token_pending && !token_room_i) ? GAP_W'(GAP) : GAP_W'(GAP - 2);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - GAP_W'(1);
     end

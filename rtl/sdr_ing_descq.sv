@@ -62,12 +62,15 @@ module sdr_ing_descq
   assign write = in_valid_i && !bypass && !read && (stored_q != CNT_W'(DEPTH));
   assign in_ready_o = bypass_free || (!read && (stored_q != CNT_W'(DEPTH)));
 
-  // a read issued GAP-2 cycles after an acceptance lands GAP cycles after it
+  // A read issued GAP-2 cycles after an acceptance lands GAP cycles after it.
+  // While a backlog drains, descriptors leave one cycle further apart, so a
+  // counter bank that takes two events per descriptor at one event every two
+  // cycles keeps room for host reads through a long catch-up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_q <= '0;
     end else if (accept) begin
-      gap_q <= GAP_W'(GAP - 2);
+      gap_q <= room_q ? GAP_W'(GAP - 2) : GAP_W'(GAP - 1);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - GAP_W'(1);
     end
@@ -161,6 +164,9 @@ module sdr_ing_descq
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) accept |=> !accept [* (GAP - 1)])
   else $error("sdr_ing_descq: descriptors closer than the interval");
+  a_catch_up_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !room_q |=> !accept [* GAP])
+  else $error("sdr_ing_descq: backlog drained faster than one descriptor per interval plus one");
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(read && write))
   else $error("sdr_ing_descq: read and write in one cycle");
