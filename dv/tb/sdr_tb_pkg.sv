@@ -189,6 +189,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_commit_access.svh"
   `include "sdr_tb_test_mcast_pool.svh"
   `include "sdr_tb_test_commit_hold.svh"
+  `include "sdr_tb_test_commit_hold_worst.svh"
   `include "sdr_tb_test_stream_gate_step_back.svh"
   `include "sdr_tb_test_reset_host_commit.svh"
   `include "sdr_tb_test_line_rate_ready.svh"

@@ -3,24 +3,40 @@
 // =============================================================================
 
 // Longest run of cycles in which a commit token held the lookup stage of
-// stream identification and of the FDB, sampled by the testbench top.
+// stream identification and of the FDB, longest stall of the classification
+// fork, the most descriptors queued ahead of it and the longest wait of a
+// commit for a reference slot, sampled by the testbench top.
 class sdr_tb_commit_hold_log;
 
   static int sid_run;
   static int sid_max;
   static int fdb_run;
   static int fdb_max;
+  static int fork_run;
+  static int fork_max;
+  static int queued_max;
+  static int slot_run;
+  static int slot_max;
 
-  static function void sample (bit sid_held, bit fdb_held);
-    sid_run = sid_held ? sid_run + 1 : 0;
-    fdb_run = fdb_held ? fdb_run + 1 : 0;
+  static function void sample (bit sid_held, bit fdb_held, bit fork_held, int queued,
+                               bit slot_wait);
+    sid_run  = sid_held ? sid_run + 1 : 0;
+    fdb_run  = fdb_held ? fdb_run + 1 : 0;
+    fork_run = fork_held ? fork_run + 1 : 0;
     if (sid_run > sid_max) sid_max = sid_run;
     if (fdb_run > fdb_max) fdb_max = fdb_run;
+    if (fork_run > fork_max) fork_max = fork_run;
+    if (queued > queued_max) queued_max = queued;
+    slot_run = slot_wait ? slot_run + 1 : 0;
+    if (slot_run > slot_max) slot_max = slot_run;
   endfunction
 
   static function void clear();
-    sid_max = 0;
-    fdb_max = 0;
+    sid_max    = 0;
+    fdb_max    = 0;
+    fork_max   = 0;
+    queued_max = 0;
+    slot_max   = 0;
   endfunction
 
 endclass
@@ -225,6 +241,8 @@ class sdr_tb_test_commit_hold extends sdr_tb_stream_test;
 
     env.report.figure("commit_hold_streamid_cycles", real'(sdr_tb_commit_hold_log::sid_max));
     env.report.figure("commit_hold_fdb_cycles", real'(sdr_tb_commit_hold_log::fdb_max));
+    env.report.figure("commit_hold_fork_cycles", real'(sdr_tb_commit_hold_log::fork_max));
+    env.report.figure("commit_hold_queued_max", real'(sdr_tb_commit_hold_log::queued_max));
     foreach (read_max[name]) begin
       int limit = name == "psfp_meter" ? READ_LIMIT + PSFP_COMMIT_WAIT : READ_LIMIT;
       env.report.figure($sformatf("commit_hold_read_cycles_%s", name), real'(read_max[name]));
