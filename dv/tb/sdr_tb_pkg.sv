@@ -193,5 +193,9 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_host_commit.svh"
   `include "sdr_tb_test_line_rate_ready.svh"
   `include "sdr_tb_test_gate_long_frame.svh"
+  `include "sdr_tb_commit_rate.svh"
+  `include "sdr_tb_test_commit_fdb_rate.svh"
+  `include "sdr_tb_test_commit_gate_burst.svh"
+  `include "sdr_tb_test_commit_full_rate.svh"
 
 endpackage

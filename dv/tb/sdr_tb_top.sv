@@ -479,6 +479,21 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "commit_fdb_rate": begin
+        sdr_tb_test_commit_fdb_rate t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_gate_burst": begin
+        sdr_tb_test_commit_gate_burst t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_full_rate": begin
+        sdr_tb_test_commit_full_rate t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
