@@ -570,6 +570,25 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        in their windows, the long frame is sent within a window or counted
        once in a drop counter of the egress port, and FREE_CELLS returns
        to its idle value
+   * - commit_fdb_rate
+     - 60-byte frames back to back at exactly the line rate on the express
+       side of every port, each port sending to the next port of its speed
+       from a random phase, and three commits of 64 static FDB entries in
+       sets that hold no station, each staged under traffic once the
+       previous commit is done. Receive tready of every context must be
+       high in every cycle, and every commit must be done within 4,096
+       cycles of its request, timed from the request write to irq_o
+   * - commit_gate_burst
+     - the traffic of commit_fdb_rate, one commit of 250 stream gate banks
+       with two intervals of 10,000 to 12,000 ns from base 0, then six
+       commits in a row that each latch one more bank, with the checks of
+       commit_fdb_rate
+   * - commit_full_rate
+     - the traffic of commit_fdb_rate, one commit of a full staging FIFO in
+       every unit, the bank of every port gate, 16 stream gate banks and
+       the class maps of every MAC port, all for entries that no frame
+       uses, then 14 commits of one table entry each, with the checks of
+       commit_fdb_rate and the time of every commit given
 
 2.1 Corner cases of the requirements
 ------------------------------------
@@ -624,7 +643,9 @@ dv/tests/list.txt as a known issue.
    * - Line rate across speeds, 64 to 1,522-byte frames
      - throughput (ports of one speed), speeds (uplink fan-out at 70%),
        speeds_full (every port at full rate), line_rate_ready (equal
-       frames in phase, receive tready)
+       frames in phase, receive tready), commit_fdb_rate,
+       commit_gate_burst and commit_full_rate (minimum frames while
+       commits run, receive tready)
      - buf mcast_burst, sched rate
 
 3 Cases without a test yet

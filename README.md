@@ -88,6 +88,8 @@ that measured them.
 | Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,576 and 104,596 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
 | Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 585 and 384 of about 1,910,000 cycles checked (known issues) | 66 and 217 of about 355,000 cycles checked (known issues) | 0 | `make test` (gate_hold_change) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
+| Receive tready low at the line rate of minimum frames while commits run | never | never | never | `make test` (commit_fdb_rate, commit_gate_burst, commit_full_rate) |
+| Commit request to done under minimum frames at the line rate, worst | 862 cycles | 862 cycles | 4,096 cycles | `make test` (commit_gate_burst) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
 | Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
