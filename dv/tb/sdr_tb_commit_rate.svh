@@ -31,13 +31,13 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
   int     first_commit   [NCTX];
 
   // one row per commit
-  string  commit_label   [$];
-  longint request_cycle  [$];
-  longint done_cycle     [$];
-  longint low_after      [$];
+  string  commit_label   [   $];
+  longint request_cycle  [   $];
+  longint done_cycle     [   $];
+  longint low_after      [   $];
   longint low_before;
 
-  int     spare_fdb      [$];
+  int     spare_fdb      [   $];
 
   function new(sdr_tb_env env);
     super.new(env);
@@ -167,7 +167,9 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
                        checked_cycles,
                        longest[ctx],
                        first_cycle[ctx],
-                       when(first_commit[ctx])
+                       when(
+                           first_commit[ctx]
+                       )
                        ));
     end
     for (int p = 0; p < TB_NPORTS; p++) overruns += env.rx[p].overruns;
@@ -184,12 +186,14 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
     longint longest_done = 0;
     longint total_low = low_before;
     longint longest_run = 0;
-    $display("NOTE %s: %0d cycles of traffic, tready low in %0d context cycles before the first commit",
-             test, checked_cycles, low_before);
+    $display(
+        "NOTE %s: %0d cycles of traffic, tready low in %0d context cycles before the first commit",
+        test, checked_cycles, low_before);
     foreach (commit_label[k]) begin
       longint taken = done_cycle[k] - request_cycle[k];
-      $display("NOTE %s: commit %0d (%s) requested at cycle %0d, done after %0d cycles, tready low in %0d context cycles until the next request",
-               test, k + 1, commit_label[k], request_cycle[k], taken, low_after[k]);
+      $display(
+          "NOTE %s: commit %0d (%s) requested at cycle %0d, done after %0d cycles, tready low in %0d context cycles until the next request",
+          test, k + 1, commit_label[k], request_cycle[k], taken, low_after[k]);
       total_low += low_after[k];
       if (taken > longest_done) longest_done = taken;
     end
@@ -219,7 +223,7 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
   task timed_commit(string label);
     longint        requested;
     longint        done = -1;
-    bit            latched [TB_NMAC];
+    bit            latched    [TB_NMAC];
     bit            any = 1'b0;
     bit     [31:0] low;
     bit     [31:0] high;
@@ -241,7 +245,8 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
     join_none
     env.commit_request();
     while (done < 0 && env.cycle - requested < DONE_WAIT) env.wait_cycles(1);
-    if (done < 0) env.report.fail($sformatf("commit %s not done after %0d cycles", label, DONE_WAIT));
+    if (done < 0)
+      env.report.fail($sformatf("commit %s not done after %0d cycles", label, DONE_WAIT));
     request_cycle.push_back(requested);
     done_cycle.push_back(done);
     if (done - requested > DONE_LIMIT) begin
@@ -289,7 +294,11 @@ class sdr_tb_commit_rate_test extends sdr_tb_stream_test;
       do begin
         mac   = {8'h02, 8'hB9, 32'($urandom)};
         index = env.model.free_way(mac, 12'd1);
-      end while (index < 0 || station_set(index / 4) || listed(index, batch));
+      end while (index < 0 || station_set(
+          index / 4
+      ) || listed(
+          index, batch
+      ));
       entry = '{
           valid: 1'b1,
           is_static: 1'b1,

@@ -33,20 +33,22 @@ class sdr_tb_test_commit_full_rate extends sdr_tb_commit_rate_test;
       do begin
         mac   = {8'h02, 8'hB7, 32'($urandom)};
         index = sdr_tb_stream_host::set_index(mac, 12'd1, 1'b0, $urandom_range(3, 0));
-      end while (listed(index, sid_used));
+      end while (listed(
+          index, sid_used
+      ));
       sid_used.push_back(index);
       sdr_tb_stream_host::sid_stage(env, index, 1'b1, mac, 12'd1, 1'b0, $urandom_range(511, 0));
     end
   endtask
 
   task stage_filter(int index);
-    filter(FIRST_HANDLE + index, $urandom_range(1522, 60), 1'b0,
-           FIRST_GATE + index % STREAM_GATES, index % METERS);
+    filter(FIRST_HANDLE + index, $urandom_range(1522, 60), 1'b0, FIRST_GATE + index % STREAM_GATES,
+           index % METERS);
   endtask
 
   task stage_meter(int index);
-    meter(index, $urandom_range(100_000, 1), $urandom_range(100_000, 0),
-          $urandom_range(20_000, 2_000), $urandom_range(20_000, 2_000));
+    meter(index, $urandom_range(100_000, 1), $urandom_range(100_000, 0), $urandom_range(
+          20_000, 2_000), $urandom_range(20_000, 2_000));
   endtask
 
   task stage_map(int index);
