@@ -37,7 +37,7 @@ Unit            Holds                                               Passes on
 ==============  ==================================================  ============================================
 sdr_ingress     receive contexts (express and preemptable per MAC   256-bit write beats, cell links and
                 port, one for the CPU), parser, packer, descriptor  releases to sdr_buf; descriptors and the
-                arbiter                                             commit token to classification
+                arbiter and queue                                   commit token to classification
 sdr_streamid    256 sets x 4 ways and a 32-entry CAM                stream handle
 sdr_psfp        512 filters, 256 stream gates with 64-entry admin   filter, gate and meter verdict, IPV
                 and oper lists, 512 meters
@@ -83,7 +83,17 @@ timestamp is taken at the first beat, and the schedule and monotonic times at
 the last beat. A frame that fails an ingress check gets no descriptor, and its
 chain of cells goes back to the free list as one release. The descriptor
 arbiter serves the contexts round-robin and issues at most one descriptor or
-commit token every 4 cycles.
+commit token every 4 cycles into the descriptor queue (sdr_ing_descq), and a
+context's frame slot is free again once its descriptor has been taken. The
+queue holds 256 descriptors of 388 bits on two one-port 256 x 256 macros.
+It is written and read at most once per descriptor interval each, and a read
+takes the port first while the arbiter holds its descriptor for that cycle.
+An empty queue passes a descriptor to its output register in the cycle it
+arrives. The output keeps the interval of 4 cycles, or 5 cycles while more
+than 4 descriptors are queued. The queue absorbs the backlog of a commit
+hold (section 5), so the receive contexts never wait for classification at
+the line rate. It is reset with the core domain, and a host reset leaves it
+alone.
 
 A context is built from three modules, listed below.
 
@@ -324,21 +334,50 @@ stream gate and mark it written. Class map writes are held in sdr_regs.
 
 A commit request pushes a marker into every staging FIFO and latches the
 written banks. The descriptor arbiter then places a token between two
-descriptors. Each unit, when the token reaches its lookup stage, holds the
-descriptors behind it, applies its entries up to the marker at one per cycle
-and passes the token on, so every frame sees the whole old or the whole new
-configuration. When the token leaves the join the version increments and
-the commit is done. Each latched gate bank then starts a config change at the
-first boundary at or after the commit time plus the config-change lead. A
-port gate engine finds it with a sequential shift-subtract unit of its own.
+descriptors, once the descriptor queue holds at most 4 descriptors. While
+the token waits for that, the arbiter issues frames at most every 6 cycles,
+so the queue drains at any offered load. Each unit, when the token reaches
+its lookup stage, holds the descriptors behind it, applies its entries up to
+the marker and passes the token on, so every frame sees the whole old or the
+whole new configuration. When the token leaves the join the version
+increments and the commit is done.
+
+Each latched gate bank then starts a config change at the first boundary at
+or after the commit time plus the config-change lead. A port gate engine
+finds it with a sequential shift-subtract unit of its own.
 The 256 stream gates share one change time unit, which forms R - B in
 carry-save form and the remainder (R - B) mod C two bits a cycle in six
 lanes, starting a gate every six cycles, so a commit of every stream gate
 has all change times about 1,600 cycles after it is done. The unit keeps R
 in one of four slots per commit and a slot index per gate, so a gate keeps
-the R of its own commit while later commits are done. Until the new
-list's first events are known, the time to close on a changing port is
-capped at the change time.
+the R of its own commit while later commits are done. A slot is free once
+every gate that took it knows its change time, and the slot of the last
+commit is kept. A commit that latched a stream gate bank while no slot is
+free waits in the commit engine before its token is requested (ref_wait of
+the bank status), and frames flow meanwhile. Only a commit done claims a
+slot, so the slot is still free when the token arrives, which sdr_psfp_gate
+asserts. Until the new list's first events are known, the time to close on
+a changing port is capped at the change time.
+
+The holds of one commit with every staging FIFO full are listed below. The
+FDB hold runs beside the stream branch, whose holds follow one another.
+
+=====================  =========================================  ==============
+Unit                   Cost of a staged entry                     64 entries
+=====================  =========================================  ==============
+sdr_fdb                2 cycles (set read before the write)       about 141
+sdr_streamid           1 cycle, plus 1 per host read of its way   64 and up
+sdr_psfp               1 cycle per filter, about 3 per meter      up to 196
+sdr_frer               up to 11 cycles per map entry, 4 per       up to about 704
+                       recovery function
+=====================  =========================================  ==============
+
+The fork stalls for the length of these holds, and the descriptors of every
+port collect in the queue at up to 0.13 per cycle (backbone) or 0.10 (zone).
+The queue starts a commit with at most 4 descriptors plus the one in the
+arbiter, so with a stall of H cycles it holds at most 5 + 0.13 x H, and 256
+entries cover H up to 1,930 cycles. The longest stall measured is given in
+the known issues.
 
 One commit runs at a time. A requested commit belongs to the core domain,
 which completes it or, on a core reset, aborts it whole.
@@ -394,6 +433,8 @@ stream identification          4 x 256 x 71, CAM 32 x 71 flops  4 slots per desc
 stream filters, meters         512 entries each                 4 slots per descriptor
 stream gate lists              256 x 64 x 2 x 39                walker
 gate records, FRER map, state   256 to 512 entries               4 slots per descriptor
+descriptor queue               256 x 388 (2 macros)             one write and one read per descriptor
+                                                                interval, the read first
 port gate lists                per MAC port 512 x 42            walker and close search
 register shadow                2 x 256 x 32                     one host access per cycle, reset
                                                                 sweep
@@ -452,15 +493,16 @@ two-port register file macros (flops in simulation), and takes one event per
 cycle (1.0), except
 that an event right behind another one of the same row waits one cycle. Every
 worst rate stays below the bank's capacity with room for host reads. After a
-commit hold the descriptor arbiter catches up at one descriptor every 4
-cycles, which can raise the classification and recovery banks to 0.5 for a
-while. The classification FIFOs of 16 entries absorb that backlog. The
+commit hold the descriptor queue drains its backlog at one descriptor every 5
+cycles, for up to about 1,900 cycles after a backlog of 130 descriptors. The
+two events per descriptor then reach the classification bank at 0.4 per
+cycle against its 1.0, and the recovery bank at 0.4 per cycle against its
+0.5. That leaves one recovery bank slot in ten free, more than the one in 16
+that a waiting host read takes, so no FIFO grows during the catch-up. The
 recovery bank also takes the reset scan of every idle function and the
-LATENT_ERRORS events, and in the backbone build up to 41 recovery events can
-wait in sdr_frer after the two commit holds. sdr_frer queues them in a
-statistics FIFO of 16 entries and sends at most one every two cycles, the
-bank's rate. Its scan pauses while more than eight events wait and sends the
-RESETS and LATENT_ERRORS of one visit as one event. The recovery FIFO of the
+LATENT_ERRORS events. sdr_frer queues its events in a statistics FIFO of 16
+entries and sends at most one every two cycles, the bank's rate. Its scan
+pauses while more than eight events wait and sends the RESETS and LATENT_ERRORS of one visit as one event. The recovery FIFO of the
 bank keeps 64 entries for host-read stalls, on a register file macro behind
 sdr_fifo_ram, which keeps the head word in a register so that a pop and the
 read of the next word share one cycle. Every FIFO asserts that it is
@@ -543,13 +585,13 @@ from last beat in to first beat out. Its split is listed below.
 =============================================  ======
 Stage                                          Cycles
 =============================================  ======
-ingress, last beat to descriptor issued        6
+ingress, last beat to descriptor queue output  7
 stream branch (6 + 8 + 6), FDB in parallel     20
 join, admission, enqueue, head cache valid     6
 select and dequeue                             3
 read engine, port arbitration, RAM, mux        7
 edit, unpack, output register                  5
-total                                          47
+total                                          48
 =============================================  ======
 
 From an eligible express queue to its first beat takes at most 15 cycles
@@ -568,10 +610,14 @@ minimum fragment plus 16 cycles.
 ------------------
 
 A descriptor reaches the stream gate stage at most 4,096 cycles after its last
-beat. That covers the ingress stage, a full arbiter round of 21 contexts (84
-cycles), the holds of one commit in stream identification and in the stream
-filter unit (64 cycles each) and the backlog that builds behind them. The minimum stream gate interval of 10,000
-ns and the walker round of 2,048 cycles both exceed it.
+beat. That covers the ingress stage (7 cycles), a full arbiter round of 21
+contexts at the spacing of a waiting token (126 cycles), a full descriptor
+queue drained at one descriptor every 5 cycles (1,280 cycles) and the holds
+of one commit on the stream branch, which the staging depths bound to about
+1,000 cycles (section 5). A commit token enters the queue only behind at
+most 4 descriptors, so a descriptor never waits for the holds of two
+commits. The minimum stream gate interval of 10,000 ns and the walker round
+of 2,048 cycles both exceed the bound.
 
 9 Timing
 ========

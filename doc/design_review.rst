@@ -461,7 +461,8 @@ The cases below were worked through the design at its ports, each against a
 rule of the specification. Each fault was fixed in the design and given a
 test that fails without the fix. The discard of a frame that fits no window
 changes the architecture and has not been reviewed by anyone apart from its
-designer, and neither has the overrun hold of case 7.
+designer, and neither have the overrun hold of case 7 nor the descriptor
+queue and the reference slot wait of cases 8 and 9.
 
 .. list-table::
    :header-rows: 1
@@ -550,3 +551,29 @@ designer, and neither has the overrun hold of case 7.
        with room for it, with a release that cannot hang (interface 8.5).
      - sched pre_lead, express_wait, hold_rest, hold_escape, rest_backlog,
        pre_close; top-level gate tests (both builds).
+   * - 8
+     - Every port receives 64-byte frames at its line rate while three
+       commits of 64 static FDB entries run one after another. The FDB
+       holds its lookup stage for about 148 cycles per commit, the fork
+       stalls with it, and the receive contexts fill their frame slots and
+       beat FIFOs. tready fell on every port, for up to 78 cycles in a row
+       (backbone). The holds of the stream branch, up to about 700 cycles
+       for 64 FRER map entries, follow one another and stall the fork
+       longer still.
+     - high
+     - A descriptor queue of 256 entries between the arbiter and the fork
+       takes the backlog, so a frame slot is free once its descriptor is
+       queued. A commit token enters only behind at most 4 queued
+       descriptors, so the holds of two commits never add up in the queue.
+     - Top-level test commit_hold_worst (both builds).
+   * - 9
+     - 250 stream gates are committed, then six commits of one more gate
+       each follow at once. The fifth finds the four reference slots of
+       the change time unit taken and held its token in sdr_psfp for about
+       750 cycles, and tready fell on every port for up to 699 cycles in a
+       row (zone).
+     - high
+     - The commit engine waits for a free slot before it asks for the
+       token, and frames flow meanwhile. The hold in sdr_psfp is now an
+       assertion.
+     - Top-level test commit_hold_worst (both builds); psfp ref_commits.

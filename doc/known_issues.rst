@@ -19,6 +19,19 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
+   * - reconfig (zone, 1)
+     - The express wait check at a gate opening fails once on port 9: a
+       class 0 frame whose last beat arrived 462 cycles before its class
+       opened reached the wire 124 cycles after the opening, against a
+       bound of 108, while a class 3 preemptable frame ran until 1,068
+       cycles after the opening. The test passed before the descriptor
+       queue, which moves every frame one cycle later and so changes the
+       random run. A testbench probe of the same run found no stall of the
+       classification fork longer than 32 cycles, so the frame did not
+       wait behind a commit hold, and the wait lies between its queue and
+       the MAC. Port 9 of the zone build also misses the express wait
+       target in gate_express_window (section 2). Not traced further. Seed 2
+       and both backbone seeds pass.
    * - gate_hold_change (zone and backbone, 1 and 2)
      - The test compares hold_req_o of every MAC port in every cycle
        across three list changes, each list with its own advance. When
@@ -71,23 +84,9 @@ architecture. Each names the make target that measured it.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
-       was not measured again. The total is 46 cycles in both builds
-       against 64 (latency, ``make test``).
-   * - Commit hold of 64 cycles in the descriptor age budget
-     - sdr_fdb applies one staged entry every two cycles, because each
-       write reads its set on one-port way RAMs to remove dynamic copies of
-       its key. A full commit of 64 entries holds its lookup stage for 139
-       to 141 cycles in both builds, depending on the lookups in flight
-       and on host reads, each of which takes a read slot of the commit
-       (commit_hold, ``make test``), and the
-       fork in front of both branches stalls with it, so this hold takes
-       the place of the 64 cycles that the budget gives stream
-       identification, which now holds for 64. The age stays far below
-       4,096 cycles. One entry per cycle would need the target way written
-       in the cycle that reads the other three, with a second write only
-       when a dynamic copy is found, which still costs two cycles per entry
-       in the worst case, or two-port way RAMs, which ASAP7 offers only at
-       small sizes.
+       was not measured again. The descriptor queue adds one cycle to the
+       ingress stage. The total is 47 cycles in both builds against 64
+       (latency, ``make test``).
    * - Register read within 64 cycles
      - Stream filter and meter reads wait for a commit in sdr_psfp, up to
        196 cycles for 64 staged meter entries, as section 11.1 of the
@@ -774,11 +773,11 @@ or by reasoning. None of them fails a test today.
        counts those checks apart, because its frames are never that old.
        The change time unit holds the reference times of four commits. A
        commit that latched a stream gate bank while all four are taken by
-       commits whose gates still wait for
-       their change times (the slot of the last commit counts as taken)
-       holds its token in sdr_psfp until one is free, up to about 1,600
-       cycles, and the descriptors behind the token wait as long (found by
-       reasoning, not simulated). A step or a cancel drops every change
+       commits whose gates still wait for their change times (the slot of
+       the last commit counts as taken) waits in the commit engine before
+       its token is requested, up to about 1,600 cycles by reasoning and
+       330 cycles measured (commit_hold_worst, ``make test``). Frames flow
+       meanwhile, and the commit is done that much later. A step or a cancel drops every change
        time in flight, and those gates start again. The unit starts a gate
        every 6 cycles when the host leaves the admin parameter RAM free,
        and a host access takes that RAM, or the change time RAM at the
@@ -826,6 +825,28 @@ or by reasoning. None of them fails a test today.
        in both builds, and 12 cycles (zone) and 16 cycles (backbone) with
        mixed sizes (make test, throughput, seeds 1 and 2,
        release_wait_cycles).
+   * - Commit holds
+     - A commit holds the descriptors behind its token in each unit that
+       applies entries, and the holds of the stream branch follow one
+       another. sdr_fdb applies one staged entry every two cycles, because
+       each write reads its set on one-port way RAMs to remove dynamic
+       copies of its key, and a FRER map entry that moves both recoveries
+       of a mapped handle costs about 11 cycles. With every staging FIFO
+       full and every port at its line rate with minimum frames, the fork
+       stalled for up to 688 cycles in a row (zone) and 692 (backbone), the
+       descriptor queue held up to 78 and 106 descriptors of its 256, and
+       the commit was done 875 and 880 cycles after its request
+       (commit_hold_worst, ``make test``). A commit that follows a long
+       hold waits until the backlog has drained to 4 descriptors before its
+       token goes in. The one-gate commit right after that full commit was
+       done up to 1,330 cycles after its request in the backbone build, and
+       a single-entry commit after commit_full_rate up to 609, against
+       about 35 without a backlog. By reasoning the wait stays below about
+       1,900 cycles and the request to done within 4,096 cycles. Frames offered faster than the line rate
+       can fill the queue, and tready then falls as the specification
+       allows. The queue has no assertion that it is never full at the
+       line rate. The queue and the reference slot wait were not put
+       through a design review.
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the

@@ -527,6 +527,16 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        hold of each lookup stage measured against the descriptor age budget,
        and FDB, FRER map and stream identification reads while a commit
        applies its entries, each against the register read bound
+   * - commit_hold_worst
+     - every port receiving 60-byte frames at exactly its line rate, a
+       commit with every staging FIFO full (64 FDB, 64 stream
+       identification, 64 meter and 64 FRER map entries that move both
+       recoveries of mapped handles) and 250 stream gate banks latched,
+       then six commits of one more stream gate each, of which at least one
+       finds no free reference slot: receive tready never low, every
+       commit done within 4,096 cycles of its request, and the longest
+       fork stall, the peak of the descriptor queue and the slot wait
+       reported
    * - stream_gate_step_back
      - a stream gate takes over a new list while another bank stays
        pending, then a backward step to before the takeover, with frames

@@ -77,7 +77,7 @@ that measured them.
 
 | Figure | zone | backbone | Target | Measured by |
 |---|---|---|---|---|
-| Latency, 64-byte express frame, last beat in to first beat out | 46 cycles | 46 cycles | at most 64 cycles | `make test` (latency) |
+| Latency, 64-byte express frame, last beat in to first beat out | 47 cycles | 47 cycles | at most 64 cycles | `make test` (latency) |
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
@@ -88,8 +88,9 @@ that measured them.
 | Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,576 and 104,596 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
 | Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 585 and 384 of about 1,910,000 cycles checked (known issues) | 66 and 217 of about 355,000 cycles checked (known issues) | 0 | `make test` (gate_hold_change) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
-| Receive tready low at the line rate of minimum frames while commits run | never | never | never | `make test` (commit_fdb_rate, commit_gate_burst, commit_full_rate) |
-| Commit request to done under minimum frames at the line rate, worst | 862 cycles | 862 cycles | 4,096 cycles | `make test` (commit_gate_burst) |
+| Receive tready low at the line rate of minimum frames while commits run | never | never | never | `make test` (commit_fdb_rate, commit_gate_burst, commit_full_rate, commit_hold_worst) |
+| Commit request to done under minimum frames at the line rate, worst | 875 cycles | 1,330 cycles | 4,096 cycles | `make test` (commit_gate_burst, commit_hold_worst) |
+| Descriptor queue peak and longest fork stall, every staging FIFO full at the line rate of minimum frames | 78 of 256, 688 cycles | 106 of 256, 692 cycles | 256 descriptors | `make test` (commit_hold_worst) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
 | Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
@@ -100,7 +101,7 @@ that measured them.
 | Stream gate takeover of 256 gates at one change time committed at the lead, to the last PENDING clear, and records without the new list 1,024 cycles after Tc | 354 and 286 cycles, no record | unit testbench, zone configuration | 1,024 cycles and every record | `make test` (psfp min_interval) |
 | Stream gate takeover of 128 gates at change times spread over about 20 us, worst after its own change time, and the record refresh meanwhile | 97 and 110 cycles, refresh within 1,569 and 1,680 cycles | unit testbench, zone configuration | 1,024 cycles, 2,048 cycles | `make test` (psfp spread_change) |
 | sdr_psfp latency and issue interval | 8 cycles, one per 4 cycles | unit testbench, zone configuration | 8 cycles | `make test` (psfp latency) |
-| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 960 frames, passes | 51 commits each, 1,158 and 1,201 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
+| Random commits under full traffic, short run, seeds 1 and 2 | 51 commits each, 941 and 980 frames, seed 1 fails an express wait check on port 9 (known issues) | 51 commits each, 1,158 and 1,201 frames, passes | no loss, duplicate, corruption, reorder or mixed set | `make test` (reconfig) |
 
 The throughput figures are the offered load of the test window, which runs
 every port at line rate to a permutation of ports of the same speed. The
