@@ -102,7 +102,7 @@ architecture. Each names the make target that measured it.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (53,984 cells per engine against 15,000, ten
        engines), sdr_sched (35,545 per port against 15,000, 11,592 of it
-       the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
+       the shapers), sdr_ingress (168,310 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
        sdr_regs (69,469 against 60,000). The
@@ -151,10 +151,10 @@ unit.
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 166,863
-     - 0
-     - 179.0
-     - beat FIFO of a 1 GbE context (port 2) through the frame end to the
+     - 168,310
+     - 2
+     - 246.6
+     - beat FIFO read pointer of the port 8 express context to the
        released-cell count of its port
    * - sdr_fdb
      - 42,157
@@ -232,10 +232,12 @@ unit.
        before host reads moved to the shadow and the port and shaper flops
        were stored inverted (79,082 cells for the unit).
 
-The cells of sdr_ingress in the same run (``make synth
-SYN_TOP=sdr_ingress``) are listed below by module, summed over the
-instances of the zone build. Each receive context is split into the three
-modules of the first rows.
+The cells of sdr_ingress (``make synth SYN_TOP=sdr_ingress``) are listed
+below by module, summed over the instances of the zone build. Each receive
+context is split into the three modules of the first rows, whose figures
+are from the run before the descriptor queue. The last run, with the queue,
+reports the 21 contexts together (130,900 cells) and gives the other rows
+and the total.
 
 .. list-table::
    :header-rows: 1
@@ -263,20 +265,25 @@ modules of the first rows.
        context and 2,266 in a 10 GbE one
    * - sdr_ing_merge
      - 4
-     - 16,282
-     - write merge (11,365), release, link and count event merges
+     - 16,312
+     - write merge (11,821), release, link and count event merges
    * - sdr_ing_arb
      - 1
-     - 15,358
+     - 15,020
      - descriptor arbiter
+   * - sdr_ing_descq
+     - 1
+     - 1,831
+     - descriptor queue control and output register, beside its two
+       256 x 256 macros
    * - sdr_ingress
      - 1
-     - 4,261
+     - 4,247
      - cell counts against INGRESS_LIMIT, spare cell grants, start of
        reception
    * - total
      -
-     - 166,863
+     - 168,310
      -
 
 2.1 Whole zone build
