@@ -461,8 +461,9 @@ The cases below were worked through the design at its ports, each against a
 rule of the specification. Each fault was fixed in the design and given a
 test that fails without the fix. The discard of a frame that fits no window
 changes the architecture and has not been reviewed by anyone apart from its
-designer, and neither have the overrun hold of cases 7 and 8 and the hold
-event queue of case 9.
+designer, and neither have the overrun hold of cases 7 and 8, the hold
+event queue of case 9 nor the descriptor queue and the reference slot
+wait of cases 10 and 11.
 
 .. list-table::
    :header-rows: 1
@@ -584,3 +585,29 @@ event queue of case 9.
        ends once the walker is 5,000 ns ahead.
      - gcl hold_run, hold_run_list, hold_run_realign; top-level tests
        gate_hold_run and gate_hold_change (both builds).
+   * - 10
+     - Every port receives 64-byte frames at its line rate while three
+       commits of 64 static FDB entries run one after another. The FDB
+       holds its lookup stage for about 148 cycles per commit, the fork
+       stalls with it, and the receive contexts fill their frame slots and
+       beat FIFOs. tready fell on every port, for up to 78 cycles in a row
+       (backbone). The holds of the stream branch, up to about 700 cycles
+       for 64 FRER map entries, follow one another and stall the fork
+       longer still.
+     - high
+     - A descriptor queue of 256 entries between the arbiter and the fork
+       takes the backlog, so a frame slot is free once its descriptor is
+       queued. A commit token enters only behind at most 4 queued
+       descriptors, so the holds of two commits never add up in the queue.
+     - Top-level test commit_hold_worst (both builds).
+   * - 11
+     - 250 stream gates are committed, then six commits of one more gate
+       each follow at once. The fifth finds the four reference slots of
+       the change time unit taken and held its token in sdr_psfp for about
+       750 cycles, and tready fell on every port for up to 699 cycles in a
+       row (zone).
+     - high
+     - The commit engine waits for a free slot before it asks for the
+       token, and frames flow meanwhile. The hold in sdr_psfp is now an
+       assertion.
+     - Top-level test commit_hold_worst (both builds); psfp ref_commits.

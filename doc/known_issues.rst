@@ -19,6 +19,19 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
+   * - reconfig (zone, 1)
+     - The express wait check at a gate opening fails once on port 9: a
+       class 0 frame whose last beat arrived 462 cycles before its class
+       opened reached the wire 124 cycles after the opening, against a
+       bound of 108, while a class 3 preemptable frame ran until 1,068
+       cycles after the opening. The test passed before the descriptor
+       queue, which moves every frame one cycle later and so changes the
+       random run. A testbench probe of the same run found no stall of the
+       classification fork longer than 32 cycles, so the frame did not
+       wait behind a commit hold, and the wait lies between its queue and
+       the MAC. Port 9 of the zone build also misses the express wait
+       target in gate_express_window (section 2). Not traced further. Seed 2
+       and both backbone seeds pass.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 63 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -50,23 +63,9 @@ architecture. Each names the make target that measured it.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
-       was not measured again. The total is 46 cycles in both builds
-       against 64 (latency, ``make test``).
-   * - Commit hold of 64 cycles in the descriptor age budget
-     - sdr_fdb applies one staged entry every two cycles, because each
-       write reads its set on one-port way RAMs to remove dynamic copies of
-       its key. A full commit of 64 entries holds its lookup stage for 139
-       to 141 cycles in both builds, depending on the lookups in flight
-       and on host reads, each of which takes a read slot of the commit
-       (commit_hold, ``make test``), and the
-       fork in front of both branches stalls with it, so this hold takes
-       the place of the 64 cycles that the budget gives stream
-       identification, which now holds for 64. The age stays far below
-       4,096 cycles. One entry per cycle would need the target way written
-       in the cycle that reads the other three, with a second write only
-       when a dynamic copy is found, which still costs two cycles per entry
-       in the worst case, or two-port way RAMs, which ASAP7 offers only at
-       small sizes.
+       was not measured again. The descriptor queue adds one cycle to the
+       ingress stage. The total is 47 cycles in both builds against 64
+       (latency, ``make test``).
    * - Register read within 64 cycles
      - Stream filter and meter reads wait for a commit in sdr_psfp, up to
        196 cycles for 64 staged meter entries, as section 11.1 of the
@@ -82,7 +81,7 @@ architecture. Each names the make target that measured it.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (80,285 cells and 13 macros per engine against
        15,000 cells, ten engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
-       the shapers), sdr_ingress (166,863 against 120,000), sdr_psfp
+       the shapers), sdr_ingress (168,310 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
        sdr_regs (69,469 against 60,000). The
@@ -136,10 +135,10 @@ unit.
      - WNS (ps)
      - Worst path
    * - sdr_ingress
-     - 166,863
-     - 0
-     - 179.0
-     - beat FIFO of a 1 GbE context (port 2) through the frame end to the
+     - 168,310
+     - 2
+     - 246.6
+     - beat FIFO read pointer of the port 8 express context to the
        released-cell count of its port
    * - sdr_fdb
      - 42,157
@@ -219,10 +218,12 @@ unit.
        before host reads moved to the shadow and the port and shaper flops
        were stored inverted (79,082 cells for the unit).
 
-The cells of sdr_ingress in the same run (``make synth
-SYN_TOP=sdr_ingress``) are listed below by module, summed over the
-instances of the zone build. Each receive context is split into the three
-modules of the first rows.
+The cells of sdr_ingress (``make synth SYN_TOP=sdr_ingress``) are listed
+below by module, summed over the instances of the zone build. Each receive
+context is split into the three modules of the first rows, whose figures
+are from the run before the descriptor queue. The last run, with the queue,
+reports the 21 contexts together (130,900 cells) and gives the other rows
+and the total.
 
 .. list-table::
    :header-rows: 1
@@ -250,20 +251,25 @@ modules of the first rows.
        context and 2,266 in a 10 GbE one
    * - sdr_ing_merge
      - 4
-     - 16,282
-     - write merge (11,365), release, link and count event merges
+     - 16,312
+     - write merge (11,821), release, link and count event merges
    * - sdr_ing_arb
      - 1
-     - 15,358
+     - 15,020
      - descriptor arbiter
+   * - sdr_ing_descq
+     - 1
+     - 1,831
+     - descriptor queue control and output register, beside its two
+       256 x 256 macros
    * - sdr_ingress
      - 1
-     - 4,261
+     - 4,247
      - cell counts against INGRESS_LIMIT, spare cell grants, start of
        reception
    * - total
      -
-     - 166,863
+     - 168,310
      -
 
 2.1 Whole zone build
@@ -793,11 +799,11 @@ or by reasoning. None of them fails a test today.
        counts those checks apart, because its frames are never that old.
        The change time unit holds the reference times of four commits. A
        commit that latched a stream gate bank while all four are taken by
-       commits whose gates still wait for
-       their change times (the slot of the last commit counts as taken)
-       holds its token in sdr_psfp until one is free, up to about 1,600
-       cycles, and the descriptors behind the token wait as long (found by
-       reasoning, not simulated). A step or a cancel drops every change
+       commits whose gates still wait for their change times (the slot of
+       the last commit counts as taken) waits in the commit engine before
+       its token is requested, up to about 1,600 cycles by reasoning and
+       330 cycles measured (commit_hold_worst, ``make test``). Frames flow
+       meanwhile, and the commit is done that much later. A step or a cancel drops every change
        time in flight, and those gates start again. The unit starts a gate
        every 6 cycles when the host leaves the admin parameter RAM free,
        and a host access takes that RAM, or the change time RAM at the
@@ -845,6 +851,28 @@ or by reasoning. None of them fails a test today.
        in both builds, and 12 cycles (zone) and 16 cycles (backbone) with
        mixed sizes (make test, throughput, seeds 1 and 2,
        release_wait_cycles).
+   * - Commit holds
+     - A commit holds the descriptors behind its token in each unit that
+       applies entries, and the holds of the stream branch follow one
+       another. sdr_fdb applies one staged entry every two cycles, because
+       each write reads its set on one-port way RAMs to remove dynamic
+       copies of its key, and a FRER map entry that moves both recoveries
+       of a mapped handle costs about 11 cycles. With every staging FIFO
+       full and every port at its line rate with minimum frames, the fork
+       stalled for up to 688 cycles in a row (zone) and 692 (backbone), the
+       descriptor queue held up to 78 and 106 descriptors of its 256, and
+       the commit was done 875 and 880 cycles after its request
+       (commit_hold_worst, ``make test``). A commit that follows a long
+       hold waits until the backlog has drained to 4 descriptors before its
+       token goes in. The one-gate commit right after that full commit was
+       done up to 1,330 cycles after its request in the backbone build, and
+       a single-entry commit after commit_full_rate up to 609, against
+       about 35 without a backlog. By reasoning the wait stays below about
+       1,900 cycles and the request to done within 4,096 cycles. Frames offered faster than the line rate
+       can fill the queue, and tready then falls as the specification
+       allows. The queue has no assertion that it is never full at the
+       line rate. The queue and the reference slot wait were not put
+       through a design review.
    * - sdr_ingress
      - A 1 GbE context has one frame slot, so its next frame starts only
        when the ended one has left for the descriptor arbiter, which the

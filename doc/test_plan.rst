@@ -593,6 +593,16 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        hold of each lookup stage measured against the descriptor age budget,
        and FDB, FRER map and stream identification reads while a commit
        applies its entries, each against the register read bound
+   * - commit_hold_worst
+     - every port receiving 60-byte frames at exactly its line rate, a
+       commit with every staging FIFO full (64 FDB, 64 stream
+       identification, 64 meter and 64 FRER map entries that move both
+       recoveries of mapped handles) and 250 stream gate banks latched,
+       then six commits of one more stream gate each, of which at least one
+       finds no free reference slot: receive tready never low, every
+       commit done within 4,096 cycles of its request, and the longest
+       fork stall, the peak of the descriptor queue and the slot wait
+       reported
    * - stream_gate_step_back
      - a stream gate takes over a new list while another bank stays
        pending, then a backward step to before the takeover, with frames
@@ -636,6 +646,25 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        in their windows, the long frame is sent within a window or counted
        once in a drop counter of the egress port, and FREE_CELLS returns
        to its idle value
+   * - commit_fdb_rate
+     - 60-byte frames back to back at exactly the line rate on the express
+       side of every port, each port sending to the next port of its speed
+       from a random phase, and three commits of 64 static FDB entries in
+       sets that hold no station, each staged under traffic once the
+       previous commit is done. Receive tready of every context must be
+       high in every cycle, and every commit must be done within 4,096
+       cycles of its request, timed from the request write to irq_o
+   * - commit_gate_burst
+     - the traffic of commit_fdb_rate, one commit of 250 stream gate banks
+       with two intervals of 10,000 to 12,000 ns from base 0, then six
+       commits in a row that each latch one more bank, with the checks of
+       commit_fdb_rate
+   * - commit_full_rate
+     - the traffic of commit_fdb_rate, one commit of a full staging FIFO in
+       every unit, the bank of every port gate, 16 stream gate banks and
+       the class maps of every MAC port, all for entries that no frame
+       uses, then 14 commits of one table entry each, with the checks of
+       commit_fdb_rate and the time of every commit given
 
 2.1 Corner cases of the requirements
 ------------------------------------
@@ -690,7 +719,9 @@ dv/tests/list.txt as a known issue.
    * - Line rate across speeds, 64 to 1,522-byte frames
      - throughput (ports of one speed), speeds (uplink fan-out at 70%),
        speeds_full (every port at full rate), line_rate_ready (equal
-       frames in phase, receive tready)
+       frames in phase, receive tready), commit_fdb_rate,
+       commit_gate_burst and commit_full_rate (minimum frames while
+       commits run, receive tready)
      - buf mcast_burst, sched rate
 
 3 Cases without a test yet

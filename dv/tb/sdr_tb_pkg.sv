@@ -190,6 +190,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_reset_commit_access.svh"
   `include "sdr_tb_test_mcast_pool.svh"
   `include "sdr_tb_test_commit_hold.svh"
+  `include "sdr_tb_test_commit_hold_worst.svh"
   `include "sdr_tb_test_stream_gate_step_back.svh"
   `include "sdr_tb_test_reset_host_commit.svh"
   `include "sdr_tb_test_line_rate_ready.svh"
@@ -198,5 +199,9 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_gate_rest_two_classes.svh"
   `include "sdr_tb_test_gate_rest_sent_class.svh"
   `include "sdr_tb_test_gate_rest_second_hold.svh"
+  `include "sdr_tb_commit_rate.svh"
+  `include "sdr_tb_test_commit_fdb_rate.svh"
+  `include "sdr_tb_test_commit_gate_burst.svh"
+  `include "sdr_tb_test_commit_full_rate.svh"
 
 endpackage

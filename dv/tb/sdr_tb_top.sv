@@ -83,7 +83,12 @@ module sdr_tb_top;
     sdr_tb_commit_hold_log::sample (
         u_dut.u_switch.u_streamid.hash_valid_q && u_dut.u_switch.u_streamid.hash_q.token,
         u_dut.u_switch.u_fdb.init_done && (!u_dut.u_switch.u_fdb.mode_run ||
-        (u_dut.u_switch.u_fdb.hs_valid_q && u_dut.u_switch.u_fdb.hs_q.token)));
+        (u_dut.u_switch.u_fdb.hs_valid_q && u_dut.u_switch.u_fdb.hs_q.token)),
+        u_dut.u_switch.desc_valid && !u_dut.u_switch.desc_ready,
+        int'(u_dut.u_switch.u_ingress.u_descq.stored_q) +
+        int'(u_dut.u_switch.u_ingress.u_descq.rd_pend_q) +
+        int'(u_dut.u_switch.u_ingress.u_descq.out_valid_q),
+        u_dut.u_switch.u_regs.commit_busy && u_dut.u_switch.sg_stat.ref_wait);
   end
 
   // ===========================================================================
@@ -464,6 +469,11 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "commit_hold_worst": begin
+        sdr_tb_test_commit_hold_worst t;
+        t    = new(env);
+        test = t;
+      end
       "stream_gate_step_back": begin
         sdr_tb_test_stream_gate_step_back t;
         t    = new(env);
@@ -496,6 +506,21 @@ module sdr_tb_top;
       end
       "gate_rest_second_hold": begin
         sdr_tb_test_gate_rest_second_hold t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_fdb_rate": begin
+        sdr_tb_test_commit_fdb_rate t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_gate_burst": begin
+        sdr_tb_test_commit_gate_burst t;
+        t    = new(env);
+        test = t;
+      end
+      "commit_full_rate": begin
+        sdr_tb_test_commit_full_rate t;
         t    = new(env);
         test = t;
       end
