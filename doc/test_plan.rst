@@ -1360,7 +1360,7 @@ file, the line number and the names around the fault changed.
      - sdr_egress_edit, the same text
    * - M35
      - sdr_psfp_gwalk, line 381
-     - sdr_psfp_gwalk, line 281, the same text
+     - sdr_psfp_gwalk, line 283, the same text
    * - M36
      - sdr_psfp_gwalk, ``realign_any = 1'b0``
      - sdr_psfp_gflags, ``rest_any = 1'b0``
