@@ -565,7 +565,8 @@ queue and the reference slot wait of cases 8 and 9.
        takes the backlog, so a frame slot is free once its descriptor is
        queued. A commit token enters only behind at most 4 queued
        descriptors, so the holds of two commits never add up in the queue.
-     - Top-level test commit_hold_worst (both builds).
+     - Top-level tests commit_fdb_rate, commit_full_rate and
+       commit_hold_worst (both builds).
    * - 9
      - 250 stream gates are committed, then six commits of one more gate
        each follow at once. The fifth finds the four reference slots of
@@ -576,4 +577,5 @@ queue and the reference slot wait of cases 8 and 9.
      - The commit engine waits for a free slot before it asks for the
        token, and frames flow meanwhile. The hold in sdr_psfp is now an
        assertion.
-     - Top-level test commit_hold_worst (both builds); psfp ref_commits.
+     - Top-level tests commit_gate_burst and commit_hold_worst (both
+       builds); psfp ref_commits.

@@ -782,11 +782,12 @@ or by reasoning. None of them fails a test today.
        commit that latched a stream gate bank while all four are taken by
        commits whose gates still wait for their change times (the slot of
        the last commit counts as taken) waits in the commit engine before
-       its token is requested, up to about 1,600 cycles by reasoning and
-       330 cycles measured (commit_hold_worst, ``make test``). Frames flow
-       meanwhile, and the commit is done that much later. A step or a cancel drops every change
-       time in flight, and those gates start again. The unit starts a gate
-       every 6 cycles when the host leaves the admin parameter RAM free,
+       its token is requested, up to about 1,600 cycles by reasoning.
+       Frames flow meanwhile, and the commit is done that much later, up
+       to 862 cycles after its request in commit_gate_burst (``make
+       test``). A step or a cancel drops every change time in flight, and
+       those gates start again. The unit starts a gate every 6 cycles when
+       the host leaves the admin parameter RAM free,
        and a host access takes that RAM, or the change time RAM at the
        write, for one cycle, so with a host access against every gate the
        last of 256 change times is known about 1,840 cycles after commit
