@@ -33,14 +33,21 @@ table says.
        target in gate_express_window (section 2). Not traced further. Seed 2
        and both backbone seeds pass.
    * - gate_express_window (zone, 1 and 2)
-     - Port 9 takes up to 63 cycles to the first express beat, against 55
+     - Port 9 takes up to 66 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
-       (57 and 63 cycles) and seed 2 on one (60 cycles). The first of seed 1
-       and the one of seed 2 were 56 and 59 cycles before a held ingress
-       write took its turn at the buffer port ahead of express reads. The
+       (59 and 66 cycles) and seed 2 on one (62 cycles). On the tree before
+       the descriptor queue the same openings took 57, 63 and 60 cycles,
+       and before the buffer port's write turn 56 and 59 of them. The
        preemptable classes of this test never close, so the overrun hold of
        sdr_sched takes no part, and the rest of the wait was not traced.
-       The backbone build passes.
+   * - gate_express_window (backbone, 2)
+     - Port 3 takes 57 cycles to the first express beat, against 55. The
+       test passed on the tree before the descriptor queue with 55 cycles
+       on port 3, and the waits of ports 1 and 2 also rose by 2 cycles with
+       it, while port 0 fell by 1. The queue adds one cycle in front of
+       classification and changes the phase of every frame, and the
+       express wait of this test had no margin left on port 3. Seed 1
+       passes. Not traced further.
 
 2 Targets and budgets missed
 ============================
@@ -55,8 +62,8 @@ architecture. Each names the make target that measured it.
    * - Target or budget
      - Figure
    * - Express wait behind a preemptable frame
-     - Up to 63 cycles against 55 on zone port 9 (gate_express_window,
-       ``make test``). The backbone build waits at most 55 cycles there.
+     - Up to 66 cycles against 55 on zone port 9 and 57 on backbone port 3
+       (gate_express_window, ``make test``).
        With 1,500-byte class 0 frames running and class 0 closing 1,300 ns
        after class 7 opens, an express frame is dispatched at most 7 cycles
        after its opening (sched express_wait, ``make test``).

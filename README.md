@@ -81,17 +81,17 @@ that measured them.
 | Throughput, back-to-back minimum frames on every port | 37.81 Gb/s, no drop | 49.93 Gb/s, no drop | no drops | `make test` (throughput) |
 | Throughput, mixed 64 to 1,522-byte frames on every port | 31.78 Gb/s, no drop | 49.05 Gb/s, no drop | no drops | `make test` (throughput) |
 | Mixed port speeds, carried of offered, 60 to 1,518-byte frames | 34.26 of 35.41 Gb/s, no drop | 38.05 of 38.37 Gb/s, no drop | no drops | `make test` (speeds) |
-| Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 49.87 of 50.06 and 50.03 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
+| Every port at full rate, no egress oversubscribed, carried of offered, mixed 60 to 1,518-byte and minimum frames | 36.89 of 37.34 and 37.96 of 38.02 Gb/s, no drop | 50.10 of 50.06 and 49.97 of 50.03 Gb/s, no drop | no drops | `make test` (speeds_full) |
 | Gate changes off their programmed cycle, transmissions past a close, early first beats | 0, 0, 0 | 0, 0, 0 | 0 | `make test` (gate tests) |
-| Express wait behind a preemptable frame, beyond the wait of the same frame on an idle port | 29 cycles | 33 cycles | 55 cycles at 10 GbE | `make test` (gate_express_close) |
-| Express wait behind a preemptable frame, worst port | 63 cycles (port 9) | 55 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
-| Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,576 and 104,596 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
-| Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 0 of 1,883,240 and 1,880,180 cycles checked | 0 of 361,004 and 336,364 cycles checked | 0 | `make test` (gate_hold_change) |
+| Express wait behind a preemptable frame, beyond the wait of the same frame on an idle port | 30 cycles | 31 cycles | 55 cycles at 10 GbE | `make test` (gate_express_close) |
+| Express wait behind a preemptable frame, worst port | 66 cycles (port 9) | 57 cycles (port 3) | 55 cycles at 10 GbE | `make test` (gate_express_window) |
+| Hold and release events off their cycle, events in list order on every port, seeds 1 and 2 | 0 of 263,820 and 263,770 cycles checked (gate_hold_order), 0 of 227,960 (gate_short_takeover) | 0 of 104,596 and 104,616 cycles checked (gate_hold_order), 0 of 91,184 (gate_short_takeover) | 0 | `make test` (gate_hold_order, gate_short_takeover) |
+| Hold and release events off their cycle across three list changes with unequal advances, seeds 1 and 2 | 0 of 1,910,620 and 1,898,790 cycles checked | 0 of 345,656 and 329,540 cycles checked | 0 | `make test` (gate_hold_change) |
 | Hold and release events off their cycle around a change that puts a run of events in consecutive cycles, seeds 1 and 2 | 0 of 300,030 cycles checked on each seed | 0 of 120,012 cycles checked on each seed | 0 | `make test` (gate_hold_run) |
 | Receive tready low at exactly the line rate, equal frames in phase on every port | never | never | never | `make test` (line_rate_ready) |
 | Receive tready low at the line rate of minimum frames while commits run | never | never | never | `make test` (commit_fdb_rate, commit_gate_burst, commit_full_rate, commit_hold_worst) |
 | Commit request to done under minimum frames at the line rate, worst | 875 cycles | 1,330 cycles | 4,096 cycles | `make test` (commit_gate_burst, commit_hold_worst) |
-| Descriptor queue peak and longest fork stall, every staging FIFO full at the line rate of minimum frames | 78 of 256, 688 cycles | 106 of 256, 692 cycles | 256 descriptors | `make test` (commit_hold_worst) |
+| Descriptor queue peak and longest fork stall, every staging FIFO full at the line rate of minimum frames | 78 of 256, 688 cycles | 106 of 256, 692 cycles | below the queue depth of 256 | `make test` (commit_hold_worst) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
 | Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
 | Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
@@ -109,7 +109,7 @@ every port at line rate to a permutation of ports of the same speed. The
 random-commit test rewrites FDB entries, class maps, stream identification
 entries, stream filters, meters, stream gate lists, FRER maps, generators,
 recovery functions and port gate lists. The express wait misses on zone
-port 9 in gate_express_window (known issues).
+port 9 and backbone port 3 in gate_express_window (known issues).
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
