@@ -705,13 +705,7 @@ class sdr_tb_gate_model;
             if (delay > opening_restart_worst) opening_restart_worst = delay;
             continue;
           end
-          taken = -1;
-          foreach (spans[p][s]) begin
-            longint c;
-            if (s == 0) continue;
-            c = cycle_of_sched(spans[p][s].start, open_cycle);
-            if (c <= open_cycle && (taken < 0 || c > taken)) taken = c;
-          end
+          taken = takeover_before(p, open_cycle);
           entries = entries_between(p, sched_of_cycle(open_cycle),
                                     sched_of_cycle(open_cycle) + 128 + sent_need_ns[p][pick]);
           // the walkers read at most once each per entry, and entries last 18 cycles or more
@@ -770,6 +764,7 @@ class sdr_tb_gate_model;
           longint need_ns;
           longint bound;
           longint allowance;
+          longint taken;
           longint wire_free;
           longint tail_ns;
           if (!rose[cls]) continue;
@@ -825,6 +820,11 @@ class sdr_tb_gate_model;
               2 * longint'(entries_between(p, sched_of_cycle(open_cycle),
                                            sched_of_cycle(sent_present[p][pick]))) +
               (latency_ps[p] + TB_PERIOD_PS - 1) / TB_PERIOD_PS + allowance;
+          // bound from the latest end of the admin refill
+          taken = takeover_before(p, open_cycle);
+          if (taken >= 0 && open_cycle - taken <= REFILL_CYCLES) begin
+            bound += REFILL_CYCLES - (open_cycle - taken);
+          end
           express_waits_checked++;
           if (delay > express_wait_worst) express_wait_worst = delay;
           if (delay > bound) begin
@@ -847,6 +847,18 @@ class sdr_tb_gate_model;
         end
       end
     end
+  endfunction
+
+  // latest takeover of a new list at or before cycle, or -1
+  function longint takeover_before(int port, longint cycle);
+    longint taken = -1;
+    foreach (spans[port][s]) begin
+      longint c;
+      if (s == 0) continue;
+      c = cycle_of_sched(spans[port][s].start, cycle);
+      if (c <= cycle && (taken < 0 || c > taken)) taken = c;
+    end
+    return taken;
   endfunction
 
   // a gate of the port opened after change i and up to last
