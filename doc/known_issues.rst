@@ -19,19 +19,6 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
-   * - reconfig (zone, 1)
-     - The express wait check at a gate opening fails once on port 9: a
-       class 0 frame whose last beat arrived 462 cycles before its class
-       opened reached the wire 124 cycles after the opening, against a
-       bound of 108, while a class 3 preemptable frame ran until 1,068
-       cycles after the opening. The test passed before the descriptor
-       queue, which moves every frame one cycle later and so changes the
-       random run. A testbench probe of the same run found no stall of the
-       classification fork longer than 32 cycles, so the frame did not
-       wait behind a commit hold, and the wait lies between its queue and
-       the MAC. Port 9 of the zone build also misses the express wait
-       target in gate_express_window (section 2). Not traced further. Seed 2
-       and both backbone seeds pass.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 66 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -39,7 +26,15 @@ table says.
        the descriptor queue the same openings took 57, 63 and 60 cycles,
        and before the buffer port's write turn 56 and 59 of them. The
        preemptable classes of this test never close, so the overrun hold of
-       sdr_sched takes no part, and the rest of the wait was not traced.
+       sdr_sched takes no part. A probe of seed 1 counted from the opening
+       19 or 22 cycles of close search, fit check and dispatch, 13 to 16
+       cycles waiting for the dequeue arbiter while eleven ports open in
+       the same cycle, 10 or 11 cycles from the dequeue to the first beat,
+       and up to 20 cycles of the MAC finishing the preemptable fragment.
+       The first beat comes within the bound of section 8.1, but port 9 is
+       served late in the dequeue round robin, so the minimum fragment
+       plus 16 cycles does not leave room for it. Serving the express
+       requests of the 10 Gb/s ports first would change E of section 8.1.
    * - gate_express_window (backbone, 2)
      - Port 3 takes 57 cycles to the first express beat, against 55. The
        test passed on the tree before the descriptor queue with 55 cycles
