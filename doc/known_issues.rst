@@ -643,15 +643,12 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Missed. One run of .ci/run on a clean clone of this tree took 84
-       minutes 25 seconds on 8 cores, against 30, and 23,949 s of CPU, so a
-       2-core machine needs at least about 200 minutes, above the limit of
-       120 (README, CI time). The run took 29% more user CPU than the
-       one of the tree before (17,852 s). New tests add to it, and the
-       longest top-level tests, whose every cycle now simulates eight
-       stream gate walk lanes and the overrun hold, take up to 50% longer
-       (zone stream_psfp 324 s against 238 s, zone gate_shared_close 219 s
-       against 146 s). Which unit costs the most was not measured. On an earlier tree the mutants took 4,308 s
+     - Missed. One run of .ci/run on a clean clone of this tree took 67
+       minutes 6 seconds on 8 cores, against 30, and 20,016 s of CPU, so a
+       2-core machine needs at least about 167 minutes, above the limit of
+       120 (README, CI time). The run before, of an earlier tree on the
+       same kind of host, took 23,949 s. Which unit costs the most was not
+       measured. On an earlier tree the mutants took 4,308 s
        of CPU, where about 2,000 had been estimated: the seven zone rows rebuild the zone bench
        one after another in one copy and form the tail of the target, and
        M05 and M33 recompile almost the whole bench. The test runs take

@@ -178,27 +178,17 @@ same way, and fails on any other miss.
 ### CI time
 
 One run of `.ci/run` on a clean clone of this tree with an empty HOME took
-84 minutes 25 seconds of wall time on the 8-core development host and
-23,949 s of CPU time (23,085 s user, 864 s system). `make test` gave 458
-passed, 0 failed and 6 listed known failures, and `make coverage` 96.74% of
-the line and 98.64% of the branch points of rtl/. That run failed two
-targets, which were mended afterwards without a second whole run.
-`make mutants` gave 43 killed, 4 proved equivalent, 2 waived and 1 not
-killed (M36, whose forced-on form no longer changes behaviour since the
-walk lanes register the realignment choice). M36 was drawn again as the
-forced-off form and killed by psfp realign in a run of scripts/run_mutants
-on that row alone. `make coverage` counted sdr_psfp_gengine, which has no
-coverage points, as an error. It is now excluded like the other structural
-files, and scripts/coverage_report then gave 0 errors on the data of the
-same run. The run took 29% more user CPU than the one of the tree before
-(17,852 s), with new tests and with the longest top-level tests up to 50%
-longer (zone stream_psfp 324 s against 238 s). On 2
-cores the same CPU time needs at least 11,975 s, about 200 minutes, so both
-targets are missed: 30 minutes on 8 cores and a finish well within 120
-minutes on 2 (known issues).
+67 minutes 6 seconds of wall time on the 8-core development host and
+20,016 s of CPU time (19,045 s user, 972 s system). `make test` gave 505
+passed, 0 failed and 3 listed known failures, `make coverage` 96.78% of
+the line and 98.65% of the branch points of rtl/ with 0 errors, and `make
+mutants` 44 killed, 4 proved equivalent, 2 waived, 0 not killed. lint, elab
+and all 13 formal proofs passed. On 2 cores the same CPU time needs at
+least 10,008 s, about 167 minutes, so both targets are missed: 30 minutes
+on 8 cores and a finish well within 120 minutes on 2 (known issues).
 
 The CPU time of each stage was also measured one piece at a time on a tree
-just before this one, under the load of other jobs:
+earlier than this one, under the load of other jobs:
 
 | Stage | CPU (s) | Measured with |
 |---|---:|---|
