@@ -19,6 +19,22 @@ table says.
 
    * - Test (build, seed)
      - Failure and state
+   * - make reconfig (backbone, 1 and 2)
+     - The 1,000-commit runs fail on gate state checks. Seed 1 gives
+       gate_o ff on port 2 at schedule time 5000549666 ns where the list
+       gives 88, with gate_o and hold_req_o mismatches on that port from
+       about 5000530000 ns, and class 6 preemptable fragments sent past the
+       close at 5000549664 ns as the scheduler follows the open gates.
+       Seed 2 gives gate_o ff on port 3 at 5000458900 ns where the list
+       gives 6a, and on port 1 after a time step gate_o 00 against the
+       list, CHANGE_TIME 5002706162 ns against the model's 5002720805 ns,
+       hold_req_o edges that no entry programs and a late time to close.
+       Both seeds also fail on the tree before the descriptor queue, the
+       hold event queue and the parked rest rework (seed 1 on a gate_o
+       sample of port 3, 5000515038 ns, ff where the list gives 40; seed 2
+       on a first beat 335 cycles after an opening of port 2, against 95),
+       so the faults are older. Whether the gate engine or the gate model
+       is wrong was not settled. The 51-commit runs of ``make test`` pass.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 66 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -62,6 +78,10 @@ architecture. Each names the make target that measured it.
        With 1,500-byte class 0 frames running and class 0 closing 1,300 ns
        after class 7 opens, an express frame is dispatched at most 7 cycles
        after its opening (sched express_wait, ``make test``).
+   * - Gate timing under 1,000 random commits
+     - Backbone seeds 1 and 2 of ``make reconfig`` see gate changes off
+       their programmed time, and seed 1 sends class 6 fragments past a
+       close (section 1). The zone runs and backbone seed 3 pass.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -590,8 +610,9 @@ The items below are specified or required but not complete.
        of the test, and a second pass is accepted when a commit that moves
        the handle lies between the two copies or either copy may have met
        the function with MATCH or without a function, within the descriptor
-       age of 4,096 cycles. Every seed of ``make reconfig`` passes on this
-       tree (README). On an earlier tree its zone runs of seeds 1 and 2
+       age of 4,096 cycles. ``make reconfig`` passes in the zone build and
+       on backbone seed 3, and fails on backbone seeds 1 and 2 (section 1).
+       On an earlier tree its zone runs of seeds 1 and 2
        failed on an express fragment of 1 GbE port 2 that ended 354 ns past
        its class close and on one gate_o sample of port 0 (69 where the list
        gives fb). Neither was traced, and the stimulus of those seeds has

@@ -113,30 +113,21 @@ port 9 and backbone port 3 in gate_express_window (known issues).
 
 `make reconfig` runs the random-commit test with 1,000 commits on seeds 1
 to 3 in each build. Each run commits 1,001 times (the first configuration
-and the 1,000 random commits). The six runs below were made with the
-arguments of the target on the tree before the latest changes to sdr_sched,
-sdr_psfp and sdr_gcl, two at a time on the shared 8-core host, and took 32
-minutes 12 seconds of wall time together. The commits and the frames and
-copies checked by the scoreboard are listed below. On a merge with the
-sdr_sched and sdr_psfp changes, backbone seed 2 stopped on an assertion of
-the port gate hold walker, which the sdr_gcl change mends (design review,
-section 4), and that seed then passed all 1,001 commits with 19,856 frames
-checked. The other runs were not repeated on this tree.
+and the 1,000 random commits). The six runs below were made with
+`make reconfig JOBS=6` on this tree and took 7 minutes 23 seconds of wall
+time together. Backbone seeds 1 and 2 fail on gate state checks (known
+issues). They also fail on the tree before the descriptor queue, the hold
+event queue and the parked rest rework, so the faults are older than these
+changes.
 
 | Build | Seed | Commits | Frames checked | Copies checked | Wall time | Result |
 |---|---|---|---|---|---|---|
-| zone | 1 | 1,001 | 15,594 | 15,300 | 672 s | passes |
-| zone | 2 | 1,001 | 15,964 | 15,706 | 693 s | passes |
-| zone | 3 | 1,001 | 16,076 | 15,687 | 871 s | passes |
-| backbone | 1 | 1,001 | 19,868 | 21,150 | 420 s | passes |
-| backbone | 2 | 1,001 | 19,878 | 20,761 | 427 s | passes |
-| backbone | 3 | 1,001 | 20,664 | 21,790 | 392 s | passes |
-
-A first `make reconfig JOBS=2` on that tree, before two faults of the
-testbench were mended, took 31 minutes 5 seconds. Its zone runs and
-backbone seed 1 passed with the same counts, and backbone seeds 2 and 3
-stopped on the class map side check, where the scoreboard was at fault
-(design review, section 4).
+| zone | 1 | 1,001 | 15,705 | 15,354 | 406 s | passes |
+| zone | 2 | 1,001 | 15,905 | 15,565 | 408 s | passes |
+| zone | 3 | 1,001 | 15,498 | 15,168 | 399 s | passes |
+| backbone | 1 | 1,001 | 20,288 | 21,504 | 228 s | fails, gate state and transmissions past a close on port 2 |
+| backbone | 2 | 1,001 | 20,050 | 21,293 | 221 s | fails, gate state on ports 1 and 3 |
+| backbone | 3 | 1,001 | 20,823 | 21,906 | 223 s | passes |
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
 the units that miss the area budget or the clock.
