@@ -20,21 +20,25 @@ table says.
    * - Test (build, seed)
      - Failure and state
    * - make reconfig (backbone, 1 and 2)
-     - The 1,000-commit runs fail on gate state checks. Seed 1 gives
-       gate_o ff on port 2 at schedule time 5000549666 ns where the list
-       gives 88, with gate_o and hold_req_o mismatches on that port from
-       about 5000530000 ns, and class 6 preemptable fragments sent past the
-       close at 5000549664 ns as the scheduler follows the open gates.
-       Seed 2 gives gate_o ff on port 3 at 5000458900 ns where the list
-       gives 6a, and on port 1 after a time step gate_o 00 against the
-       list, CHANGE_TIME 5002706162 ns against the model's 5002720805 ns,
-       hold_req_o edges that no entry programs and a late time to close.
-       Both seeds also fail on the tree before the descriptor queue, the
-       hold event queue and the parked rest rework (seed 1 on a gate_o
-       sample of port 3, 5000515038 ns, ff where the list gives 40; seed 2
-       on a first beat 335 cycles after an opening of port 2, against 95),
-       so the faults are older. Whether the gate engine or the gate model
-       is wrong was not settled. The 51-commit runs of ``make test`` pass.
+     - The 1,000-commit runs fail on gate state checks, and a trace puts
+       every reported error in the testbench. On seed 1 (port 2) and seed 2
+       (port 1) a step came a few cycles after a takeover at Tc. The engine
+       kept the takeover and held its gates closed as 8.8 gives, but the
+       change time recomputed after the step equalled the one already
+       read, so sdr_tb_test_reconfig kept the change pending and its model
+       ran the old list from then on. The gate_o, hold_req_o and time to
+       close mismatches and the class 6 fragments counted past a close on
+       seed 1 follow from that. Reading GATE_STATUS.PENDING in that case
+       mends it. Seed 2 also has a gate_o sample of port 3 one ns early in
+       the model, because the test records an increment change 2 cycles
+       after the core takes it (649 such one-ns disagreements over the
+       run), and two express wait errors at the end of the run, because
+       the final check looks for the takeover before an opening in spans
+       that a later step has deleted. With the three model mends, seeds 1
+       to 3 passed in a trace build with probes. The mends were not made,
+       because they change the gate model of every gate test and there was
+       no time left for another whole run. The untraced zone seed 3 sample
+       of section 4 has the same increment cause.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 66 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -78,10 +82,6 @@ architecture. Each names the make target that measured it.
        With 1,500-byte class 0 frames running and class 0 closing 1,300 ns
        after class 7 opens, an express frame is dispatched at most 7 cycles
        after its opening (sched express_wait, ``make test``).
-   * - Gate timing under 1,000 random commits
-     - Backbone seeds 1 and 2 of ``make reconfig`` see gate changes off
-       their programmed time, and seed 1 sends class 6 fragments past a
-       close (section 1). The zone runs and backbone seed 3 pass.
    * - Latency split of the stream branch (6 + 8 + 6 cycles)
      - sdr_psfp takes 8 cycles (psfp latency, ``make test``) and sdr_frer 6
        (checked by its assertion a_latency). sdr_streamid takes 6 to 9 and
@@ -611,8 +611,8 @@ The items below are specified or required but not complete.
        the handle lies between the two copies or either copy may have met
        the function with MATCH or without a function, within the descriptor
        age of 4,096 cycles. ``make reconfig`` passes in the zone build and
-       on backbone seed 3, and fails on backbone seeds 1 and 2 (section 1).
-       On an earlier tree its zone runs of seeds 1 and 2
+       on backbone seed 3, and fails on backbone seeds 1 and 2 on faults of
+       the testbench model (section 1). On an earlier tree its zone runs of seeds 1 and 2
        failed on an express fragment of 1 GbE port 2 that ended 354 ns past
        its class close and on one gate_o sample of port 0 (69 where the list
        gives fb). Neither was traced, and the stimulus of those seeds has
@@ -719,7 +719,17 @@ or by reasoning. None of them fails a test today.
        opening, and gate_rest_two_classes queues its class 1 frame at the
        opening to avoid it.
    * - sdr_gcl
-     - After a takeover the admin refill takes RAM priority over the close
+     - In the cycle of a time step the due compare of a hold event slot in
+       sdr_gcl_hold compares the stepped time with one from before the
+       step, and the fire of the head event is not masked with the step as
+       the gate events are, so a queued event can fire at the step and
+       hold_req_o then keeps that level through the realignment, against
+       8.8. This was seen in a trace of make reconfig (backbone, seed 2,
+       port 1, a release at the step of cycle 1486878), worked out from the
+       due logic and probed values, and no test checks it, because the hold
+       checks are off around a step. Masking the fire with the start of the
+       realignment would mend it and was not made.
+       After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
        about 14 cycles then (not simulated). When neither a waiting hold

@@ -115,18 +115,20 @@ port 9 and backbone port 3 in gate_express_window (known issues).
 to 3 in each build. Each run commits 1,001 times (the first configuration
 and the 1,000 random commits). The six runs below were made with
 `make reconfig JOBS=6` on this tree and took 7 minutes 23 seconds of wall
-time together. Backbone seeds 1 and 2 fail on gate state checks (known
+time together. Backbone seeds 1 and 2 fail on gate state checks, which a
+trace put in the testbench model: a change kept pending after a step that
+followed its takeover, an increment change recorded 2 cycles late, and an
+express wait check that loses a takeover deleted by a later step (known
 issues). They also fail on the tree before the descriptor queue, the hold
-event queue and the parked rest rework, so the faults are older than these
-changes.
+event queue and the parked rest rework.
 
 | Build | Seed | Commits | Frames checked | Copies checked | Wall time | Result |
 |---|---|---|---|---|---|---|
 | zone | 1 | 1,001 | 15,705 | 15,354 | 406 s | passes |
 | zone | 2 | 1,001 | 15,905 | 15,565 | 408 s | passes |
 | zone | 3 | 1,001 | 15,498 | 15,168 | 399 s | passes |
-| backbone | 1 | 1,001 | 20,288 | 21,504 | 228 s | fails, gate state and transmissions past a close on port 2 |
-| backbone | 2 | 1,001 | 20,050 | 21,293 | 221 s | fails, gate state on ports 1 and 3 |
+| backbone | 1 | 1,001 | 20,288 | 21,504 | 228 s | fails, gate model after a step (port 2) |
+| backbone | 2 | 1,001 | 20,050 | 21,293 | 221 s | fails, gate model after a step (port 1), increment change (port 3) |
 | backbone | 3 | 1,001 | 20,823 | 21,906 | 223 s | passes |
 
 Synthesis figures (`make synth`, outside CI) are in the known issues, with
