@@ -948,9 +948,11 @@ All three start at 0 after rst_core_n. They hold 0 until the third rising
 edge of clk after the core domain leaves reset (section 13.1), which is the
 sixth after rst_core_n rises alone and the eighth after both pins rise
 together. They have advanced by one increment after that edge, and every unit
-sees the same time in the same cycle. A write of
-TIME_INCR_NS applies the new increment from the next cycle. The reset increment is 1.739130 ns, the period
-at 575 MHz.
+sees the same time in the same cycle. A write of TIME_INCR_NS applies the new
+increment from the fourth rising edge of clk after the one on which BVALID of
+its response rises, whatever BREADY does. The times after that edge are the
+first to have advanced by the new increment. The reset increment is 1.739130
+ns, the period at 575 MHz.
 
 9.2 Step and set
 ----------------

@@ -922,14 +922,6 @@ or by reasoning. None of them fails a test today.
        filter rows at their rate of 0.13, but the carry and tx_pair unit
        tests drive egress events faster than a one-port bank takes them. That
        change was not made.
-   * - sdr_time
-     - A write of TIME_INCR_NS took effect 9 cycles after the cycle in
-       which the core took it, 3 cycles after its write response, where
-       section 9.1 gives the next cycle. This was derived in gate_hold_run
-       from the hold events of both builds on seeds 1 and 2 together, each
-       run bounding it to two adjacent cycles. Section 9.1 does not say
-       whether the write is counted from the AXI4-Lite handshake, from the
-       response or from the update of the core register.
    * - preempt_rx_limit
      - The test accepts delivery or a drop for an express frame that starts
        while the long preemptable frame of its port holds cells within two
