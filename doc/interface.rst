@@ -892,8 +892,11 @@ register access that follows the write waits as long.
 --------------
 
 A step or set of the time base moves the schedule time. Every port gate engine
-then realigns to the new time within 1,024 cycles, holding all its gates
-closed meanwhile, and hold_req_o keeps its value until the realignment ends.
+then realigns to the new time, holding all its gates closed meanwhile, and
+hold_req_o keeps its value until the realignment ends. The realignment ends
+within 1,350 cycles of the step or set at increments up to 2 ns and within
+1,850 cycles up to 4 ns, plus one cycle for each host access to the list
+words of the port meanwhile.
 Every stream gate record is marked stale, and the gate walker realigns all
 256 gates within 32,768 cycles (57 us). A pending config change recomputes its
 change time as the first boundary at or after the schedule time after the step
@@ -952,7 +955,8 @@ sees the same time in the same cycle. A write of TIME_INCR_NS applies the new
 increment from the fourth rising edge of clk after the one on which BVALID of
 its response rises, whatever BREADY does. The times after that edge are the
 first to have advanced by the new increment. The reset increment is 1.739130
-ns, the period at 575 MHz.
+ns, the period at 575 MHz. The increment must not exceed 4 ns. A larger one is
+stored without an error, but the bounds of section 8 then do not apply.
 
 9.2 Step and set
 ----------------

@@ -648,7 +648,7 @@ The items below are specified or required but not complete.
        cycle in which the walker has no entry to give, so every hold still
        fires in its own cycle. The walker may report settled a cycle
        sooner, so a realignment may end a cycle sooner, which 8.8 leaves
-       free within 1,024 cycles. It is not equivalent, so no proof can show
+       free within its bound. It is not equivalent, so no proof can show
        it, and no test taken from the specification can see it. Every gcl
        test and seed of the list passed with it on this tree.
 
@@ -750,13 +750,22 @@ or by reasoning. None of them fails a test today.
        about 8 ns. Above that the walker is slower than a list of 32 ns
        entries, and a run at a list change can outgrow the queue of 192
        events (found by reasoning, not simulated). A realignment ends only
-       once the hold walker is 5,000 ns ahead and no hold event is due, so
-       a run that falls due during it lengthens it. gcl hold_run_realign
-       measured up to 891 cycles at 4 ns a cycle against the 1,024 of 8.8,
-       and a 256-entry list whose seek is long with such a run inside the
-       realignment may come closer (found by reasoning, not simulated). From commit done until the takeover no close counts
-       as a set-and-hold close, so preemptable frames near such a close
-       must fit whole for that time. Every opening of a class restarts the
+       once the hold walker is 5,000 ns ahead and no hold event is due.
+       After a step into the last entry of a full list of 32 ns entries,
+       the walker starts behind the time by what the cycle start (134
+       cycles) and the seek (263 cycles) took. At an increment of I ns it
+       gains at worst (32 - 4 x I) / 3 ns a cycle, when every gate event
+       costs it a list RAM cycle. A run of 157 hold events that falls due
+       as it settles adds its length. The bounds of 8.8 follow from this
+       (derived, about 1,310 cycles at 2 ns and 1,840 at 4 ns).
+       gcl hold_run_realign measured up to 891 cycles at 4 ns a cycle
+       (seeds 1 and 2). A form of it that is not kept, with such a list
+       and run (one set-and-hold entry with an advance of 0 followed by 156
+       set-and-release entries with 5,000 ns), measured up to 1,216 cycles
+       at the reset increment, 1,285 at 2 ns and 1,647 at 4 ns. From
+       commit done until the takeover no close counts as a set-and-hold
+       close, so preemptable frames near such a close must fit whole for
+       that time. Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
        across short entries while other classes open at their boundaries
        gets no bound from the opening to its first beat (Interface
