@@ -788,6 +788,9 @@ While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
 stops the rest. ADMIN_HOLD_ADVANCE must then be at least T(124) + TX_LATENCY,
 so that the MAC merge sublayer stops preemptable traffic before the close.
+While a config change is pending on the port, from commit done until its
+takeover or cancel, no close counts as one at the start of a set-and-hold
+entry, and the frame needs its whole T(L_e).
 
 The gate engine measures the longest window of every class in the oper list,
 the longest run of consecutive entries with the gate open, joined across the

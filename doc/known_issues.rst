@@ -762,10 +762,8 @@ or by reasoning. None of them fails a test today.
        (seeds 1 and 2). A form of it that is not kept, with such a list
        and run (one set-and-hold entry with an advance of 0 followed by 156
        set-and-release entries with 5,000 ns), measured up to 1,216 cycles
-       at the reset increment, 1,285 at 2 ns and 1,647 at 4 ns. From
-       commit done until the takeover no close counts as a set-and-hold
-       close, so preemptable frames near such a close must fit whole for
-       that time. Every opening of a class restarts the
+       at the reset increment, 1,285 at 2 ns and 1,647 at 4 ns.
+       Every opening of a class restarts the
        close search from the entry in force, so a class that stays open
        across short entries while other classes open at their boundaries
        gets no bound from the opening to its first beat (Interface
