@@ -100,9 +100,9 @@ class sdr_tb_test_gate_hold_run extends sdr_tb_test_gate_hold_change;
     env.gm.rate_change(cycle, INCR_NS <<< 32);
   endfunction
 
-  // The new increment takes effect several cycles after the write is taken,
-  // later than the next cycle that 9.1 gives, and no register tells the
-  // exact cycle. The model therefore takes the first cycle within 64 cycles
+  // The new increment takes effect a few cycles after the write response
+  // (9.1), and the host model does not see that edge exactly. The model
+  // therefore takes the first cycle within 64 cycles
   // of the write at which every event of port 0 in the first cycle of the
   // late slots lands exactly. Those events lie 16 cycles apart, and every
   // later event must then land on the same time base.

@@ -94,7 +94,7 @@ that measured them.
 | Descriptor queue peak and longest fork stall, every staging FIFO full at the line rate of minimum frames | 78 of 256, 688 cycles | 106 of 256, 692 cycles | below the queue depth of 256 | `make test` (commit_hold_worst) |
 | First beat after the gate opening of a waiting frame, worst checked | 64 cycles | 56 cycles | the bound of section 8.1 | `make test` (gate_random, gate_dense_list) |
 | Last read of a frame to its cells back on the free list, worst | 13 cycles | 16 cycles | no bound given (known issues) | `make test` (throughput) |
-| Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,024 cycles | `make test` (gcl realign) |
+| Port gate realignment after a step, 256-entry lists | unit testbench, backbone configuration | 621 cycles | 1,350 cycles up to 2 ns a cycle (section 8.8) | `make test` (gcl realign) |
 | Stream gate realignment, 256 gates of 64 entries | 15,530 and 15,604 cycles | unit testbench, zone configuration | 32,768 cycles | `make test` (psfp realign) |
 | Stream gate change times of 256 gates committed together, commit done to the last one known | 1,578 cycles, 1,613 with one gate cancelled in flight | unit testbench, zone configuration | 2,048 cycles | `make test` (psfp mass, mass_frames, mass_cancel) |
 | Stream gate takeover of 256 gates of 64 entries at one change time, to the last PENDING clear | 318 to 469 cycles | unit testbench, zone configuration | 1,024 cycles | `make test` (psfp mass, mass_frames) |
