@@ -719,17 +719,7 @@ or by reasoning. None of them fails a test today.
        opening, and gate_rest_two_classes queues its class 1 frame at the
        opening to avoid it.
    * - sdr_gcl
-     - In the cycle of a time step the due compare of a hold event slot in
-       sdr_gcl_hold compares the stepped time with one from before the
-       step, and the fire of the head event is not masked with the step as
-       the gate events are, so a queued event can fire at the step and
-       hold_req_o then keeps that level through the realignment, against
-       8.8. This was seen in a trace of make reconfig (backbone, seed 2,
-       port 1, a release at the step of cycle 1486878), worked out from the
-       due logic and probed values, and no test checks it, because the hold
-       checks are off around a step. Masking the fire with the start of the
-       realignment would mend it and was not made.
-       After a takeover the admin refill takes RAM priority over the close
+     - After a takeover the admin refill takes RAM priority over the close
        search, so the time to close stays low for about 900 ns. The close
        search restarts every 8.6 s of continuous running and reports 0 for
        about 14 cycles then (not simulated). When neither a waiting hold

@@ -277,6 +277,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        the last in the RAM bank of the first, and a truncation of that list
        by the next commit, with the hold checked in list order after the
        takeover
+   * - gcl hold_step
+     - 30 steps of -20,000 to +60,000 ns at 4 ns a cycle, each landing 48
+       ns or more from every event of a [set-and-hold 1,000 ns]
+       [set-and-release 1,000 ns] list on two ports 500 ns apart.
+       hold_req_o keeps its level from the step until the realignment ends
+       (8.8) and follows the list from then on
    * - psfp all
      - filters, meters and a stream gate against a model, with commits,
        register errors, a backward step and cancel
@@ -689,7 +695,7 @@ dv/tests/list.txt as a known issue.
    * - The time base stepped backward while a list runs
      - gate_step (port gates, -300 us and -1 s, and back to before the
        base), stream_gate_step (stream gates, -300 us and -10 s)
-     - gcl step, gcl realign, psfp all, psfp realign
+     - gcl step, gcl realign, gcl hold_step, psfp all, psfp realign
    * - Sequence wrap at 16 bits inside the history window, and the
        recovery reset timeout
      - stream_recovery (random losses, reorders and duplicates across the

@@ -378,7 +378,11 @@ module sdr_gcl_hold
   // Like the gates, the hold level changes in the cycle of its event. A
   // takeover releases a hold that the old list raised, because the new list
   // may have no release of its own, and keeps one the new list has raised.
-  assign hold_fire = slot_valid_q[head_q] && slot_known[head_q] && slot_due[head_q];
+  // No event fires in the cycle of a time step, whose compare mixes the
+  // stepped time with the one before it. The realignment then finds the
+  // level at the new time.
+  assign hold_fire = slot_valid_q[head_q] && slot_known[head_q] && slot_due[head_q] &&
+      !realign_start_i;
   assign hold_level = hold_fire ? slot_q[head_q].set : hold_level_q;
   assign hold_source = hold_fire ? slot_q[head_q].pos.bank : hold_source_q;
   assign fired_bank = hold_fire ? slot_q[head_q].pos.bank : fired_pos_q.bank;

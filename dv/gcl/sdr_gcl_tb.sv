@@ -527,6 +527,7 @@ module sdr_gcl_tb;
       "hold_run_list": test_hold_run_list();
       "hold_run_realign": test_hold_run_realign();
       "window": test_window();
+      "hold_step": test_hold_step();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

@@ -1556,3 +1556,117 @@ task automatic test_window();
     for (int p = 0; p < NMAC; p++) check_windows(p, model[p].lists[$]);
   end
 endtask
+
+// ============================================================================
+// Hold level across a time step
+// ============================================================================
+
+// [set-and-hold 1,000 ns][set-and-release 1,000 ns], all gates open
+function automatic gcl_list hold_step_list(input longint unsigned base);
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 2;
+  for (int i = 0; i < 2; i++) begin
+    list.interval[i] = 1000;
+    list.entry_gates[i] = 8'hFF;
+    list.entry_op[i] = 2'(i + 1);
+  end
+  list.finish();
+  list.cycle = 2000;
+  list.ext = 0;
+  list.hold_adv = 0;
+  list.release_adv = 0;
+  list.base = base;
+  return list;
+endfunction
+
+// Hold level of a port against the list in force, where the model knows it
+task automatic check_hold_level(input int port);
+  bit known, level;
+  level = hold_model(model[port].at(now.sched), now.sched, known);
+  if (known && gate[port].hold !== level)
+    fail($sformatf("port %0d hold %0d, model %0d", port, gate[port].hold, level));
+endtask
+
+// Ports 0 and 1 run the list above with their events 500 ns apart, at 4 ns
+// a cycle. Steps of -20,000 to +60,000 ns land at least 48 ns from every
+// event of both lists. hold_req_o keeps the level it had before the step
+// until the realignment ends, and follows the list again from then on.
+task automatic test_hold_step();
+  longint unsigned base, phase, target, run_to;
+  bit level_before[2];
+  bit seen[2];
+  bit done[2];
+  int closed, worst, changed;
+  incr = {8'd4, 32'd0};
+  worst = 0;
+  changed = 0;
+  base = now.sched - 64'd1_000_000 + longint'($urandom_range(0, 1999));
+  for (int p = 0; p < 2; p++) begin
+    write_list(p, hold_step_list(base + 500 * longint'(p)));
+    check_on[p] = 1'b1;
+  end
+  commit_now(3, 2);
+  while (now.sched < model[0].lists[$].takeover + 4000) @(negedge clk);
+
+  for (int round = 0; round < 30; round++) begin
+    // the step lands at phase 48 to 452 ns after a hold or release of port 0
+    target = 48 + longint'($urandom_range(0, 400));
+    do begin
+      @(negedge clk);
+      check_hold_level(0);
+      check_hold_level(1);
+      phase = (now.sched + 8 - base) % 1000;
+    end while (phase < target || phase > 452);
+    for (int p = 0; p < 2; p++) begin
+      level_before[p] = gate[p].hold;
+      seen[p] = 1'b0;
+      done[p] = 1'b0;
+    end
+    step_ns = longint'($urandom_range(0, 80_000)) - 64'd20_000;
+    step_req = 1'b1;
+    @(negedge clk);
+    for (int p = 0; p < 2; p++) begin
+      check_on[p] = 1'b0;
+      if (gate[p].hold !== level_before[p])
+        fail($sformatf("port %0d hold moved before the step", p));
+    end
+
+    // from the cycle of the step until the realignment ends
+    closed = 0;
+    while (!(done[0] && done[1])) begin
+      @(negedge clk);
+      closed++;
+      for (int p = 0; p < 2; p++) begin
+        if (realigning(p)) seen[p] = 1'b1;
+        else if (seen[p]) done[p] = 1'b1;
+        if (!done[p] && gate[p].hold !== level_before[p])
+          fail($sformatf(
+               "port %0d hold %0d, %0d before the step, %0d cycles into the realignment",
+               p,
+               gate[p].hold,
+               level_before[p],
+               closed
+               ));
+        if (realigning(p) && gate[p].open !== 8'h00)
+          fail($sformatf("port %0d open while realigning", p));
+      end
+      if (closed > 8 && !(seen[0] && seen[1])) fail("no realignment after a step");
+      if (closed > REALIGN_CYCLES) fail("realignment over 1,024 cycles");
+    end
+    if (closed > worst) worst = closed;
+    if (level_before[0] != gate[0].hold) changed++;
+
+    for (int p = 0; p < 2; p++) check_on[p] = 1'b1;
+    run_to = now.sched + 2000 + longint'($urandom_range(0, 4000));
+    while (now.sched < run_to) begin
+      check_hold_level(0);
+      check_hold_level(1);
+      @(negedge clk);
+    end
+  end
+  $display("FIGURE gcl hold_step 30 steps, realigned within %0d cycles, port 0 level changed at %0d realignment ends",
+           worst, changed);
+endtask
