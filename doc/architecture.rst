@@ -177,6 +177,17 @@ hold events. It compares the next event time one cycle early and registers the
 result, so gates change on the programmed cycle without a 64-bit compare in
 one cycle.
 
+Event times, change times and the schedule time are unsigned 64-bit values.
+Every compare between them takes its sign from the borrow of the
+subtraction, so a base 2^63 ns or more past the reference time R is the
+change time and the old list runs on until it. The close search takes the
+sign of the modular difference, which holds for times less than 2^63 ns
+apart, so the engine gives it R + 2^62 as the close cap when the change time
+lies 2^62 ns or more past R. No gate or hold event takes effect in the cycle
+of a time step, because its compare then mixes the stepped time with the one
+before it. The realignment finds the gates and the hold level at the new
+time.
+
 The hold walker runs up to 8,192 ns ahead of the entry starts and gives an
 entry every three cycles while the hold queue has room (four when the gate
 walker takes the list RAM first). Each hold or release event enters the

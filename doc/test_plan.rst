@@ -283,6 +283,13 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        [set-and-release 1,000 ns] list on two ports 500 ns apart.
        hold_req_o keeps its level from the step until the realignment ends
        (8.8) and follows the list from then on
+   * - gcl far_base
+     - bases of 9.3 x 10^9 to 10^10 s and of 2^64 ns less 0.1 to 10 ms,
+       committed on disabled ports and on ports running a list with hold
+       and release. CHANGE_TIME reads the base, PENDING stays high, the old
+       list and its hold run on and an open class keeps a time to close.
+       A step to 30 us plus the lead ahead of the first base then leads to
+       a takeover at that base, and the other ports are cancelled
    * - psfp all
      - filters, meters and a stream gate against a model, with commits,
        register errors, a backward step and cancel

@@ -193,6 +193,31 @@ module sdr_gcl_change
   assign step_late_o = step_delay_q[1];
 
   // ===========================================================================
+  // Close cap
+  // ===========================================================================
+
+  // The close cap holds R until the change time is known, then Tc. A Tc
+  // 2^62 ns or more past R is given as R + 2^62, which lies beyond every
+  // time to close and keeps the cap less than 2^63 ns ahead of the schedule
+  // time, as the close search takes the sign of the modular difference.
+  logic cap_check_q;
+  logic [31:0] cap_high_q;
+  logic cap_borrow_q;
+  logic cap_far;
+  logic [SDR_TIME_W-1:0] cap_known;
+
+  always_ff @(posedge clk) begin
+    if (change_known) begin
+      cap_high_q   <= cc_change[63:32] - cap_q[63:32];
+      cap_borrow_q <= (cc_change[31:0] < cap_q[31:0]);
+    end
+  end
+
+  // the high word of Tc - R, cap_high_q less the borrow, is 2^30 or more
+  assign cap_far   = (cap_high_q[31:30] != '0) && !(cap_borrow_q && (cap_high_q == 32'h4000_0000));
+  assign cap_known = cap_far ? {cap_q[63:62] + 2'd1, cap_q[61:0]} : tc_q;
+
+  // ===========================================================================
   // Change sequence
   // ===========================================================================
 
@@ -207,7 +232,9 @@ module sdr_gcl_change
       oper_bank_q <= 1'b0;
       change_want_q <= 1'b0;
       stale_q <= 1'b0;
+      cap_check_q <= 1'b0;
     end else begin
+      cap_check_q <= change_known;
       if (change_start) begin
         change_want_q <= 1'b0;
       end
@@ -254,7 +281,11 @@ module sdr_gcl_change
             if (change_known) begin
               chg_q <= CHG_KNOWN;
               tc_q  <= cc_change;
-              cap_q <= cc_change;
+            end
+          end
+          CHG_KNOWN: begin
+            if (cap_check_q) begin
+              cap_q <= cap_known;
             end
           end
           CHG_REFILL: begin

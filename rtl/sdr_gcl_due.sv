@@ -22,10 +22,14 @@ module sdr_gcl_due
   // The 64-bit difference to the schedule time of two cycles back (R) is
   // registered in halves, so due_o is high from exactly the first cycle whose
   // schedule time S is at or after at_i - LEAD_NS. S - R stays below 1,024 ns
-  // for every legal increment. When the event lies within 1,024 ns of R, the
-  // current cycle only compares the low ten bits of S with those of the event
-  // and of R, two compares side by side, because S and the event both lie in
-  // the window from R.
+  // for every legal increment but not across a time step, so the users drop
+  // their events at a step and take none due in its cycle. When the event
+  // lies within 1,024 ns of R, the current cycle only compares the low ten
+  // bits of S with those of the event and of R, two compares side by side,
+  // because S and the event both lie in the window from R.
+  //
+  // Both times are unsigned, so an event lies behind R only when the 64-bit
+  // subtraction borrows, however far ahead it is.
 
   localparam int unsigned WIN_W = 10;
   localparam int unsigned NEAR_W = $clog2(LEAD_NS + 2 ** WIN_W) + 1;
@@ -33,8 +37,8 @@ module sdr_gcl_due
 
   logic [     31:0] low_q;
   logic             borrow_q;
-  logic [     31:0] at_high_q;
-  logic [     31:0] now_high_q;
+  logic [     31:0] high_q;
+  logic             high_borrow_q;
   logic [WIN_W-1:0] ref_q;
   logic [WIN_W-1:0] target_low_q;
   logic             valid_q;
@@ -46,7 +50,7 @@ module sdr_gcl_due
   logic [WIN_W-1:0] ref2_q;
   logic             known_q;
 
-  logic [     31:0] high;
+  logic             behind;
   logic             far;
   logic [ NEAR_W:0] rel;
   logic             reached;
@@ -62,19 +66,21 @@ module sdr_gcl_due
     end
   end
 
-  assign high = at_high_q - now_high_q - 32'(borrow_q);
-  assign far  = !high[31] && ((high != '0) || (low_q[31:NEAR_W] != '0));
-  assign rel  = {1'b0, low_q[NEAR_W-1:0]} - (NEAR_W + 1)'(LEAD_NS);
+  // at_i - R is (high_q - borrow_q) x 2^32 + low_q, with high_q taken
+  // signed by its own borrow
+  assign behind = high_borrow_q || ((high_q == '0) && borrow_q);
+  assign far = !behind && ((high_q[31:1] != '0) || (high_q[0] && !borrow_q) ||
+                           (low_q[31:NEAR_W] != '0));
+  assign rel = {1'b0, low_q[NEAR_W-1:0]} - (NEAR_W + 1)'(LEAD_NS);
 
   always_ff @(posedge clk) begin
     {borrow_q, low_q} <= {1'b0, at_i[31:0]} - {1'b0, sched_i[31:0]};
-    at_high_q <= at_i[63:32];
-    now_high_q <= sched_i[63:32];
+    {high_borrow_q, high_q} <= {1'b0, at_i[63:32]} - {1'b0, sched_i[63:32]};
     ref_q <= sched_i[WIN_W-1:0];
     target_low_q <= at_i[WIN_W-1:0] - LEAD_LOW;
 
-    early_q <= high[31] || (!far && rel[NEAR_W]);
-    wait_q <= !high[31] && (far || (!rel[NEAR_W] && (rel[NEAR_W-1:WIN_W] != '0)));
+    early_q <= behind || (!far && rel[NEAR_W]);
+    wait_q <= !behind && (far || (!rel[NEAR_W] && (rel[NEAR_W-1:WIN_W] != '0)));
     wrap_q <= (target_low_q < ref_q);
     target_q <= target_low_q;
     ref2_q <= ref_q;

@@ -140,8 +140,8 @@ module sdr_gcl_gate
   assign cut_busy = (cut_q != CUT_IDLE);
 
   for (genvar s = 0; s < 2; s++) begin : g_cut
-    assign cut_gap[s] = gcl_clip(
-        change_time_i[63:32] - slot_q[s].at[63:32] - 32'(cut_borrow_q[s]), cut_low_q[s]
+    assign cut_gap[s] = gcl_clip_diff(
+        gcl_high_diff(change_time_i[63:32], slot_q[s].at[63:32], cut_borrow_q[s]), cut_low_q[s]
     );
   end
 

@@ -235,7 +235,7 @@ module sdr_gcl_hold
   for (genvar s = 0; s < NPLACE; s++) begin : g_keep
     logic [32:0] cycle_low_q;
     logic [33:0] gap_low_q;
-    logic [31:0] gap_high_q;
+    logic [32:0] gap_high_q;
     logic [2:0] off_high_q;
     logic [GCL_OFF_W-1:0] gap_q;
     logic [GCL_OFF_W-1:0] cycle_gap_q;
@@ -250,11 +250,14 @@ module sdr_gcl_hold
     always_ff @(posedge clk) begin
       cycle_low_q <= {1'b0, change_time_i[31:0]} - {1'b0, start[31:0]};
       gap_low_q <= {2'b0, change_time_i[31:0]} - {2'b0, start[31:0]} - {2'b0, off[31:0]};
-      gap_high_q <= change_time_i[63:32] - start[63:32];
+      gap_high_q <= {1'b0, change_time_i[63:32]} - {1'b0, start[63:32]};
       off_high_q <= off[GCL_OFF_W-1:32];
-      cycle_gap_q <= gcl_clip(gap_high_q - 32'(cycle_low_q[32]), cycle_low_q[31:0]);
-      gap_q <= gcl_clip(
-          gap_high_q - {{29{off_high_q[2]}}, off_high_q} + {{30{gap_low_q[33]}}, gap_low_q[33:32]},
+      cycle_gap_q <= gcl_clip_diff(
+          {gap_high_q[32], gap_high_q} - 34'(cycle_low_q[32]), cycle_low_q[31:0]
+      );
+      gap_q <= gcl_clip_diff(
+          {gap_high_q[32], gap_high_q} - {{31{off_high_q[2]}}, off_high_q} +
+              {{32{gap_low_q[33]}}, gap_low_q[33:32]},
           gap_low_q[31:0]
       );
       started_q <= (start == current_i.start);

@@ -96,7 +96,7 @@ package sdr_gcl_pkg;
   // ===========================================================================
 
   // a 64-bit difference given as high and low words, clipped to GCL_OFF_W
-  // bits signed
+  // bits signed, for two times less than 2^63 ns apart
   function automatic logic [GCL_OFF_W-1:0] gcl_clip(input logic [31:0] high,
                                                     input logic [31:0] low);
     logic [63:0] value;
@@ -107,6 +107,29 @@ package sdr_gcl_pkg;
       return {1'b0, {(GCL_OFF_W - 1) {1'b1}}};
     end
     return value[GCL_OFF_W-1:0];
+  endfunction
+
+  // The exact difference of two schedule times, as a signed high part of 34
+  // bits and the low word, clipped to GCL_OFF_W bits signed. Schedule times
+  // are unsigned, so the sign comes from the borrow of the subtraction and
+  // not from bit 63, which a time 2^63 ns or more ahead would set.
+  function automatic logic [GCL_OFF_W-1:0] gcl_clip_diff(input logic [33:0] high,
+                                                         input logic [31:0] low);
+    if (high[33] && !(&high[32:GCL_OFF_W-33])) begin
+      return {1'b1, {(GCL_OFF_W - 1) {1'b0}}};
+    end else if (!high[33] && (|high[32:GCL_OFF_W-33])) begin
+      return {1'b0, {(GCL_OFF_W - 1) {1'b1}}};
+    end
+    return {high[GCL_OFF_W-33:0], low};
+  endfunction
+
+  // high part of a - b for gcl_clip_diff, from the high words and the
+  // borrow of the low words
+  function automatic logic [33:0] gcl_high_diff(input logic [31:0] a, input logic [31:0] b,
+                                                input logic borrow);
+    logic [32:0] diff;
+    diff = {1'b0, a} - {1'b0, b} - 33'(borrow);
+    return {diff[32], diff};
   endfunction
 
   function automatic logic gcl_le(input logic [GCL_OFF_W-1:0] a, input logic [GCL_OFF_W-1:0] b);

@@ -42,7 +42,7 @@ module sdr_gcl_seek
   logic [SDR_TIME_W-1:0] cycle_start_q;
   logic [31:0] phase_low_q;
   logic phase_borrow_q;
-  logic [31:0] phase_high_q;
+  logic [32:0] phase_high_q;
   logic [GCL_OFF_W-1:0] phase_q;
 
   always_ff @(posedge clk) begin
@@ -50,8 +50,8 @@ module sdr_gcl_seek
       cycle_start_q <= cycle_start_i;
     end
     {phase_borrow_q, phase_low_q} <= {1'b0, sched_i[31:0]} - {1'b0, cycle_start_q[31:0]};
-    phase_high_q <= sched_i[63:32] - cycle_start_q[63:32];
-    phase_q <= gcl_clip(phase_high_q - 32'(phase_borrow_q), phase_low_q);
+    phase_high_q <= {1'b0, sched_i[63:32]} - {1'b0, cycle_start_q[63:32]};
+    phase_q <= gcl_clip_diff({phase_high_q[32], phase_high_q} - 34'(phase_borrow_q), phase_low_q);
   end
 
   // ===========================================================================

@@ -96,8 +96,8 @@ module sdr_gcl_walk
     tc_high_q <= change_time_i[63:32];
     start_high_q <= pos_q.start[63:32];
 
-    live_q <= gcl_clip(now_high_q - start_high_q - 32'(now_borrow_q), now_low_q);
-    tc_off_q <= gcl_clip(tc_high_q - start_high_q - 32'(tc_borrow_q), tc_low_q);
+    live_q <= gcl_clip_diff(gcl_high_diff(now_high_q, start_high_q, now_borrow_q), now_low_q);
+    tc_off_q <= gcl_clip_diff(gcl_high_diff(tc_high_q, start_high_q, tc_borrow_q), tc_low_q);
     next_start_q <= {start_high_q + 32'(next_carry_q), next_low_q};
   end
 

@@ -248,7 +248,7 @@ module sdr_gcl_tb;
               longint unsigned close, limit;
               close = model[p].close_after(c, now.sched, now.sched + 200_000);
               if (now.sched >= cap_from[p] + TTC_AGE_NS && now.sched < cap_to[p] &&
-                  cap_to[p] < close)
+                  cap_to[p] < close && cap_to[p] - now.sched <= 200_000)
                 close = cap_to[p];
               limit = (close == NEVER) ? NEVER : close - now.sched + TTC_AGE_NS;
               ttc_checks++;
@@ -528,6 +528,7 @@ module sdr_gcl_tb;
       "hold_run_realign": test_hold_run_realign();
       "window": test_window();
       "hold_step": test_hold_step();
+      "far_base": test_far_base();
       default: fail("unknown test");
     endcase
     $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);

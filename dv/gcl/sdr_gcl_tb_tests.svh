@@ -1670,3 +1670,228 @@ task automatic test_hold_step();
   $display("FIGURE gcl hold_step 30 steps, realigned within %0d cycles, port 0 level changed at %0d realignment ends",
            worst, changed);
 endtask
+
+// ============================================================================
+// Bases 2^63 ns or more past the reference time
+// ============================================================================
+
+localparam longint unsigned NS_PER_SEC = 1_000_000_000;
+
+function automatic bit port_pending(input int port);
+  unique case (port)
+    0: return u_dut.g_port[0].u_port.pending_o;
+    1: return u_dut.g_port[1].u_port.pending_o;
+    2: return u_dut.g_port[2].u_port.pending_o;
+    default: return u_dut.g_port[3].u_port.pending_o;
+  endcase
+endfunction
+
+function automatic bit port_takeover(input int port);
+  unique case (port)
+    0: return u_dut.g_port[0].u_port.gate_change_o;
+    1: return u_dut.g_port[1].u_port.gate_change_o;
+    2: return u_dut.g_port[2].u_port.gate_change_o;
+    default: return u_dut.g_port[3].u_port.gate_change_o;
+  endcase
+endfunction
+
+// two entries of 5,000 ns
+function automatic gcl_list far_list(input longint unsigned base);
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 2;
+  list.interval[0] = 5000;
+  list.entry_gates[0] = 8'h3C;
+  list.entry_op[0] = 2'd0;
+  list.interval[1] = 5000;
+  list.entry_gates[1] = 8'hC3;
+  list.entry_op[1] = 2'd0;
+  list.finish();
+  list.cycle = 10_000;
+  list.ext = 0;
+  list.hold_adv = 0;
+  list.release_adv = 0;
+  list.base = base;
+  return list;
+endfunction
+
+// the list that runs on ahead of such a change, with hold and release
+function automatic gcl_list far_old_list(input longint unsigned base);
+  gcl_list list;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 3;
+  list.interval[0] = 3000;
+  list.entry_gates[0] = 8'h0F;
+  list.entry_op[0] = 2'd1;
+  list.interval[1] = 2500;
+  list.entry_gates[1] = 8'hFF;
+  list.entry_op[1] = 2'd2;
+  list.interval[2] = 2500;
+  list.entry_gates[2] = 8'hF0;
+  list.entry_op[2] = 2'd0;
+  list.finish();
+  list.cycle = 8000;
+  list.ext = 0;
+  list.hold_adv = 400;
+  list.release_adv = 200;
+  list.base = base;
+  return list;
+endfunction
+
+// a base of 9.3 x 10^9 to 10^10 s, 2^63 ns or more past any reference time
+// of this bench
+function automatic longint unsigned far_base_sec();
+  return (64'd9_300_000_000 + longint'($urandom_range(0, 700_000_000))) * NS_PER_SEC +
+      longint'($urandom_range(0, 999_999_999));
+endfunction
+
+// 2^64 ns less 0.1 to 10 ms
+function automatic longint unsigned far_base_wrap();
+  return 64'd0 - longint'($urandom_range(100_000, 10_000_000));
+endfunction
+
+task automatic expect_change_time(input int port, input longint unsigned tc);
+  logic [31:0] low, high;
+  read_reg(port, 'h084, low);
+  high = last_rsp.rlatch;
+  if ({high, low} != tc)
+    fail($sformatf("port %0d change time %0d, expected %0d", port, {high, low}, tc));
+endtask
+
+// Runs until t_to. Every port in far stays pending with no takeover, the
+// hold of every port in hold follows its list, and from t_ttc on an open
+// class of such a port whose gate has been open for 300 ns and stays open
+// for 300 ns more shows a time to close of at least 100 ns.
+task automatic far_run(input bit [NMAC-1:0] far, input bit [NMAC-1:0] hold,
+                       input longint unsigned t_ttc, input longint unsigned t_to);
+  while (now.sched < t_to) begin
+    @(negedge clk);
+    for (int p = 0; p < NMAC; p++) begin
+      if (far[p] && !port_pending(p)) fail($sformatf("port %0d no longer pending", p));
+      if (far[p] && port_takeover(p)) fail($sformatf("port %0d took over", p));
+      if (hold[p]) check_hold_level(p);
+      if (far[p] && cycle % 8 == 0 && now.sched >= t_ttc) begin
+        for (int c = 0; c < 8; c++) begin
+          longint unsigned close;
+          if (!(model[p].gates_at(now.sched)[c] && model[p].gates_at(now.sched - 150)[c] &&
+                model[p].gates_at(now.sched - 300)[c]))
+            continue;
+          close = model[p].close_after(c, now.sched, now.sched + 200_000);
+          if (close != NEVER && close < now.sched + 300) continue;
+          if (gate[p].ttc[c] < 100)
+            fail($sformatf("port %0d class %0d time to close %0d, close %0d ns ahead", p, c,
+                           gate[p].ttc[c], (close == NEVER) ? 0 : close - now.sched));
+        end
+      end
+    end
+  end
+endtask
+
+// Ports 0 and 2 are disabled when they take a change to a base of 9.3 x
+// 10^9 to 10^10 s and of 2^64 ns less 0.1 to 10 ms. Ports 1 and 3 take the
+// same after a list with hold and release has run. Each base is the change
+// time, and the list before it runs on with PENDING high. A step then puts
+// the schedule time 30 us plus the lead ahead of the base of ports 0 and 1,
+// which take over there, and ports 2 and 3 are cancelled.
+task automatic test_far_base();
+  longint unsigned far_base, wrap_base, tc, seen, step_to;
+  logic [31:0] status;
+  far_base  = far_base_sec();
+  wrap_base = far_base_wrap();
+  for (int p = 0; p < NMAC; p++) begin
+    check_on[p] = 1'b1;
+    ttc_on[p]   = 1'b1;
+  end
+
+  // disabled ports 0 and 2, and the hold lists of ports 1 and 3
+  write_list(0, far_list(far_base));
+  write_list(2, far_list(wrap_base));
+  for (int p = 1; p < NMAC; p += 2) begin
+    write_list(p, far_old_list(now.sched - 64'd1_000_000 + longint'($urandom_range(0, 8000))));
+  end
+  commit_now('1, 2);
+  if (model[0].lists[$].takeover != far_base || model[2].lists[$].takeover != wrap_base)
+    fail("model change time off the base");
+  repeat (300) @(negedge clk);
+  expect_change_time(0, far_base);
+  expect_change_time(2, wrap_base);
+  far_run(4'b0101, 4'b0000, 0, model[1].lists[$].takeover + 30_000);
+  wait_refill(1);
+  wait_refill(3);
+
+  // ports 1 and 3 while their hold lists run
+  write_list(1, far_list(far_base));
+  write_list(3, far_list(wrap_base));
+  commit_now(4'b1010, 2);
+  repeat (300) @(negedge clk);
+  for (int p = 0; p < NMAC; p++) begin
+    read_reg(p, 'h080, status);
+    if (!status[0]) fail($sformatf("port %0d PENDING low", p));
+    expect_change_time(p, (p < 2) ? far_base : wrap_base);
+  end
+  far_run(4'b1111, 4'b1010, 0, now.sched + 40_000);
+
+  // the change time recomputed after the step stays at the base
+  @(negedge clk);
+  step_to = far_base - LEAD - 30_000;
+  step_ns = step_to - now.sched_next;
+  step_req = 1'b1;
+  @(negedge clk);
+  for (int p = 0; p < NMAC; p++) check_on[p] = 1'b0;
+  @(negedge clk);
+  for (int p = 0; p < NMAC; p++) begin
+    tc = change_time(admin[p], now.sched + LEAD);
+    void'(model[p].lists.pop_back());
+    if (model[p].active >= model[p].lists.size()) model[p].active = model[p].lists.size() - 1;
+    model[p].lists[$].ends = NEVER;
+    model[p].lists[$].stretched = 0;
+    model[p].take(admin[p].copy(), tc);
+    cap_from[p] = now.sched;
+    cap_to[p] = tc;
+  end
+  if (model[0].lists[$].takeover != far_base || model[2].lists[$].takeover != wrap_base)
+    fail("model change time after the step off the base");
+  while (!stat.realign) @(negedge clk);
+  while (stat.realign) begin
+    for (int p = 0; p < NMAC; p++) begin
+      if (realigning(p) && gate[p].open !== 8'h00)
+        fail($sformatf("port %0d open while realigning", p));
+    end
+    @(negedge clk);
+  end
+  // the close search starts again from the gates the realignment leaves
+  for (int p = 0; p < NMAC; p++) check_on[p] = 1'b1;
+  far_run(4'b1111, 4'b1000, now.sched + 1000, far_base - 10_000);
+
+  // takeover of ports 0 and 1 at the base
+  seen = 0;
+  while (now.sched < far_base + 30_000) begin
+    @(negedge clk);
+    if (port_takeover(2) || port_takeover(3)) fail("port 2 or 3 took over");
+    if (port_takeover(0) && seen == 0) seen = now.sched;
+    if (now.sched >= far_base + 2 && gate[1].hold) fail("port 1 hold kept past the takeover");
+  end
+  if (seen < far_base || seen > far_base + 4)
+    fail($sformatf("port 0 takeover at %0d, base %0d", seen, far_base));
+  wait_refill(0);
+  wait_refill(1);
+
+  // ports 2 and 3 cancelled, with the lists before them running on
+  for (int p = 2; p < NMAC; p++) begin
+    write_ok(p, 'h08C, 32'h1);
+    void'(model[p].lists.pop_back());
+    model[p].lists[$].ends = NEVER;
+    model[p].lists[$].stretched = 0;
+    cap_from[p] = NEVER;
+    cap_to[p] = 0;
+    read_reg(p, 'h080, status);
+    if (status[0]) fail($sformatf("port %0d PENDING high after a cancel", p));
+  end
+  far_run(4'b0000, 4'b1000, 0, now.sched + 20_000);
+  $display("FIGURE gcl far_base bases %0d and %0d, takeover at +%0d ns", far_base, wrap_base,
+           seen - far_base);
+endtask
