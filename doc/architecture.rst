@@ -215,7 +215,7 @@ and needs 156, and at the reset increment of 1.739 ns it is 164 events and
 needs 123. Above about 8 ns a cycle the walker is slower than a list of
 32 ns entries. The queue sits on nine 64 x 64 register file macros (192
 events of 175 bits) behind sdr_fifo_ram, with flops in simulation. With
-them the hold unit takes 22,351 cells, against 5,398 with two events in
+them the hold unit takes 22,511 cells, against 5,398 with two events in
 flight on an earlier tree (``make synth SYN_TOP=sdr_gcl_port``). A walker
 that gives one entry per cycle would need the one-port list RAM in every
 cycle, which the gate walker, the host, the seek, the refill and the close

@@ -101,7 +101,7 @@ architecture. Each names the make target that measured it.
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
-     - Missed by sdr_gcl (80,285 cells and 13 macros per engine against
+     - Missed by sdr_gcl (81,162 cells and 13 macros per engine against
        15,000 cells, ten engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
        the shapers), sdr_ingress (168,310 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
@@ -113,12 +113,12 @@ architecture. Each names the make target that measured it.
        9,570. Of the unit's 26,533 flops most carry an enable, which maps to
        an AND2 and an AO21 beside the flop. The unit's cells are listed by
        module in the table below.
-       A gate engine, against its budget of 15,000, holds 10,850
-       flops. Its hold events take 22,351 cells beside the nine register
+       A gate engine, against its budget of 15,000, holds 10,937
+       flops. Its hold events take 22,511 cells beside the nine register
        file macros of their queue (5,398 cells with two events in flight
-       on an earlier tree), the longest-window unit 15,210, the close
-       search 8,559, the gate event slots 7,916, the config change with
-       its change-time unit 6,308 and the two walkers 11,453. Most of the
+       on an earlier tree), the longest-window unit 15,044, the close
+       search 9,161, the gate event slots 7,985, the config change with
+       its change-time unit 6,647 and the two walkers 11,424. Most of the
        hold unit is its four event slots with their compares, the keep
        checks of a truncation, the take stages and the queue head, and
        most of the engine is 64-bit times that could be offsets within
@@ -206,12 +206,14 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 80,285
+     - 81,162
      - 13
-     - 37.1
+     - 24.3
      - sched_i (the schedule time of the next cycle) through the gate
        event compare and the entry in force to the cycle start check of a
-       hold slot in the keep check of a truncation. The hold event queue
+       hold slot in the keep check of a truncation. An earlier tree with
+       signed time compares gave 80,285 cells and 37.1 ps on the same
+       path. The hold event queue
        added nine register file macros and about 17,000 cells to the hold
        unit. The run before it, on an earlier tree with two hold events in
        flight, gave 53,984 cells, 4 macros and 59.7 ps.
