@@ -639,6 +639,21 @@ starts no frame while an express frame is eligible or being fetched on the
 port, or while hold_req_o is high. The CPU port has one dispatcher with strict
 priority and shapers, and its gates are always open.
 
+A dispatcher starts no frame while a higher class that it serves (of its
+side, or of the port while pmac_active_i is low) has its gate open, a head
+frame that is not yet dispatched, a credit that is not negative, and a fit
+that is not known yet. The fit of a class becomes known when the close search
+of the gate engine has found the next close of the class, when the change
+time of section 8.7 comes before the range covered, or when the search has
+covered 192 ns + TX_LATENCY + 2.125 x PS_PER_BYTE ns ahead of the schedule
+time. A dispatcher waits this way for at most 128 cycles after the cycle in
+which the gate of the higher class opens. After that it starts the highest
+eligible class, so a lower class can start first when the close search is
+delayed by list RAM cycles taken by others or falls back at openings of
+other classes (see below). When classes of one side open in the same cycle
+and each has a frame that fits, the frame of the highest class is therefore
+presented first, also on the express side and while pmac_active_i is low.
+
 A frame that waits at the opening of its class gate is presented within a
 bound counted from the cycle in which the gate opens (section 8.4). The frame
 must be at the head of its queue and fit before the close, its class must be
