@@ -212,12 +212,26 @@ search share, so the queue was chosen.
 
 For each open class the engine searches forward for the next close, one
 entry per cycle, and reports the span covered so far as a lower bound until
-the search ends.
+the search ends. The time to close is marked final once it is the close
+found, the cap of a config change, or at least the search span (the longest
+frame plus the dispatch latency), which the search does not run ahead of. A
+class that has just opened, or whose bound fell back at a restart, is not
+final.
 
 The express and preemptable dispatchers of a port share one wire-free time,
 so frames from the two sides are never both fitted into the same gap. The
 preemptable dispatcher yields while an express frame is eligible, and a
 class changes side only with none of its frames in flight.
+
+A dispatcher starts no frame of a lower class while a higher class that it
+serves is open, has a head frame waiting and credit, and has a time to close
+that is not final yet. Without this, classes that open together would go in
+the order in which the close search delivers their times to close, which
+depends on the phase of its round over the classes. The wait is counted per
+class from its opening and ends after 128 cycles, which covers a search of
+about a hundred entries. A search that keeps falling back at the openings of
+other classes, or that gets no list RAM cycles after a takeover, therefore
+never stops a lower class for longer.
 
 The fit check is the frame-length rule of interface section 8.5, built in
 full. Each queue head gets T(L_e) from a pipelined multiply when it arrives,
@@ -350,7 +364,8 @@ bank status              sdr_bank_stat_t from each bank owner: bad_bank (a writt
                          level) and gate_change (a pulse at every takeover).
 gate state               sdr_gate_t per MAC port from sdr_gcl to sdr_sched: open gates,
                          time to close per class (a lower bound in ns, at most 16 cycles
-                         old), hold_close per class and the hold request.
+                         old) and whether it is final, hold_close per class and the hold
+                         request.
 egress timestamps        sdr_ts_evt_t per MAC port from sdr_egress, one cycle after the
                          first beat of a copy with ts_req is accepted, holding the PTP
                          time of that cycle plus TX_LATENCY and the cookie. When both

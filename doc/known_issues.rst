@@ -707,17 +707,6 @@ or by reasoning. None of them fails a test today.
 
    * - Unit
      - Weakness
-   * - sdr_sched
-     - When preemptable classes 1 and 2 open together with a 1,500-byte
-       frame waiting in each, and both fit before their closes, the class
-       1 frame is started first and the class 2 frame waits for the next
-       cycle. This was seen on every 10 GbE port of both builds, with
-       either frame queued first, in a form of gate_rest_two_classes that
-       is not kept, and again in the backbone build with the current
-       release rule of the overrun hold. Section 8.1 asks for the highest eligible class. No
-       test checks strict priority between preemptable classes at a common
-       opening, and gate_rest_two_classes queues its class 1 frame at the
-       opening to avoid it.
    * - sdr_gcl
      - In the cycle of a time step the due compare of a hold event slot in
        sdr_gcl_hold compares the stepped time with one from before the

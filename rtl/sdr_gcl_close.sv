@@ -32,6 +32,7 @@ module sdr_gcl_close
     input  logic [     SDR_TIME_W-1:0]                cap_i,
     input  logic [               31:0]                limit_i,
     output logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc_o,
+    output logic [SDR_NUM_CLASSES-1:0]                ttc_final_o,
     output logic [SDR_NUM_CLASSES-1:0]                hold_close_o
 );
 
@@ -328,15 +329,18 @@ module sdr_gcl_close
   logic cap_borrow_q;
   logic [31:0] cap_high_q;
   logic endless_a_q;
+  logic exact_a_q;
   logic hold_a_q;
   logic cap_a_q;
 
   logic [SDR_TTC_W-1:0] own_b_q;
   logic [SDR_TTC_W-1:0] cap_b_q;
+  logic exact_b_q;
   logic hold_b_q;
   logic cap_b_valid_q;
 
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
+  logic [NCLS-1:0] final_q;
   logic [NCLS-1:0] hold_close_q;
   logic [NCLS-1:0][$clog2(SETTLE+1)-1:0] settle_q;
 
@@ -357,19 +361,25 @@ module sdr_gcl_close
     {cap_borrow_q, cap_low_q} <= {1'b0, cap_i[31:0]} - {1'b0, sched_i[31:0]};
     cap_high_q <= cap_i[63:32] - sched_i[63:32];
     endless_a_q <= endless_i && !found_q[rr_q];
+    exact_a_q <= found_q[rr_q] && !track_q[rr_q];
     hold_a_q <= found_q[rr_q] && hold_q[rr_q];
     cap_a_q <= cap_valid_i;
 
     cls_b_q <= cls_a_q;
     own_b_q <= endless_a_q ? '1 : saturate(own_a_q);
     cap_b_q <= saturate(gcl_clip(cap_high_q - 32'(cap_borrow_q), cap_low_q));
+    exact_b_q <= exact_a_q;
     hold_b_q <= hold_a_q;
     cap_b_valid_q <= cap_a_q;
   end
 
   logic capped;
+  logic own_final;
 
+  // A bound that has reached the search span is taken as final, as the
+  // walk stops there and every frame fits within it.
   assign capped = cap_b_valid_q && (cap_b_q < own_b_q);
+  assign own_final = exact_b_q || capped || (own_b_q >= limit_i);
 
   // Classes still being searched share the span covered, so their time to
   // close is formed every cycle and a new search shows without waiting for
@@ -379,6 +389,9 @@ module sdr_gcl_close
   logic [SDR_TTC_W-1:0] cover_b_q;
   logic cover_endless_q;
   logic [SDR_TTC_W-1:0] cover_ttc;
+  logic cover_final;
+  logic cover_shown;
+  logic cover_capped;
   logic [3:0] cover_ok_q;
 
   always_ff @(posedge clk) begin
@@ -398,18 +411,22 @@ module sdr_gcl_close
     end
   end
 
-  assign cover_ttc = !(walk_q && (&cover_ok_q)) ? '0 :
-      (cap_b_valid_q && (cap_b_q < cover_b_q)) ? cap_b_q : cover_b_q;
+  assign cover_shown = walk_q && (&cover_ok_q);
+  assign cover_capped = cap_b_valid_q && (cap_b_q < cover_b_q);
+  assign cover_ttc = !cover_shown ? '0 : cover_capped ? cap_b_q : cover_b_q;
+  assign cover_final = cover_shown && (cover_capped || (cover_b_q >= limit_i));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_q <= '0;
       ttc_q <= '0;
+      final_q <= '0;
       hold_close_q <= '0;
       settle_q <= '0;
     end else begin
       rr_q <= rr_q + 1'b1;
       ttc_q[cls_b_q] <= capped ? cap_b_q : own_b_q;
+      final_q[cls_b_q] <= own_final;
       hold_close_q[cls_b_q] <= hold_b_q && !cap_b_valid_q;
       for (int c = 0; c < NCLS; c++) begin
         if (opened_i[c] || reset_all_i || overflow || rebase) begin
@@ -436,6 +453,8 @@ module sdr_gcl_close
     assign live = gates_i[c] && !opened_i[c] && (settle_q[c] == '0);
     assign ttc_o[c] = !(gates_i[c] && !opened_i[c]) ? '0 : track_q[c] ? cover_ttc :
         (settle_q[c] == '0) ? ttc_q[c] : '0;
+    assign ttc_final_o[c] = track_q[c] ? (gates_i[c] && !opened_i[c] && cover_final) :
+        (live && final_q[c]);
     assign hold_close_o[c] = live && hold_close_q[c] && !cap_valid_i;
   end
 

@@ -468,6 +468,7 @@ module sdr_gcl_port
   // ===========================================================================
 
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc;
+  logic [NCLS-1:0] ttc_final;
   logic [NCLS-1:0] hold_close;
   logic search_reset;
 
@@ -510,6 +511,7 @@ module sdr_gcl_port
       .cap_i       (cap),
       .limit_i     (limit_i),
       .ttc_o       (ttc),
+      .ttc_final_o (ttc_final),
       .hold_close_o(hold_close)
   );
 
@@ -521,6 +523,7 @@ module sdr_gcl_port
     if (!rst_n) begin
       gate_q.open <= '1;
       gate_q.ttc <= '0;
+      gate_q.ttc_final <= '0;
       gate_q.hold_close <= '0;
       gate_q.hold <= 1'b0;
       gate_q.window <= '1;
@@ -528,6 +531,7 @@ module sdr_gcl_port
     end else begin
       gate_q.open <= open;
       gate_q.ttc <= realign_q ? '0 : ttc;
+      gate_q.ttc_final <= realign_q ? '0 : ttc_final & open;
       gate_q.hold_close <= realign_q ? '0 : hold_close;
       gate_q.hold <= hold;
       gate_q.window <= window;

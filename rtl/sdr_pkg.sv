@@ -549,14 +549,18 @@ package sdr_pkg;
   // Gates
   // ===========================================================================
 
-  // Time to close is a lower bound in ns, saturating at all ones. hold_close
-  // marks a class whose next close is the start of a set-and-hold entry.
-  // window is the longest open run of each class in the oper list, and
-  // hold_window the longest that ends at a set-and-hold entry, in ns. All
-  // ones stands for a gate that never closes or a list not yet measured.
+  // Time to close is a lower bound in ns, saturating at all ones. ttc_final
+  // marks one that is good enough to judge any fit: the close itself, the
+  // cap of a config change, or at least the search span. It is low for a
+  // closed class. hold_close marks a class whose next close is the start of
+  // a set-and-hold entry. window is the longest open run of each class in
+  // the oper list, and hold_window the longest that ends at a set-and-hold
+  // entry, in ns. All ones stands for a gate that never closes or a list not
+  // yet measured.
   typedef struct packed {
     logic [SDR_NUM_CLASSES-1:0] open;
     logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc;
+    logic [SDR_NUM_CLASSES-1:0] ttc_final;
     logic [SDR_NUM_CLASSES-1:0] hold_close;
     logic hold;
     logic [SDR_NUM_CLASSES-1:0][SDR_WIN_W-1:0] window;

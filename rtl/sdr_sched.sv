@@ -85,6 +85,7 @@ module sdr_sched
       assign port_gate = '{
               open: '1,
               ttc: '1,
+              ttc_final: '1,
               hold_close: '0,
               hold: 1'b0,
               window: '1,

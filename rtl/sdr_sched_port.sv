@@ -67,6 +67,13 @@ module sdr_sched_port
   localparam logic [COOL_W-1:0] COOL_CYCLES = COOL_W'(6);
   localparam logic [COOL_W-1:0] COOL_SLOW = COOL_W'(11);
 
+  // Cycles from an opening during which a class whose time to close is not
+  // final yet holds back the lower classes of its side. This covers the
+  // close search over about a hundred entries, and a search that keeps
+  // falling back cannot stop the lower classes for longer.
+  localparam int unsigned PRIO_WAIT = 128;
+  localparam int unsigned AGE_W = $clog2(PRIO_WAIT + 1);
+
   typedef enum logic [2:0] {
     OP_QUEUE  = 3'd0,
     OP_COMMIT = 3'd1,
@@ -92,6 +99,18 @@ module sdr_sched_port
     return idx;
   endfunction
 
+  // a class of the first mask above every class of the second
+  function automatic logic outranked(input logic [NCLS-1:0] waiting, input logic [NCLS-1:0] cand);
+    logic result;
+    result = 1'b0;
+    for (int c = 0; c < NCLS; c++) begin
+      if (waiting[c] && (cand >> c) == '0) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
   // time to close holds at least the sum
   function automatic logic fits(input logic [SDR_TTC_W-1:0] ttc, input logic [SUM_W-1:0] sum);
     return (ttc[SDR_TTC_W-1:SUM_W] != '0) || (ttc[SUM_W-1:0] >= sum);
@@ -110,6 +129,8 @@ module sdr_sched_port
   logic [NCLS-1:0] open_fit_q;
   logic [NCLS-1:0] head_seen_q;
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
+  logic [NCLS-1:0] ttc_final_q;
+  logic [NCLS-1:0][AGE_W-1:0] open_age_q;
   logic [NCLS-1:0] hold_close_q;
   logic gate_hold;
   logic overrun_hold;
@@ -123,6 +144,8 @@ module sdr_sched_port
       open_fit_q    <= '0;
       head_seen_q   <= '0;
       ttc_q         <= '0;
+      ttc_final_q   <= '0;
+      open_age_q    <= '0;
       hold_close_q  <= '0;
       pmac_active_q <= 1'b0;
     end else begin
@@ -130,8 +153,16 @@ module sdr_sched_port
       open_fit_q    <= open_q;
       head_seen_q   <= hoq_valid_i;
       ttc_q         <= gate_i.ttc;
+      ttc_final_q   <= gate_i.ttc_final;
       hold_close_q  <= gate_i.hold_close;
       pmac_active_q <= pmac_active_i && HAS_PRE;
+      for (int c = 0; c < NCLS; c++) begin
+        if (!gate_i.open[c]) begin
+          open_age_q[c] <= '0;
+        end else if (open_age_q[c] != AGE_W'(PRIO_WAIT)) begin
+          open_age_q[c] <= open_age_q[c] + 1'b1;
+        end
+      end
     end
   end
 
@@ -671,6 +702,8 @@ module sdr_sched_port
   logic [NCLS-1:0] part_on_q;
   logic [NCLS-1:0] fit_part_q;
   logic [NCLS-1:0] elig_q;
+  logic [NCLS-1:0] final_fit_q;
+  logic [NCLS-1:0] unsure_q;
   logic [NCLS-1:0] credit_ok;
 
   // Partial fit at a set-and-hold close: a preemptable frame needs only
@@ -727,6 +760,20 @@ module sdr_sched_port
         fit_exact_q[c] <= sum_exact_ok_q[c] && tx_valid_q[c] && fits(ttc_q[c], sum_exact_q[c]);
         elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c] && credit_ok[c]
             && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c]);
+      end
+    end
+  end
+
+  // waiting class whose fit follows a time to close that is not final
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_fit_q <= '0;
+      unsure_q    <= '0;
+    end else begin
+      final_fit_q <= ttc_final_q;
+      for (int c = 0; c < NCLS; c++) begin
+        unsure_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c] && credit_ok[c]
+            && !final_fit_q[c] && (open_age_q[c] < AGE_W'(PRIO_WAIT));
       end
     end
   end
@@ -860,13 +907,15 @@ module sdr_sched_port
   end
 
   // Without active preemption the highest class over both sides goes, and
-  // only while the other side has nothing in flight.
+  // only while the other side has nothing in flight. A side waits while a
+  // higher class that it serves is unsure of its fit.
   always_comb begin
     load = '0;
     if (pmac_active_q) begin
-      load[EXP] = (exp_cand != '0) && side_free[EXP];
-      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && side_free[PRE];
-    end else if (elig_q != '0) begin
+      load[EXP] = (exp_cand != '0) && side_free[EXP] && !outranked(unsure_q & ~map_q, exp_cand);
+      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && side_free[PRE]
+          && !outranked(unsure_q & map_q, pre_cand);
+    end else if (elig_q != '0 && !outranked(unsure_q, elig_q)) begin
       load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
       load[PRE] = top_pre && side_free[PRE] && side_quiet[EXP];
     end
