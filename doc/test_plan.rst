@@ -174,6 +174,15 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        next class 7 window while 1,500-byte express frames fill the wire
        and the MAC has taken its last beat: the next list hold parks it,
        and it waits with class 7 closed
+   * - sched open_together
+     - two classes of one side, preemptable (1 and 2) or express (5 and
+       6), opening in the same cycle with a 1,500-byte frame each, queued
+       in either order, on 10 GbE and 1 GbE ports with pmac_active_i high
+       and low, and times to close that arrive 14 to 24 cycles after the
+       opening, the lower class up to 7 cycles first: the higher class is
+       always requested first. When the higher class never gets a final
+       time to close, the lower class is requested 129 to 144 cycles after
+       the opening
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad
@@ -249,6 +258,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
    * - gcl hold, step, dense
      - hold and release timing, steps backward and forward, and a dense list
        of 488 ns slots (time to close as a lower bound)
+   * - gcl close_final
+     - classes 1 and 2 opening together for 6,000 ns at 10 GbE, and class
+       0 open across 56 slots of 488 ns at 1 GbE: the time to close turns
+       final within 32 and 96 cycles of the opening. In every gcl test, a
+       final time to close below the search span lies within 28 ns of the
+       close, and no closed class has a final time to close
    * - gcl hold_cut, hold_takeover, hold_stretch
      - a truncation at the known change time that meets a hold waiting for
        its time, checked every cycle across the change, a list without

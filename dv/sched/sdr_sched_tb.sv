@@ -195,6 +195,11 @@ module sdr_sched_tb;
 
   // set-and-hold closes and the hold level
   bit                         hold_close_in    [ NMAC] [8];
+
+  // cycles for which a class reads a time to close of 0 that is not final,
+  // as before the close search delivers it, and the last request of a queue
+  int                         ttc_hide         [ NMAC] [8];
+  longint                     req_cycle        [   NQ];
   bit                         hold_drv1        [ NMAC];
   int unsigned                pre_held_starts;
   int unsigned                pre_free_starts;
@@ -318,6 +323,7 @@ module sdr_sched_tb;
     if (port >= NPORT || ctx >= NCTX)
       fail($sformatf("dequeue out of range q=%0d ctx=%0d", port, ctx));
     if (deq.discard) return;
+    req_cycle[deq.queue] = cycle;
 
     // context of the queue
     if (port == CPU) begin
@@ -873,8 +879,10 @@ module sdr_sched_tb;
         longint ttc;
         g.open[c] = gate_is_open(p, c);
         g.hold_close[c] = hold_close_in[p][c];
+        g.ttc_final[c] = g.open[c] && ttc_hide[p][c] == 0;
         ttc = ttc_of(p, c);
-        if (ttc < 0) g.ttc[c] = TTC_NONE;
+        if (ttc_hide[p][c] > 0) g.ttc[c] = '0;
+        else if (ttc < 0) g.ttc[c] = TTC_NONE;
         else if (ttc >= longint'(TTC_NONE)) g.ttc[c] = TTC_NONE - 1;
         else g.ttc[c] = SDR_TTC_W'(ttc);
         g.window[c] = (win_in[p][c] < 0) ? '1 : SDR_WIN_W'(win_in[p][c]);
@@ -953,6 +961,7 @@ module sdr_sched_tb;
     drive();
     for (int p = 0; p < NMAC; p++) begin
       hold_drv1[p] = hold_in[p];
+      for (int c = 0; c < 8; c++) if (ttc_hide[p][c] > 0) ttc_hide[p][c]--;
     end
   endtask
 
@@ -1055,6 +1064,7 @@ module sdr_sched_tb;
       head_visible[q] = 1'b0;
       head_wait[q] = 0;
       elig_run[q] = 0;
+      req_cycle[q] = -1;
     end
     for (int x = 0; x < NCTX; x++) begin
       flight[x].delete();
@@ -1097,6 +1107,7 @@ module sdr_sched_tb;
       hold_seen[p] = 1'b0;
       pmac_low_run[p] = 0;
       for (int c = 0; c < 8; c++) hold_close_in[p][c] = 1'b0;
+      for (int c = 0; c < 8; c++) ttc_hide[p][c] = 0;
       for (int c = 0; c < 8; c++) begin
         win_in[p][c] = -1;
         win_hold_in[p][c] = -1;
@@ -2231,6 +2242,124 @@ module sdr_sched_tb;
   endtask
 
   // ===========================================================================
+  // Test: classes opening together
+  // ===========================================================================
+
+  // Two classes of one side open in the same cycle with a 1,500-byte frame
+  // each, and the time to close of each arrives some cycles later, the lower
+  // class up to 7 cycles ahead or 2 behind. The higher class must go first.
+  // In the last two rounds the higher class never gets a final time to
+  // close, and the lower one must start once the wait has run out.
+  localparam int PRIO_WAIT = 128;
+
+  task automatic test_open_together();
+    int ports[4] = '{8, 9, 0, 1};
+    int deltas[5] = '{1, 3, 7, 0, -2};
+    int pairs[2][2] = '{'{1, 2}, '{5, 6}};
+    int worst, capped_min, capped_max;
+    watchdog  = 600_000;
+    ready_pct = 100;
+    for (int p = 0; p < NMAC; p++) begin
+      rcfg.port[p].preempt_map = 8'h06;
+      rcfg.port[p].tx_latency_ns = CFG.port_10g[p] ? 16'd0 : 16'd100;
+      pmac_active[p] = (p == 8 || p == 0);
+    end
+    reset_all();
+    gates_all_open();
+    foreach (ports[k]) for (int c = 0; c < 8; c++) gate_enable[ports[k]][c] = 1'b0;
+    worst = 0;
+    capped_min = 1 << 30;
+    capped_max = 0;
+
+    for (int round = 0; round < 22; round++) begin
+      longint open_cycle;
+      bit capped;
+      int low, high;
+      capped = round >= 20;
+      low = pairs[round%2][0];
+      high = pairs[round%2][1];
+
+      // frames queued while the gates are closed, in either order
+      foreach (ports[k]) begin
+        int first, second;
+        first  = ((round / 2) % 2 == 0) ? low : high;
+        second = (first == low) ? high : low;
+        push_frame(8 * ports[k] + first, 1500, 1'b0, 1'b0, 1'b0);
+        push_frame(8 * ports[k] + second, 1500, 1'b0, 1'b0, 1'b0);
+        req_cycle[8*ports[k]+low]  = -1;
+        req_cycle[8*ports[k]+high] = -1;
+      end
+      run(40);
+
+      // both gates open in one cycle
+      open_cycle = cycle;
+      foreach (ports[k]) begin
+        int p, hide;
+        p = ports[k];
+        gate_enable[p][low]  = 1'b1;
+        gate_enable[p][high] = 1'b1;
+        gate_close[p][low]   = now_ns + (CFG.port_10g[p] ? 6000 : 28_000);
+        gate_close[p][high]  = gate_close[p][low];
+        hide = 14 + k;
+        ttc_hide[p][low] = hide;
+        ttc_hide[p][high] = capped ? 1_000_000 : hide + deltas[(round / 4 + k) % 5];
+      end
+
+      // the higher class first, or the lower one once the wait runs out
+      while (1) begin
+        bit done;
+        tick();
+        done = 1'b1;
+        foreach (ports[k]) begin
+          int p;
+          p = ports[k];
+          if (capped && req_cycle[8*p+low] >= 0) ttc_hide[p][high] = 0;
+          if (req_cycle[8*p+low] < 0 || req_cycle[8*p+high] < 0) done = 1'b0;
+        end
+        if (done) break;
+        if (cycle - open_cycle > 40_000) fail($sformatf("round %0d: frames not dispatched", round));
+      end
+      foreach (ports[k]) begin
+        int p, delay;
+        p = ports[k];
+        if (!capped) begin
+          delay = int'(req_cycle[8*p+high] - open_cycle - 2);
+          if (req_cycle[8*p+low] < req_cycle[8*p+high])
+            fail($sformatf("round %0d port %0d: class %0d started %0d cycles before class %0d",
+                           round, p, low, req_cycle[8*p+high] - req_cycle[8*p+low], high));
+          if (delay > worst) worst = delay;
+        end else begin
+          delay = int'(req_cycle[8*p+low] - open_cycle - 2);
+          if (delay <= PRIO_WAIT || delay > PRIO_WAIT + REACT)
+            fail($sformatf("round %0d port %0d: class %0d started %0d cycles after the opening",
+                           round, p, low, delay));
+          if (delay < capped_min) capped_min = delay;
+          if (delay > capped_max) capped_max = delay;
+        end
+      end
+
+      // both frames leave, then the gates close
+      while (1) begin
+        bit idle;
+        tick();
+        idle = 1'b1;
+        foreach (ports[k]) if (in_flight(ports[k]) != 0 || queued(ports[k]) != 0) idle = 1'b0;
+        if (idle) break;
+        if (cycle - open_cycle > 60_000) fail($sformatf("round %0d: frames not sent", round));
+      end
+      foreach (ports[k]) begin
+        gate_enable[ports[k]][low]  = 1'b0;
+        gate_enable[ports[k]][high] = 1'b0;
+      end
+      run(40);
+    end
+    drain(20_000);
+    $display("FIGURE sched open_together: higher class requested within %0d cycles", worst);
+    $display("FIGURE sched open_together: lower class after the wait, %0d to %0d cycles",
+             capped_min, capped_max);
+  endtask
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
 
@@ -2268,6 +2397,7 @@ module sdr_sched_tb;
       "rest_two_class": test_rest_two_class();
       "rest_gone_class": test_rest_gone_class();
       "rest_release_keep": test_rest_release_keep();
+      "open_together": test_open_together();
       default: fail("unknown test");
     endcase
     pass();
