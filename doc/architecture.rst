@@ -213,10 +213,11 @@ search share, so the queue was chosen.
 For each open class the engine searches forward for the next close, one
 entry per cycle, and reports the span covered so far as a lower bound until
 the search ends. The time to close is marked final once it is the close
-found, the cap of a config change, or at least the search span (the longest
-frame plus the dispatch latency), which the search does not run ahead of. A
-class that has just opened, or whose bound fell back at a restart, is not
-final.
+found, the change time that caps it, or at least the search span (the
+longest frame plus the dispatch latency), which the search does not run
+ahead of. A class that has just opened, or whose bound fell back at a
+restart, is not final. From commit done until the takeover a close found is
+not final either, because the extension can stretch the old cycle past it.
 
 The express and preemptable dispatchers of a port share one wire-free time,
 so frames from the two sides are never both fitted into the same gap. The

@@ -642,11 +642,12 @@ priority and shapers, and its gates are always open.
 A dispatcher starts no frame while a higher class that it serves (of its
 side, or of the port while pmac_active_i is low) has its gate open, a head
 frame that is not yet dispatched, a credit that is not negative, and a fit
-that is not known yet. The fit of a class becomes known when the close search
-of the gate engine has found the next close of the class, when the change
-time of section 8.7 comes before the range covered, or when the search has
+that is not known yet. The fit of a class becomes known when the close
+search of the gate engine has found the next close of the class, or has
 covered 192 ns + TX_LATENCY + 2.125 x PS_PER_BYTE ns ahead of the schedule
-time. A dispatcher waits this way for at most 128 cycles after the cycle in
+time. Between the commit and the takeover of a new list (section 8.7), a
+close found does not count, but a change time that is known and comes first
+does. A dispatcher waits this way for at most 128 cycles after the cycle in
 which the gate of the higher class opens. After that it starts the highest
 eligible class, so a lower class can start first when the close search is
 delayed by list RAM cycles taken by others or falls back at openings of

@@ -26,9 +26,11 @@ module sdr_gcl_close
     output logic [      GCL_IDX_W-1:0]                rd_idx_o,
     input  logic                                      rd_gnt_i,
     input  gcl_entry_t                                rd_data_i,
-    // no close ahead (disabled list), and the cap of a config change
+    // no close ahead (disabled list), and the cap of a config change, exact
+    // once it is the change time
     input  logic                                      endless_i,
     input  logic                                      cap_valid_i,
+    input  logic                                      cap_exact_i,
     input  logic [     SDR_TIME_W-1:0]                cap_i,
     input  logic [               31:0]                limit_i,
     output logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc_o,
@@ -332,12 +334,14 @@ module sdr_gcl_close
   logic exact_a_q;
   logic hold_a_q;
   logic cap_a_q;
+  logic cap_exact_a_q;
 
   logic [SDR_TTC_W-1:0] own_b_q;
   logic [SDR_TTC_W-1:0] cap_b_q;
   logic exact_b_q;
   logic hold_b_q;
   logic cap_b_valid_q;
+  logic cap_b_exact_q;
 
   logic [NCLS-1:0][SDR_TTC_W-1:0] ttc_q;
   logic [NCLS-1:0] final_q;
@@ -361,9 +365,10 @@ module sdr_gcl_close
     {cap_borrow_q, cap_low_q} <= {1'b0, cap_i[31:0]} - {1'b0, sched_i[31:0]};
     cap_high_q <= cap_i[63:32] - sched_i[63:32];
     endless_a_q <= endless_i && !found_q[rr_q];
-    exact_a_q <= found_q[rr_q] && !track_q[rr_q];
+    exact_a_q <= found_q[rr_q] && !track_q[rr_q] && !cap_valid_i;
     hold_a_q <= found_q[rr_q] && hold_q[rr_q];
     cap_a_q <= cap_valid_i;
+    cap_exact_a_q <= cap_exact_i;
 
     cls_b_q <= cls_a_q;
     own_b_q <= endless_a_q ? '1 : saturate(own_a_q);
@@ -371,15 +376,21 @@ module sdr_gcl_close
     exact_b_q <= exact_a_q;
     hold_b_q <= hold_a_q;
     cap_b_valid_q <= cap_a_q;
+    cap_b_exact_q <= cap_exact_a_q;
   end
 
   logic capped;
+  logic cap_final;
   logic own_final;
 
   // A bound that has reached the search span is taken as final, as the
-  // walk stops there and every frame fits within it.
+  // walk stays about that far ahead. While a change is under way a close
+  // found is not, because the extension can stretch the old cycle past it,
+  // and the reference time that caps the change before its change time is
+  // known is a bound as well.
   assign capped = cap_b_valid_q && (cap_b_q < own_b_q);
-  assign own_final = exact_b_q || capped || (own_b_q >= limit_i);
+  assign cap_final = cap_b_exact_q || (cap_b_q >= limit_i);
+  assign own_final = capped ? cap_final : (exact_b_q || (own_b_q >= limit_i));
 
   // Classes still being searched share the span covered, so their time to
   // close is formed every cycle and a new search shows without waiting for
@@ -414,7 +425,7 @@ module sdr_gcl_close
   assign cover_shown = walk_q && (&cover_ok_q);
   assign cover_capped = cap_b_valid_q && (cap_b_q < cover_b_q);
   assign cover_ttc = !cover_shown ? '0 : cover_capped ? cap_b_q : cover_b_q;
-  assign cover_final = cover_shown && (cover_capped || (cover_b_q >= limit_i));
+  assign cover_final = cover_shown && (cover_capped ? cap_final : (cover_b_q >= limit_i));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -508,6 +508,7 @@ module sdr_gcl_port
       .rd_data_i   (ram_rdata),
       .endless_i   (!oper.enable),
       .cap_valid_i (cap_valid),
+      .cap_exact_i (change_live),
       .cap_i       (cap),
       .limit_i     (limit_i),
       .ttc_o       (ttc),
