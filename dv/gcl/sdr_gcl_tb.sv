@@ -170,6 +170,7 @@ module sdr_gcl_tb;
   longint unsigned quiet_until[NMAC];
   longint unsigned ttc_checks;
   longint unsigned gate_checks;
+  longint unsigned final_checks;
 
   task automatic write_list(input int port, input gcl_list list);
     write_ok(port, 'h000, {16'h0, list.gates, 7'h0, list.enable});
@@ -226,9 +227,17 @@ module sdr_gcl_tb;
   // Checks every cycle
   // ===========================================================================
 
+  // the span that the close search covers ahead of now
+  function automatic longint unsigned search_span(input int port);
+    longint unsigned rate;
+    rate = longint'(rcfg.port[port].ps_per_byte);
+    return 2 * rate + rate / 8 + longint'(rcfg.port[port].tx_latency_ns) + 192;
+  endfunction
+
   // Gates must match the model in every cycle. Time to close is a lower
   // bound: now + ttc may not pass the model's close, or the change time
-  // while a change runs, by more than the age allowed.
+  // while a change runs, by more than the age allowed. A final time to close
+  // below the search span must also come within that age of the close.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NMAC; p++) begin
@@ -244,6 +253,8 @@ module sdr_gcl_tb;
         if (ttc_on[p] && (cycle % 4 == 0) && now.sched >= quiet_until[p] &&
             !(now.sched >= cap_from[p] && now.sched < cap_from[p] + TTC_AGE_NS)) begin
           for (int c = 0; c < 8; c++) begin
+            if (gate[p].ttc_final[c] && !gate[p].open[c])
+              fail($sformatf("port %0d class %0d final time to close while closed", p, c));
             if (gate[p].open[c] && gate[p].ttc[c] != 0) begin
               longint unsigned close, limit;
               close = model[p].close_after(c, now.sched, now.sched + 200_000);
@@ -260,6 +271,19 @@ module sdr_gcl_tb;
                      gate[p].ttc[c],
                      close - now.sched
                      ));
+              // the cap of a change may show for the age allowed after it
+              if (gate[p].ttc_final[c] && 64'(gate[p].ttc[c]) < search_span(p) &&
+                  !(now.sched >= cap_to[p] && now.sched < cap_to[p] + TTC_AGE_NS)) begin
+                final_checks++;
+                if (close == NEVER || 64'(gate[p].ttc[c]) + TTC_AGE_NS < close - now.sched)
+                  fail($sformatf(
+                       "port %0d class %0d final ttc %0d short of the close %0d ns ahead",
+                       p,
+                       c,
+                       gate[p].ttc[c],
+                       (close == NEVER) ? -1 : longint'(close - now.sched)
+                       ));
+              end
               // with no close in the horizon the bound is not checked
               if (gate[p].ttc[c] == '1 && close != NEVER)
                 fail($sformatf(
@@ -488,6 +512,7 @@ module sdr_gcl_tb;
     ureg = '0;
     ttc_checks = 0;
     gate_checks = 0;
+    final_checks = 0;
     for (int p = 0; p < NMAC; p++) begin
       model[p] = new();
       admin[p] = new();
@@ -513,6 +538,7 @@ module sdr_gcl_tb;
       "hold": test_hold();
       "step": test_step();
       "dense": test_dense();
+      "close_final": test_close_final();
       "realign": test_realign();
       "step_commit": test_step_commit();
       "step_base": test_step_base();
@@ -529,7 +555,8 @@ module sdr_gcl_tb;
       "window": test_window();
       default: fail("unknown test");
     endcase
-    $display("FIGURE gcl %s gate checks %0d, ttc checks %0d", test_name, gate_checks, ttc_checks);
+    $display("FIGURE gcl %s gate checks %0d, ttc checks %0d, final checks %0d", test_name,
+             gate_checks, ttc_checks, final_checks);
     pass();
   end
 

@@ -452,6 +452,110 @@ task automatic test_dense();
 endtask
 
 // ============================================================================
+// Final time to close after an opening
+// ============================================================================
+
+// Cycles from the opening of a class on port 0 until its time to close is
+// final, or -1 when that takes past the given limit.
+task automatic final_delay(input int cls, input int limit, output int delay);
+  delay = -1;
+  for (int waited = 0; waited <= limit; waited++) begin
+    if (gate[0].open[cls] && gate[0].ttc_final[cls]) begin
+      delay = waited;
+      return;
+    end
+    @(negedge clk);
+  end
+endtask
+
+task automatic program_port0(input gcl_list list);
+  longint unsigned tc;
+  write_list(0, list);
+  check_on[0] = 1'b1;
+  ttc_on[0] = 1'b1;
+  commit_now(1, 2);
+  tc = model[0].lists[$].takeover;
+  while (now.sched < tc + 2 * list.cycle) @(negedge clk);
+endtask
+
+// Classes 1 and 2 open together at 10 GbE and close 6,000 ns later. Then a
+// 1 GbE list of 64 slots of 488 ns keeps class 0 open over 56 of them, so
+// the search covers its span before it finds the close. Both must turn
+// final well inside the 128 cycles that a dispatcher waits for them.
+task automatic test_close_final();
+  gcl_list list;
+  int worst_sparse, worst_dense;
+  rcfg.port[0].ps_per_byte = 16'd800;
+  rcfg.port[0].tx_latency_ns = 16'd0;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'h00;
+  list.len = 3;
+  list.cycle = 20_000;
+  list.ext = 0;
+  list.base = now.sched - 64'd1_000_000;
+  list.hold_adv = 0;
+  list.release_adv = 0;
+  list.interval[0] = 3000;
+  list.interval[1] = 6000;
+  list.interval[2] = 11_000;
+  list.entry_gates = '{default: 8'h00};
+  list.entry_gates[1] = 8'h06;
+  list.entry_op = '{default: 2'd0};
+  list.finish();
+  program_port0(list);
+
+  worst_sparse = 0;
+  for (int round = 0; round < 8; round++) begin
+    int delay[2];
+    while (gate[0].open[1]) @(negedge clk);
+    while (!gate[0].open[1]) @(negedge clk);
+    if (!gate[0].open[2]) fail("classes 1 and 2 opened apart");
+    fork
+      final_delay(1, 32, delay[0]);
+      final_delay(2, 32, delay[1]);
+    join
+    foreach (delay[i]) begin
+      if (delay[i] < 0) fail($sformatf("class %0d time to close not final in 32 cycles", i + 1));
+      if (delay[i] > worst_sparse) worst_sparse = delay[i];
+    end
+    if (gate[0].ttc[1] < 5900 || gate[0].ttc[2] < 5900)
+      fail($sformatf("final times to close %0d and %0d", gate[0].ttc[1], gate[0].ttc[2]));
+  end
+
+  rcfg.port[0].ps_per_byte = 16'd8000;
+  list = new();
+  list.enable = 1;
+  list.gates = 8'hFF;
+  list.len = 64;
+  list.cycle = 64 * 488;
+  list.ext = 0;
+  list.base = now.sched - 64'd1_000_000;
+  list.hold_adv = 0;
+  list.release_adv = 0;
+  for (int i = 0; i < 64; i++) begin
+    list.interval[i] = 488;
+    list.entry_gates[i] = {7'($urandom()), (i < 56) ? 1'b1 : 1'b0};
+    list.entry_op[i] = 0;
+  end
+  list.finish();
+  program_port0(list);
+
+  worst_dense = 0;
+  for (int round = 0; round < 4; round++) begin
+    int delay;
+    while (gate[0].open[0]) @(negedge clk);
+    while (!gate[0].open[0]) @(negedge clk);
+    final_delay(0, 96, delay);
+    if (delay < 0) fail("class 0 time to close not final in 96 cycles");
+    if (delay > worst_dense) worst_dense = delay;
+  end
+
+  $display("FIGURE gcl close_final: final %0d cycles after a common opening, %0d on a dense list",
+           worst_sparse, worst_dense);
+endtask
+
+// ============================================================================
 // Realignment with full lists
 // ============================================================================
 
