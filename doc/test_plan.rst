@@ -351,6 +351,27 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        model in every cycle from two cycles before Tc to two cycles after
        it, and over the whole run no change of hold_req_o may come before
        the model's change of the same rank (8.6, 8.7)
+   * - gate_hold_step
+     - every MAC port runs [set-and-hold, all open, 1,000 ns] and
+       [set-and-release, all open, 1,000 ns] with no advance and
+       pmac_active_i high, through 12 time steps at the reset increment and
+       30 at 4 ns a cycle. Each step of -20,000 to +60,000 ns is written
+       between 32 ns after an event and 288 ns before the next one.
+       hold_req_o must keep the level of the write cycle until the port's
+       gates reopen after the realignment, and on the port whose
+       GATE_STATUS.REALIGNING is read back to back, until it last reads 1.
+       Outside the steps it must follow the list within a cycle of each
+       event (8.6, 8.8)
+   * - gate_base_far
+     - every MAC port is given a list of two 5,000 ns entries with a base
+       9.3e9 to 1.0e10 s ahead, committed a few microseconds after reset so
+       that B - R is at least 2^63 ns, and later a base 0.1 to 10 ms short
+       of 2^64 ns behind a running list. CHANGE_TIME must read B, and for
+       20,000 cycles under traffic PENDING stays 1, GATE_CHANGE stays
+       clear, the oper registers keep the old list and gate_o and
+       hold_req_o follow it in the gate model. A cancel then clears PENDING
+       and frees the bank, and a list from a past base takes over as usual
+       (8.4, 8.7)
    * - gate_shared_close, gate_dense_list, gate_express_window, gate_random
      - the design review cases 3, 4 and 11, and random lists under full
        traffic, with no byte past a close. gate_dense_list and gate_random

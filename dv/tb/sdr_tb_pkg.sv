@@ -203,5 +203,7 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_commit_fdb_rate.svh"
   `include "sdr_tb_test_commit_gate_burst.svh"
   `include "sdr_tb_test_commit_full_rate.svh"
+  `include "sdr_tb_test_gate_hold_step.svh"
+  `include "sdr_tb_test_gate_base_far.svh"
 
 endpackage

@@ -524,6 +524,16 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_hold_step": begin
+        sdr_tb_test_gate_hold_step t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_base_far": begin
+        sdr_tb_test_gate_base_far t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         report.fail($sformatf("unknown test %s", name));
       end
