@@ -70,7 +70,7 @@ class sdr_tb_test_gate_hold_step extends sdr_tb_test_sched;
   // first cycle in which the event after the one in force at cycle c is due
   function longint next_event_cycle(longint c);
     longint t = (env.gm.sched_of_cycle(c) / HALF_NS + 1) * HALF_NS;
-    return env.gm.cycle_of_sched(t, c);
+    return cycle_within(t, c, c + 1_000);
   endfunction
 
   // ===========================================================================
@@ -90,6 +90,19 @@ class sdr_tb_test_gate_hold_step extends sdr_tb_test_sched;
     end
   endfunction
 
+  // The model's own search can land on an earlier pass of the same time
+  // when a backward step lies near, so the stretch is searched in halves.
+  function longint cycle_within(longint t, longint first, longint last);
+    longint low = first;
+    longint high = last + 1;
+    while (low < high) begin
+      longint middle = (low + high) / 2;
+      if (env.gm.sched_of_cycle(middle) >= t) high = middle;
+      else low = middle + 1;
+    end
+    return low;
+  endfunction
+
   // edges of the list hold in (first, last], in a stretch without a step
   function void list_edges(longint first, longint last, ref longint cycles[$], ref bit values[$]);
     longint t = (env.gm.sched_of_cycle(first) / HALF_NS + 1) * HALF_NS;
@@ -97,7 +110,7 @@ class sdr_tb_test_gate_hold_step extends sdr_tb_test_sched;
     cycles.delete();
     values.delete();
     while (t <= stop) begin
-      cycles.push_back(env.gm.cycle_of_sched(t, first));
+      cycles.push_back(cycle_within(t, first, last));
       values.push_back(list_level(t));
       t += HALF_NS;
     end
