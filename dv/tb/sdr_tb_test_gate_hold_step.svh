@@ -246,12 +246,11 @@ class sdr_tb_test_gate_hold_step extends sdr_tb_test_sched;
     env.report.figure("hold_step_increment_cycles", real'(fits[fits.size()/2]));
   endfunction
 
+  // Steps back stop well clear of the base, so that the gates never stay
+  // closed for a base ahead of the time (8.8).
   function longint pick_step();
-    longint now = now_sched();
-    longint amount;
-    do
-      amount = longint'($urandom_range(int'(STEP_HIGH_NS - STEP_LOW_NS), 0)) + STEP_LOW_NS;
-    while (now + amount < FLOOR_NS);
+    longint amount = longint'($urandom_range(int'(STEP_HIGH_NS - STEP_LOW_NS), 0)) + STEP_LOW_NS;
+    if (now_sched() + amount < FLOOR_NS) amount = longint'($urandom_range(int'(STEP_HIGH_NS), 0));
     return amount;
   endfunction
 
