@@ -115,8 +115,11 @@ class sdr_tb_test_gate_base_far extends sdr_tb_test_sched;
     longint        change;
     longint        stop_cycle = env.cycle + cycles;
     while (env.cycle < stop_cycle) begin
-      env.wait_cycles(int'(POLL_CYCLES));
       watch_polls++;
+
+      // gates and hold so far against the old list
+      env.gm.check_range(env.gm.epoch_from, env.cycle - 4);
+      env.gm.epoch_from = env.cycle - 3;
       env.read_reg(TB_REG_IRQ_STATUS, irq);
       if (irq[IRQ_GATE_CHANGE]) begin
         env.report.error($sformatf("%s: IRQ_STATUS.GATE_CHANGE is set at schedule time %0d ns",
@@ -141,6 +144,7 @@ class sdr_tb_test_gate_base_far extends sdr_tb_test_sched;
                                      name, p, value[0], old.enable));
         end
       end
+      env.wait_cycles(int'(POLL_CYCLES));
     end
     if (pending) begin
       for (int p = 0; p < TB_NMAC; p++) begin
