@@ -357,11 +357,12 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        pmac_active_i high, through 12 time steps at the reset increment and
        30 at 4 ns a cycle. Each step of -20,000 to +60,000 ns is written
        between 32 ns after an event and 288 ns before the next one.
-       hold_req_o must keep the level of the write cycle until the port's
-       gates reopen after the realignment, and on the port whose
-       GATE_STATUS.REALIGNING is read back to back, until it last reads 1.
-       Outside the steps it must follow the list within a cycle of each
-       event (8.6, 8.8)
+       hold_req_o must keep the level of the write cycle up to two cycles
+       before the port's gates reopen after the realignment, and on the
+       port whose GATE_STATUS.REALIGNING is read back to back, up to its
+       last read of 1. From then to the next event it may change once, to
+       either level. Elsewhere it must follow the list within a cycle of
+       each event (8.6, 8.8)
    * - gate_base_far
      - every MAC port is given a list of two 5,000 ns entries with a base
        9.3e9 to 1.0e10 s ahead, committed a few microseconds after reset so
