@@ -402,6 +402,27 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        it for the rest of the 40,000-ns cycle, and 1,500-byte class 6
        frames are queued back to back across the second hold. The rest
        must be parked by the second hold and wait for a class 7 window
+   * - gate_rest_overlap
+     - the setup of gate_rest_two_classes on every 10 GbE port, with
+       class 6 always open, class 2 open from 520 to 2,000 ns and class 1
+       from 1,500 to 3,000 ns of a 20,000-ns cycle. A 1,500-byte class 2
+       frame and a 1,200-byte class 1 frame are queued in every cycle
+       while only class 6 is open, and a 300-byte class 6 frame preempts
+       the class 2 frame late in its window, in the first of eight cycles
+       and, after two empty cycles, in every cycle of eight more. The
+       rest parked by the overrun hold must leave in a later window with
+       every fragment inside an open span of its class. Every frame must
+       leave within two cycles of the list after it was queued, and in
+       the second part within two cycles more for each frame of its
+       class still queued ahead of it. hold_req_o may stay high for at
+       most two cycles
+   * - gate_open_priority
+     - classes 1 and 2 open together from 3,000 to 9,000 ns of a
+       20,000-ns cycle on every 10 GbE port, with a 1,500-byte frame of
+       each queued in the closed entry, in alternating order over eight
+       cycles. The classes are preemptable with pmac_active_i high, then
+       preemptable with it low, and then express. At every opening the
+       class 2 frame must be presented first (8.1)
    * - cbs_slope, preempt_threshold
      - shaped classes at their idle slopes, and a frame preempted repeatedly
        and then refused at a buffer threshold

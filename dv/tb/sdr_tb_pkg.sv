@@ -199,6 +199,8 @@ package sdr_tb_pkg;
   `include "sdr_tb_test_gate_rest_two_classes.svh"
   `include "sdr_tb_test_gate_rest_sent_class.svh"
   `include "sdr_tb_test_gate_rest_second_hold.svh"
+  `include "sdr_tb_test_gate_rest_overlap.svh"
+  `include "sdr_tb_test_gate_open_priority.svh"
   `include "sdr_tb_commit_rate.svh"
   `include "sdr_tb_test_commit_fdb_rate.svh"
   `include "sdr_tb_test_commit_gate_burst.svh"

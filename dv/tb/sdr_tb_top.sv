@@ -509,6 +509,16 @@ module sdr_tb_top;
         t    = new(env);
         test = t;
       end
+      "gate_rest_overlap": begin
+        sdr_tb_test_gate_rest_overlap t;
+        t    = new(env);
+        test = t;
+      end
+      "gate_open_priority": begin
+        sdr_tb_test_gate_open_priority t;
+        t    = new(env);
+        test = t;
+      end
       "commit_fdb_rate": begin
         sdr_tb_test_commit_fdb_rate t;
         t    = new(env);
