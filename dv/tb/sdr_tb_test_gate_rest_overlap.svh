@@ -15,7 +15,7 @@ class sdr_tb_test_gate_rest_overlap extends sdr_tb_test_gate_rest;
   // last byte at the source port, from the start of the loaded cycle
   localparam longint CLASS2_AT = -3_000;
   localparam longint CLASS1_AT = -1_500;
-  localparam longint EXPRESS_AT = 1_540;
+  localparam longint EXPRESS_AT = 1_505;
 
   // The express frame of the first cycle comes just after class 1 opens, so
   // a port that starts the class 1 frame behind the class 2 frame parks a
