@@ -34,6 +34,7 @@ module sdr_gcl_change
     // close cap from commit done until the takeover
     output logic                         cap_valid_o,
     output logic        [SDR_TIME_W-1:0] cap_o,
+    output logic                         cap_exact_o,
     // start of the cycle in force after a step, and a late copy of the step
     output logic                         realign_ready_o,
     output logic        [SDR_TIME_W-1:0] cycle_start_o,
@@ -201,6 +202,7 @@ module sdr_gcl_change
   // time to close and keeps the cap less than 2^63 ns ahead of the schedule
   // time, as the close search takes the sign of the modular difference.
   logic cap_check_q;
+  logic cap_exact_q;
   logic [31:0] cap_high_q;
   logic cap_borrow_q;
   logic cap_far;
@@ -233,6 +235,7 @@ module sdr_gcl_change
       change_want_q <= 1'b0;
       stale_q <= 1'b0;
       cap_check_q <= 1'b0;
+      cap_exact_q <= 1'b0;
     end else begin
       cap_check_q <= change_known;
       if (change_start) begin
@@ -253,12 +256,14 @@ module sdr_gcl_change
         oper_bank_q <= !oper_bank_q;
         chg_q <= CHG_REFILL;
         cap_valid_q <= 1'b0;
+        cap_exact_q <= 1'b0;
         change_want_q <= 1'b0;
         stale_q <= 1'b0;
       end else if (cancel_i && (chg_q != CHG_REFILL) && (chg_q != CHG_NONE)) begin
         chg_q <= CHG_NONE;
         pending_q <= 1'b0;
         cap_valid_q <= 1'b0;
+        cap_exact_q <= 1'b0;
         change_want_q <= 1'b0;
         stale_q <= 1'b0;
       end else begin
@@ -286,6 +291,7 @@ module sdr_gcl_change
           CHG_KNOWN: begin
             if (cap_check_q) begin
               cap_q <= cap_known;
+              cap_exact_q <= 1'b1;
             end
           end
           CHG_REFILL: begin
@@ -302,6 +308,7 @@ module sdr_gcl_change
         if (recompute) begin
           chg_q <= CHG_COMPUTE;
           cap_q <= step_ref_q;
+          cap_exact_q <= 1'b0;
           change_want_q <= 1'b1;
           stale_q <= 1'b0;
         end
@@ -319,6 +326,7 @@ module sdr_gcl_change
   assign gate_change_o = takeover;
   assign cap_valid_o = cap_valid_q;
   assign cap_o = cap_q;
+  assign cap_exact_o = known_o && cap_exact_q;
 
   // ===========================================================================
   // Assertions

@@ -58,6 +58,7 @@ module sdr_gcl_port
   logic change_live;
   logic change_refill;
   logic cap_valid;
+  logic cap_exact;
   logic [SDR_TIME_W-1:0] cap;
   logic refill_done;
   logic takeover;
@@ -183,6 +184,7 @@ module sdr_gcl_port
       .gate_change_o  (gate_change),
       .cap_valid_o    (cap_valid),
       .cap_o          (cap),
+      .cap_exact_o    (cap_exact),
       .realign_ready_o(realign_ready),
       .cycle_start_o  (cycle_start),
       .step_late_o    (step_late)
@@ -508,7 +510,7 @@ module sdr_gcl_port
       .rd_data_i   (ram_rdata),
       .endless_i   (!oper.enable),
       .cap_valid_i (cap_valid),
-      .cap_exact_i (change_live),
+      .cap_exact_i (cap_exact),
       .cap_i       (cap),
       .limit_i     (limit_i),
       .ttc_o       (ttc),
