@@ -628,7 +628,9 @@ Each MAC port has an express and a preemptable dispatcher. Each serves the
 classes of its side under the class map in operation and starts the head
 frame of the highest eligible class. A class is eligible when its queue holds
 a frame, its gate is open, its credit is not negative where its shaper is
-enabled, and the head frame fits before the gate closes (section 8.5).
+enabled, and the head frame fits before the gate closes (section 8.5). On
+the preemptable side, while pmac_active_i is high, a rest that holds the
+frame must also have room for its release (section 8.5).
 Frames of one queue are sent in queue order. A head frame that is too long
 for every window of its class is discarded instead (section 8.5), and the
 frames behind it move up.
@@ -734,14 +736,18 @@ dispatched on it, and the classes of those frames. A preemptable dispatch
 sets E_p to W + T(L_e). The end of the frames before the newest one (E_o) is
 kept in the same way, with their classes. Every express frame dispatched
 while a class is recorded and hold_req_o is low adds T(L_e) + T(0) to each
-of these ends that the schedule time has not passed or whose frames still
-have beats to be accepted. T(0) covers the mCRC, preamble and interframe gap
-that a preemption adds. An end that has passed with every beat of its frames
-accepted is not moved, because no later express frame can precede those
-frames on the wire. A class stays recorded until the schedule time has
-passed its end and the last beats of its frames have been accepted. The
-class of the newest preemptable frame is judged against E_p and the classes
-of the frames before it against E_o.
+of these ends whose frames still have a class recorded. T(0) covers the
+mCRC, preamble and interframe gap that a preemption adds. The class of the
+newest preemptable frame is judged against E_p and the classes of the frames
+before it against E_o.
+
+A class leaves the record once every beat of its frames has been accepted
+and the end that it is judged against is less than T(51) ahead of the
+schedule time. Fewer than 60 bytes of frame data are then left, which the
+MAC merge sublayer can neither preempt nor stop for a hold (section 3.5), so
+no later express frame can precede them and their end is no longer moved.
+Their time still counts in W, and the express check still adds T(124) until
+E_p has passed.
 
 An express frame that passes its own fit check is dispatched without waiting
 for a preemptable frame. When a recorded class would then be on the wire
@@ -774,15 +780,32 @@ because the list hold stops the rest before that close. E_p and W then
 restart at W_x + R and E_o at W_x + R_o, and the classes of the rest stay
 recorded through the release.
 
-A parked rest waits for such a window however long that takes. Where no
-window of the list in force gives every recorded class its room, the rest
-and every preemptable frame behind it wait until the list changes or
-pmac_active_i falls. This is the case when a list change leaves a recorded
-class no window with room for its part, and when the windows in which the
-older classes have room for R_o never give the class of the newest frame
-room for R. Express frames dispatched early in every such window can also
-take its room. When pmac_active_i falls, the overrun hold falls at once, and
-the MAC merge sublayer may then send the rest whatever its gate shows.
+A preemptable frame is dispatched only where a rest that holds it could be
+released. While pmac_active_i is high and a class other than that of a
+preemptable head frame is recorded, the frame is eligible (section 8.1) only
+if the rest that a park would hold after its dispatch could be released at
+once with 64 ns to spare. With R the whole rest that a park now would hold
+(the lower of E_p - now + T(0) and the sum over the recorded frames, as
+above) and V = now + 128 ns + TX_LATENCY + R + 64 ns, every recorded class
+must be open with V <= close, and the class of the frame must have V +
+T(L_e) <= close. A class whose next close is at the start of a set-and-hold
+entry needs only now + 128 ns + TX_LATENCY + T(124) + 64 ns <= close. This
+applies to a frame of the newest class as well while an older part of
+another class is recorded. A frame that fails the check waits until the
+other classes leave the record, which can leave a wire gap of up to about
+128 ns + TX_LATENCY ahead of it. Where no close is near, the check passes
+and no gap is left.
+
+On a list that runs unchanged, a parked rest is therefore released within
+one cycle time of its park. At the point of the list cycle where the last
+check passed before the park, every recorded class is open again with the
+same room, and the rest is no longer than the bound of that check, because
+bytes only leave it. A rest of one class is released at the point where its
+first frame was dispatched, because its bound is the sum of T(L_e) over its
+frames, which all fitted that window. Express frames dispatched just ahead
+of that point can take the room, and the rest then waits for a later cycle.
+When pmac_active_i falls, the overrun hold falls at once, and the MAC merge
+sublayer may then send the rest whatever its gate shows.
 
 While pmac_active_i is high, a preemptable frame whose gate closes at the start
 of a set-and-hold entry needs only T(min(L_e, 124)) to fit, because the hold
@@ -806,14 +829,32 @@ after transmission, and it is counted in DROP_NO_WINDOW of the egress port.
 A list or class map change that shortens the windows applies to the frames
 already queued.
 
+A takeover of a new list (section 8.7) can leave a recorded class without
+room for its part in any window. A parked rest that holds a frame dispatched
+before the takeover is therefore released whatever its gates show, in the
+first cycle in which the list hold is low, no dispatch has changed the wire
+ends for 7 cycles and one of these has happened:
+
+* the window measurement of the new list shows a recorded class whose part
+  is too long by the rule for head frames above, with R in place of T(L_e)
+  for the class of the newest frame and R_o for the other classes;
+* a cycle of the new list has started after the takeover while the rest was
+  parked.
+
+The port therefore sends again at most one cycle time of the new list after
+the later of the takeover and the park, plus the wait for a list hold. Until
+every class of such a rest has left the record, the port raises no overrun
+hold, a rise of the list hold parks nothing, and the preemptable dispatcher
+starts no frame.
+
 The result seen at the ports is as follows. When the MAC starts each frame on
 the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, and
 the MAC merge sublayer follows section 3.5, no byte of a frame is on the wire
 after its class gate closes or while it is closed, apart from a rest sent
-after pmac_active_i fell as above, and no first beat of a frame is presented before
-its class gate opened. An express frame waits on the wire only for the
-preemptable fragment in progress to reach its next legal point (section
-3.5).
+after pmac_active_i fell or released after a takeover as above, and no first
+beat of a frame is presented before its class gate opened. An express frame
+waits on the wire only for the preemptable fragment in progress to reach its
+next legal point (section 3.5).
 
 8.6 Hold and release
 --------------------
