@@ -247,13 +247,16 @@ but never loses growth.
 The overrun hold (sdr_sched_guard) keeps the estimated wire end E_p of the
 newest preemptable frame and the end E_o of the frames before it, each with
 the mask of its classes, against the local ns clock of the wire ends. A mask
-bit stays until its end has passed and the class has no frame in flight, so
-the bytes a MAC merge sublayer holds ahead of its wire stay covered, and it
-stays through the cycle that releases a parked rest. An express dispatch
-pushes only the ends that are still live. Express frames are never held
-back for a preemptable close. The cycle after an express dispatch has moved
-the ends, eight comparators set the overrun hold when a masked class would
-pass its close.
+bit stays until its class has no frame in flight and its end is less than
+T(51) ahead, so the bytes a MAC merge sublayer holds ahead of its wire stay
+covered, and it stays through the cycle that releases a parked rest. T(51)
+comes from the transmission time unit, which can round 1 ns up, so the
+limit is taken 1 ns lower and against the time of the cycle before. An
+express dispatch pushes only the ends that still have a mask bit, and the
+express check keeps T(124) until E_p has passed. Express frames are never
+held back for a preemptable close. The cycle after an express dispatch has
+moved the ends, eight comparators set the overrun hold when a masked class
+would pass its close.
 
 A rise of the hold with a masked class parks the time left to each end. The
 guard also keeps the sum of T(L_e) over the frames of each part, cut to the
@@ -266,6 +269,27 @@ stages on values that stay fixed while the rest is parked. A class whose
 close is a set-and-hold entry needs room for T(124) only. hold_req_o is
 gate_i.hold ORed with the registered overrun hold, so the pin still changes
 in the cycle of the gate engine's event.
+
+The rest check of a preemptable head runs in the guard on the same bounds.
+The lower of the bound sum and the time left to E_p plus T(0) gives the
+rest that a park would hold, and in four registered stages 128 ns +
+TX_LATENCY + 64 ns and that rest are compared with the close of every
+class, and with T(L_e) of each head added, with the close of its own class.
+A head whose time is not known yet counts as the longest frame. The result
+of each class is used only once no dispatch or express push has moved the
+wire ends for 7 cycles, for every preemptable class while a mask bit is set,
+which spaces preemptable dispatches at least 9 cycles apart but lets no
+class overtake a higher one that waits for its check. A flag marks an older
+part that has held a class other than the newest, and keeps the check on
+until the older part leaves, because its bound still holds that time.
+
+The guard marks the parts recorded at a takeover (gate_i.takeover). While
+such a part is recorded and the rest is parked, the window measurement of
+the new list is compared with each part in the way of sdr_sched_window, and
+gate_i.cycle_start after the takeover counts as a cycle of the new list.
+Either one releases the rest through the normal release path with the gate
+condition waived. The guard then blocks preemptable dispatches and parks
+nothing until the masks are empty.
 
 One tag editor serves every egress context, because at most one beat is read
 per cycle. It patches the first beat of each frame in place: DA, SA and a kept
@@ -350,7 +374,8 @@ bank status              sdr_bank_stat_t from each bank owner: bad_bank (a writt
                          level) and gate_change (a pulse at every takeover).
 gate state               sdr_gate_t per MAC port from sdr_gcl to sdr_sched: open gates,
                          time to close per class (a lower bound in ns, at most 16 cycles
-                         old), hold_close per class and the hold request.
+                         old), hold_close per class, the hold request, the takeover and
+                         cycle start marks, and the longest windows per class.
 egress timestamps        sdr_ts_evt_t per MAC port from sdr_egress, one cycle after the
                          first beat of a copy with ts_req is accepted, holding the PTP
                          time of that cycle plus TX_LATENCY and the cookie. When both

@@ -789,12 +789,14 @@ once with 64 ns to spare. With R the whole rest that a park now would hold
 above) and V = now + 128 ns + TX_LATENCY + R + 64 ns, every recorded class
 must be open with V <= close, and the class of the frame must have V +
 T(L_e) <= close. A class whose next close is at the start of a set-and-hold
-entry needs only now + 128 ns + TX_LATENCY + T(124) + 64 ns <= close. This
-applies to a frame of the newest class as well while an older part of
-another class is recorded. A frame that fails the check waits until the
-other classes leave the record, which can leave a wire gap of up to about
-128 ns + TX_LATENCY ahead of it. Where no close is near, the check passes
-and no gap is left.
+entry needs only now + 128 ns + TX_LATENCY + T(124) + 64 ns <= close. The
+check also applies, with no other class recorded, while the frames before
+the newest one include a frame of another class than the newest and have
+not all left the record, because their bound still counts at a release. A
+frame that fails the check waits until those frames leave the record. As
+their end is a late bound, this can leave a wire gap ahead of it of up to
+about 2 x (128 ns + TX_LATENCY) - T(51). Where no close is near, the check
+passes and no gap is left.
 
 On a list that runs unchanged, a parked rest is therefore released within
 one cycle time of its park. At the point of the list cycle where the last

@@ -779,27 +779,51 @@ or by reasoning. None of them fails a test today.
        fraction of a ns at that boundary was not traced.
    * - sdr_sched
      - A dispatch whose frame time is not known yet waits 11 cycles, others
-       6. The overrun hold works from estimated wire ends, which can lie up
-       to 128 ns + TX_LATENCY after the true end. An express frame
-       dispatched before such an end still pushes it, because the core
-       cannot tell that the frame has left the wire, so while express
-       frames follow each other within that margin the class of a frame
-       that has gone stays recorded. A rest parked meanwhile then also
-       waits for a window of that class (sched rest_gone_class). A parked
-       rest and every preemptable frame of its port wait until the list
-       changes or pmac_active_i falls when a list change leaves a recorded
-       class no window with room for its part, or when the windows in
-       which the older classes have room never give the newest class room
-       for the whole rest (interface 8.5). Express frames dispatched early
-       in every window of the rest keep it waiting as well. The rest is
-       released whole. Releasing the older part alone and raising the hold
-       before the newest frame starts was not built, because the MAC merge
-       sublayer would also stop the older part at its next legal point.
-       Each rest is bounded by the transmission times of its frames, which
-       exceed what a cut frame still has to send by the part already
+       6, and while a preemptable class is recorded a preemptable dispatch
+       waits for the settled rest check, at least 9 cycles after the last
+       dispatch or express push. The overrun hold works from estimated wire
+       ends, which can lie up to 128 ns + TX_LATENCY after the true end. A
+       class leaves the record only once that end is less than T(51)
+       ahead, so the class of a frame that has gone can stay recorded for
+       up to 128 ns + TX_LATENCY - T(51) after it. An express frame
+       dispatched meanwhile still pushes that end, and a rest parked then
+       also waits for a window of that class (sched rest_gone_class). At a
+       switch to another preemptable class near a close, the rest check
+       holds the next frame back until the frames before it have left the
+       record, which costs up to about 2 x (128 ns + TX_LATENCY) - T(51) of
+       wire time (sched rest_class_switch measured a first beat up to 103
+       ns after the end of the frame before at 10 GbE, seeds 1 and 2). A rest
+       released in a later cycle at the point of the last rest check gets
+       no more room there than that check had. Where its first frame was
+       dispatched at the fit limit with no other class recorded, the
+       release needs exactly the room of that dispatch, so a time to close
+       of a different age at the release can keep it waiting for another
+       cycle (found by reasoning, not simulated). Express frames dispatched
+       just ahead of that point in every cycle keep a rest parked. The
+       liveness of 8.5 also needs the TX_LATENCY and pmac_active_i of the
+       dispatches: a TX_LATENCY raised while a rest is parked, or a rest of
+       frames dispatched while pmac_active_i was low and parked after it
+       rose, can be left without room on a list that does not change, and
+       then waits until a takeover or until pmac_active_i falls (found by
+       reasoning, not simulated). A rest that holds frames dispatched
+       before a takeover is sent whatever its gates show once the new list
+       shows a class too long for its part or one of its cycles starts, so
+       its bytes can then be on the wire while their class is closed (sched
+       rest_takeover_window and rest_takeover_cycle). The top-level gate
+       checks do not know this exception, so a run that parks a rest
+       across a takeover, as make reconfig can, may report it as an
+       overrun. The cycle start mark is taken from a gate event of entry 0,
+       so a realignment that restarts the walkers there can give one that
+       is not at a cycle boundary (found by reasoning, not simulated). The
+       rest is released whole. Releasing the older part alone and raising
+       the hold before the newest frame starts was not built, because the
+       MAC merge sublayer would also stop the older part at its next legal
+       point. Each rest is bounded by the transmission times of its frames,
+       which exceed what a cut frame still has to send by the part already
        sent. After pmac_active_i falls, a parked rest may go on the wire
-       with its class closed. Only sched hold_no_window leaves a rest
-       without a window, and there it waits until pmac_active_i falls. A
+       with its class closed. sched hold_no_window leaves a rest without a
+       window with no takeover, and there it waits until pmac_active_i
+       falls. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

@@ -150,30 +150,57 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        through the release until its class opens again, and every fragment
        lies inside an open window of its class
    * - sched hold_no_window
-     - the same rest after a list change leaves its class no window: the
-       overrun hold stays high for 6,000 cycles and falls within 4 cycles of
-       pmac_active_i falling
+     - the same rest while the windows of its class read 0 with no
+       takeover: the overrun hold stays high for 6,000 cycles and falls
+       within 4 cycles of pmac_active_i falling
    * - sched rest_backlog
      - a rest parked behind three 1,500-byte express frames, with a class 0
        window of 2,500 ns that holds the rest but not the express frames
        too: the rest waits for the next class 0 window
    * - sched rest_two_class
      - a repeating list at 10 GbE with classes 1 and 2 open together for
-       1,500 ns, class 1 alone for 1,150 ns more and again from 10,000 ns,
-       and a 300-byte express frame over a 1,500-byte class 2 frame with a
+       1,700 ns, class 1 alone for 1,150 ns more and again from 10,000 ns,
+       and a 600-byte express frame over a 1,500-byte class 2 frame with a
        class 1 frame behind it, in eight rounds: every fragment inside an
        open window of its class
    * - sched rest_gone_class
-     - a class 5 frame off the wire before its estimated end, a 458-byte
-       class 1 frame behind it pushed past its close by an express frame,
-       then windows of class 1 alone and of class 5 alone: every fragment
-       inside an open window of its class, and the rest gone after the next
-       window of both
+     - a class 5 frame off the wire while its estimated end is more than
+       T(51) ahead, a 458-byte class 1 frame behind it pushed past its
+       close by an express frame, then windows of class 1 alone and of
+       class 5 alone: every fragment inside an open window of its class,
+       and the rest gone after the next window of both
    * - sched rest_release_keep
      - a class 7 rest stopped by a set-and-hold hold, released into the
        next class 7 window while 1,500-byte express frames fill the wire
        and the MAC has taken its last beat: the next list hold parks it,
        and it waits with class 7 closed
+   * - sched rest_short_overlap
+     - a 20,000-ns list at 10 GbE with class 2 open from 520 to 2,000 ns
+       and class 1 from 1,500 to 3,000 ns, a time to close that reads 0
+       for 50 cycles after each opening, a MAC that takes beats 256 bytes
+       ahead of its wire, and in eight rounds a 1,500-byte class 2 frame,
+       a 1,200-byte class 1 frame and a 300-byte express frame that
+       reaches the MAC in the last 250 ns of the class 2 frame: every
+       fragment inside an open window of its class, and every frame gone
+       while the list still runs
+   * - sched rest_class_switch
+     - a 1,500-byte class 2 frame and a 1,500-byte class 1 frame at a
+       common opening. Where class 2 closes 1,395 ns after the opening,
+       the class 1 frame is dispatched only after the class 2 frame has
+       left, and its first beat follows within 2 x 128 ns. Where both stay
+       open for 10,000 ns, it is dispatched while the class 2 frame is on
+       the wire. The class 1 rest that an express frame then parks leaves
+       in the next cycle
+   * - sched rest_takeover_window
+     - a class 2 rest parked by the list hold, then a takeover of a list
+       that never opens class 2: the overrun hold falls within 200 ns of
+       the takeover and the rest is sent
+   * - sched rest_takeover_cycle
+     - a rest of a class 2 and a class 1 frame parked by the list hold,
+       then a takeover of a 10,000-ns list that opens the two classes for
+       3,000 ns each, never together: the overrun hold falls within 200 ns
+       after the first cycle start of the new list that follows the
+       takeover, and the rest is sent
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte
    * - egress pad

@@ -30,7 +30,7 @@ module sdr_gcl_gate
     // walkers restarted after a step, at the start of the cycle in force
     input  logic                             realign_walk_i,
     input  gcl_pos_t                         realign_pos_i,
-    // gate state, the entry in force and the takeover event
+    // gate state, the entry in force, and the takeover and cycle start events
     output logic       [SDR_NUM_CLASSES-1:0] open_o,
     output logic       [SDR_NUM_CLASSES-1:0] gates_o,
     output logic       [SDR_NUM_CLASSES-1:0] opened_o,
@@ -39,6 +39,7 @@ module sdr_gcl_gate
     output logic       [               31:0] current_off_o,
     output logic       [     SDR_TIME_W-1:0] current_at_o,
     output logic                             takeover_o,
+    output logic                             cycle_start_o,
     output logic                             settled_o,
     // truncation: apply, a cancel, and the place the walker resumes from
     output logic                             cut_o,
@@ -106,6 +107,8 @@ module sdr_gcl_gate
   assign current_o = fire_first ? fired_pos : current_q;
   assign takeover_o = fire_first && (slot_q[head_q].pos.takeover ||
                                      (fire_second && slot_q[!head_q].pos.takeover));
+  assign cycle_start_o = fire_first && (slot_q[head_q].pos.off == '0 ||
+                                        (fire_second && slot_q[!head_q].pos.off == '0));
 
   // the tail slot takes a new event when it was free at the start of the cycle
   logic tail;

@@ -61,6 +61,7 @@ module sdr_gcl_port
   logic [SDR_TIME_W-1:0] cap;
   logic refill_done;
   logic takeover;
+  logic cycle_started;
   logic gate_change;
   logic step_late;
   logic takeover_q;
@@ -309,6 +310,7 @@ module sdr_gcl_port
       .current_off_o  (current_off),
       .current_at_o   (current_at),
       .takeover_o     (takeover),
+      .cycle_start_o  (cycle_started),
       .settled_o      (gate_settled),
       .cut_o          (cut),
       .cut_cancel_o   (cut_cancel),
@@ -523,6 +525,8 @@ module sdr_gcl_port
       gate_q.ttc <= '0;
       gate_q.hold_close <= '0;
       gate_q.hold <= 1'b0;
+      gate_q.takeover <= 1'b0;
+      gate_q.cycle_start <= 1'b0;
       gate_q.window <= '1;
       gate_q.hold_window <= '1;
     end else begin
@@ -530,6 +534,8 @@ module sdr_gcl_port
       gate_q.ttc <= realign_q ? '0 : ttc;
       gate_q.hold_close <= realign_q ? '0 : hold_close;
       gate_q.hold <= hold;
+      gate_q.takeover <= takeover;
+      gate_q.cycle_start <= cycle_started;
       gate_q.window <= window;
       gate_q.hold_window <= hold_window;
     end

@@ -554,11 +554,15 @@ package sdr_pkg;
   // window is the longest open run of each class in the oper list, and
   // hold_window the longest that ends at a set-and-hold entry, in ns. All
   // ones stands for a gate that never closes or a list not yet measured.
+  // takeover and cycle_start mark the cycle in which the gates first show a
+  // new oper list or the start of one of its cycles.
   typedef struct packed {
     logic [SDR_NUM_CLASSES-1:0] open;
     logic [SDR_NUM_CLASSES-1:0][SDR_TTC_W-1:0] ttc;
     logic [SDR_NUM_CLASSES-1:0] hold_close;
     logic hold;
+    logic takeover;
+    logic cycle_start;
     logic [SDR_NUM_CLASSES-1:0][SDR_WIN_W-1:0] window;
     logic [SDR_NUM_CLASSES-1:0][SDR_WIN_W-1:0] hold_window;
   } sdr_gate_t;

@@ -87,6 +87,8 @@ module sdr_sched
               ttc: '1,
               hold_close: '0,
               hold: 1'b0,
+              takeover: 1'b0,
+              cycle_start: 1'b0,
               window: '1,
               hold_window: '1
           };

@@ -8,7 +8,8 @@ module sdr_sched_guard
     parameter  int unsigned WIRE_W = 24,
     parameter  int unsigned BASE_W = WIRE_W + 1,
     localparam int unsigned NCLS   = SDR_NUM_CLASSES,
-    localparam int unsigned TX_W   = SDR_LEN_W + 7
+    localparam int unsigned TX_W   = SDR_LEN_W + 7,
+    localparam int unsigned LAT_W  = TX_W + 1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -17,19 +18,28 @@ module sdr_sched_guard
     input  logic [  NCLS-1:0]                open_i,
     input  logic [  NCLS-1:0][SDR_TTC_W-1:0] ttc_i,
     input  logic [  NCLS-1:0]                hold_close_i,
+    input  logic                             takeover_i,
+    input  logic                             cycle_start_i,
+    input  logic [  NCLS-1:0][SDR_WIN_W-1:0] window_i,
+    input  logic [  NCLS-1:0][SDR_WIN_W-1:0] hold_window_i,
     input  logic [  NCLS-1:0]                cur_mask_i,
     input  logic [  NCLS-1:0]                old_mask_i,
     input  logic [WIRE_W-1:0]                cur_diff_i,
     input  logic [WIRE_W-1:0]                old_diff_i,
     input  logic                             check_i,
     input  logic                             busy_i,
+    input  logic                             pre_load_i,
     input  logic                             pre_commit_i,
     input  logic [  TX_W-1:0]                commit_ns_i,
     input  logic [BASE_W-1:0]                base_i,
+    input  logic [ LAT_W-1:0]                lat_i,
+    input  logic [  NCLS-1:0][     TX_W-1:0] head_ns_i,
     input  logic [  TX_W-1:0]                gap_ns_i,
     input  logic [  TX_W-1:0]                tail_ns_i,
     output logic                             hold_o,
     output logic                             release_o,
+    output logic                             escape_o,
+    output logic [  NCLS-1:0]                room_o,
     output logic [WIRE_W-1:0]                rest_o,
     output logic [WIRE_W-1:0]                rest_old_o
 );
@@ -44,10 +54,13 @@ module sdr_sched_guard
   localparam int unsigned NEED_W = CLOSE_W + 1;
   localparam int unsigned SUM_W = WIRE_W + 1;
 
-  // A release waits until no dispatch has changed the wire ends for as many
-  // cycles as the rests, the release base and the fit results take to
-  // follow them.
+  // A release, and a rest check that passes, wait until no dispatch has
+  // changed the wire ends for as many cycles as their registered stages
+  // take to follow them.
   localparam logic [2:0] SETTLED = 3'd7;
+
+  // room left for the age of the time to close
+  localparam int unsigned MARGIN_NS = 64;
 
   typedef logic [WIRE_W-1:0] left_t;
   typedef logic [SUM_W-1:0] sum_t;
@@ -188,11 +201,16 @@ module sdr_sched_guard
   logic [NCLS-1:0] ready;
   logic release_now;
 
+  logic escape_req_q;
+  logic escape_q;
+
   assign mask = cur_mask_i | old_mask_i;
 
   // A list hold that rises over preemptable frames parks them like an
-  // overrun does, with all of their time left as the rest.
-  assign park = active_i && !hold_o && (overrun || (gate_hold_i && !gate_hold_q && mask != '0));
+  // overrun does, with all of their time left as the rest. A rest let go
+  // after a takeover is not parked again.
+  assign park = active_i && !hold_o && !escape_q
+      && (overrun || (gate_hold_i && !gate_hold_q && mask != '0));
 
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
@@ -202,7 +220,7 @@ module sdr_sched_guard
   end
 
   assign release_now = hold_o && !gate_hold_i && !busy_i && (settle_q == SETTLED)
-      && (&(~mask | ready));
+      && (escape_req_q || (&(~mask | ready)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,6 +285,166 @@ module sdr_sched_guard
   assign rest_old_o = bounded_old_q;
 
   // ===========================================================================
+  // Rest check of a preemptable dispatch
+  // ===========================================================================
+
+  // A preemptable head joins the rest that a park would hold now. It goes
+  // only where that rest and the head after it could be released at once
+  // with the margin: every recorded class needs room for the rest, the
+  // class of the head for the rest and the head, and a set-and-hold close
+  // for T(124). The check applies while another class is recorded, and
+  // also while the bound of the older part still holds the time of a class
+  // that has left, because that time would otherwise count against the
+  // class of the head at the release.
+  logic [LAT_W-1:0] lat_margin_q;
+  logic mixed_q;
+  left_t cut_q;
+  logic [NEED_W-1:0] room_rest_q;
+  logic [NEED_W-1:0] room_tail_q;
+  logic [NCLS-1:0][NEED_W-1:0] room_head_q;
+  logic [NCLS-1:0] room_old_q;
+  logic [NCLS-1:0] room_old_late_q;
+  logic [NCLS-1:0] room_new_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_margin_q    <= '1;
+      cut_q           <= '1;
+      room_rest_q     <= '1;
+      room_tail_q     <= '1;
+      room_head_q     <= '1;
+      room_old_q      <= '0;
+      room_old_late_q <= '0;
+      room_new_q      <= '0;
+      mixed_q         <= 1'b0;
+    end else begin
+      mixed_q <= (old_mask_i != '0) && (mixed_q || ((old_mask_i & ~cur_mask_i) != '0));
+      lat_margin_q <= lat_i + LAT_W'(MARGIN_NS);
+      cut_q <= least(bound_sum_q, bound_cap_q);
+      room_rest_q <= NEED_W'(lat_margin_q) + NEED_W'(cut_q);
+      room_tail_q <= NEED_W'(lat_margin_q) + NEED_W'(tail_ns_i);
+      for (int c = 0; c < NCLS; c++) begin
+        room_head_q[c] <= room_rest_q + NEED_W'(head_ns_i[c]);
+        room_old_q[c] <= (NEED_W'(close_q[c]) >= room_rest_q)
+            || (exempt_q[c] && (NEED_W'(close_q[c]) >= room_tail_q));
+        room_new_q[c] <= (NEED_W'(close_q[c]) >= room_head_q[c])
+            || (exempt_q[c] && (NEED_W'(close_q[c]) >= room_tail_q));
+      end
+      room_old_late_q <= room_old_q;
+    end
+  end
+
+  // Every class waits for the settled result while a class is recorded, so
+  // that a class with no check never overtakes a higher one that waits for
+  // its own.
+  logic settled;
+
+  assign settled = (settle_q == SETTLED) && !busy_i;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      logic [NCLS-1:0] others;
+      others = mask & ~(NCLS'(1) << c);
+      room_o[c] = (mask == '0) || (settled && ((others == '0 && !mixed_q)
+          || (room_new_q[c] && (&(~others | room_old_late_q)))));
+    end
+  end
+
+  // ===========================================================================
+  // Rests recorded across a takeover
+  // ===========================================================================
+
+  // The parts recorded at a takeover were dispatched under the old list, so
+  // the new one need not give them room. Such a rest is let go whatever its
+  // gates show once the window measurement shows a class too long for its
+  // part, or once a cycle of the new list has started while it was parked.
+  // It then goes alone and is not parked again until its classes leave.
+  logic armed_cur_q;
+  logic armed_old_q;
+  logic armed_cur;
+  logic armed_old;
+  logic [NEED_W-1:0] part_cur_q;
+  logic [NEED_W-1:0] part_old_q;
+  logic [NEED_W-1:0] part_cur_tail_q;
+  logic [NEED_W-1:0] part_old_tail_q;
+  logic [NCLS-1:0] short_cur_q;
+  logic [NCLS-1:0] short_old_q;
+  logic hopeless;
+
+  function automatic logic in_window(input logic [SDR_WIN_W-1:0] window,
+                                     input logic [NEED_W-1:0] need_ns);
+    return (&window) || (NEED_W'(window) >= need_ns);
+  endfunction
+
+  function automatic logic too_long(
+      input logic [SDR_WIN_W-1:0] window, input logic [SDR_WIN_W-1:0] hold_window,
+      input logic [NEED_W-1:0] need_ns, input logic [NEED_W-1:0] tail_ns);
+    return !in_window(window, need_ns) && !in_window(hold_window, tail_ns);
+  endfunction
+
+  function automatic left_t lower(input left_t a, input logic [TX_W-1:0] b);
+    return (a < WIRE_W'(b)) ? a : WIRE_W'(b);
+  endfunction
+
+  always_comb begin
+    armed_cur = armed_cur_q && (cur_mask_i != '0);
+    armed_old = armed_old_q && (old_mask_i != '0);
+    if (pre_load_i) begin
+      armed_old = armed_old || armed_cur;
+      armed_cur = 1'b0;
+    end
+    if (takeover_i) begin
+      armed_cur = pre_load_i || (cur_mask_i != '0);
+      armed_old = pre_load_i ? (mask != '0) : (old_mask_i != '0);
+    end
+  end
+
+  assign hopeless = ((cur_mask_i & short_cur_q) != '0) || ((old_mask_i & short_old_q) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_cur_q     <= 1'b0;
+      armed_old_q     <= 1'b0;
+      part_cur_q      <= '1;
+      part_old_q      <= '1;
+      part_cur_tail_q <= '1;
+      part_old_tail_q <= '1;
+      short_cur_q     <= '0;
+      short_old_q     <= '0;
+      escape_req_q    <= 1'b0;
+      escape_q        <= 1'b0;
+    end else begin
+      armed_cur_q <= active_i && armed_cur;
+      armed_old_q <= active_i && armed_old;
+
+      // the head frame rule of the window check, applied to each part
+      part_cur_q <= NEED_W'(lat_margin_q) + NEED_W'(bounded_cur_q);
+      part_old_q <= NEED_W'(lat_margin_q) + NEED_W'(bounded_old_q);
+      part_cur_tail_q <= NEED_W'(lat_margin_q) + NEED_W'(lower(bounded_cur_q, tail_ns_i));
+      part_old_tail_q <= NEED_W'(lat_margin_q) + NEED_W'(lower(bounded_old_q, tail_ns_i));
+      for (int c = 0; c < NCLS; c++) begin
+        short_cur_q[c] <= too_long(window_i[c], hold_window_i[c], part_cur_q, part_cur_tail_q);
+        short_old_q[c] <= too_long(window_i[c], hold_window_i[c], part_old_q, part_old_tail_q);
+      end
+
+      if (!active_i || release_now) begin
+        escape_req_q <= 1'b0;
+      end else if (hold_o && (armed_cur_q || armed_old_q)
+          && ((hopeless && settle_q == SETTLED) || (cycle_start_i && !takeover_i))) begin
+        escape_req_q <= 1'b1;
+      end
+
+      if (!active_i || (mask == '0 && !hold_o)) begin
+        escape_q <= 1'b0;
+      end else if (release_now && escape_req_q) begin
+        escape_q <= 1'b1;
+      end
+    end
+  end
+
+  assign escape_o = escape_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -286,8 +464,19 @@ module sdr_sched_guard
   assert property (@(posedge clk) disable iff (!rst_n) hold_o && gate_hold_i && active_i |=> hold_o)
   else $error("sdr_sched_guard: rest released under the list hold");
   a_release_open :
-  assert property (@(posedge clk) disable iff (!rst_n) release_now |-> (mask & ~open_i) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_now && !escape_req_q |-> (mask & ~open_i) == '0)
   else $error("sdr_sched_guard: rest released with a recorded class closed");
+  a_escape_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      escape_req_q
+  ) |-> $past(
+      armed_cur_q || armed_old_q
+  ))
+  else $error("sdr_sched_guard: rest let go without a takeover");
+  a_escape_no_park :
+  assert property (@(posedge clk) disable iff (!rst_n) escape_q |-> !park)
+  else $error("sdr_sched_guard: rest parked again after a takeover let it go");
 `endif
 
 endmodule

@@ -15,7 +15,10 @@ module sdr_sched_port
     input  sdr_port_cfg_t                   port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [  SDR_LEN_W-1:0] max_frame_len_i,
+    // the takeover and cycle start marks feed only the overrun hold
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdr_gate_t                       gate_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            pmac_active_i,
     input  logic          [            7:0] elapsed_ns_i,
     input  logic          [       NCLS-1:0] hoq_valid_i,
@@ -59,6 +62,10 @@ module sdr_sched_port
   // (124 bytes), plus FCS, preamble and gap.
   localparam int unsigned TAIL_BYTES = 124 + SDR_WIRE_OVERHEAD;
 
+  // A preemptable part less than T(51) from its end has fewer than 60 bytes
+  // of frame data left, which the MAC merge can no longer cut.
+  localparam int unsigned RETIRE_BYTES = 51 + SDR_WIRE_OVERHEAD;
+
   // A dispatch reaches the fit checks of the next one through the wire
   // update, wire end, time left, base, sum or slack, fit and eligibility
   // registers. Both sides of the port wait that long before they dispatch
@@ -72,7 +79,8 @@ module sdr_sched_port
     OP_COMMIT = 3'd1,
     OP_MAX    = 3'd2,
     OP_TAIL   = 3'd3,
-    OP_GAP    = 3'd4
+    OP_GAP    = 3'd4,
+    OP_RETIRE = 3'd5
   } op_e;
 
   typedef struct packed {
@@ -322,6 +330,7 @@ module sdr_sched_port
   logic [TX_W-1:0] max_ns_q;
   logic [TX_W-1:0] tail_ns_q;
   logic [TX_W-1:0] gap_ns_q;
+  logic [TX_W-1:0] retire_ns_q;
   logic [3:0] refresh_q;
 
   logic op_valid;
@@ -361,6 +370,10 @@ module sdr_sched_port
       op_valid = 1'b1;
       op_bytes = SDR_LEN_W'(SDR_WIRE_OVERHEAD);
       op_tag   = '{kind: OP_GAP, cls: '0, bytes: op_bytes};
+    end else if (refresh_q == 4'd11) begin
+      op_valid = 1'b1;
+      op_bytes = SDR_LEN_W'(RETIRE_BYTES);
+      op_tag   = '{kind: OP_RETIRE, cls: '0, bytes: op_bytes};
     end else if (hoq_valid_i[refresh_q[2:0]] && head_seen_q[refresh_q[2:0]]
         && !calc_busy_q[refresh_q[2:0]]) begin
       op_valid = 1'b1;
@@ -396,10 +409,11 @@ module sdr_sched_port
       max_ns_q     <= '1;
       tail_ns_q    <= '1;
       gap_ns_q     <= '1;
+      retire_ns_q  <= '0;
       refresh_q    <= '0;
     end else begin
       if (!load_any && need == '0) begin
-        refresh_q <= (refresh_q == 4'd10) ? '0 : refresh_q + 4'd1;
+        refresh_q <= (refresh_q == 4'd11) ? '0 : refresh_q + 4'd1;
       end
       for (int c = 0; c < NCLS; c++) begin
         if (calc_busy_q[c] && !hoq_valid_i[c]) begin
@@ -427,6 +441,10 @@ module sdr_sched_port
       end
       if (res_valid && res_tag.kind == OP_GAP) begin
         gap_ns_q <= res_ns;
+      end
+      // The time unit may round up by 1 ns, which the limit must not.
+      if (res_valid && res_tag.kind == OP_RETIRE) begin
+        retire_ns_q <= (res_ns == '0) ? '0 : res_ns - TX_W'(1);
       end
     end
   end
@@ -477,7 +495,11 @@ module sdr_sched_port
   logic [NCLS-1:0] old_keep;
   logic pre_live;
   logic pre_gone;
-  logic old_gone;
+  logic [WIRE_W-1:0] now_retire_q;
+  logic [WIRE_W-1:0] pre_near_diff;
+  logic [WIRE_W-1:0] old_near_diff;
+  logic pre_near;
+  logic old_near;
   logic [NCLS-1:0] cls_busy;
   logic pre_alive;
   logic old_alive;
@@ -485,8 +507,11 @@ module sdr_sched_port
   /* verilator lint_off UNUSEDSIGNAL */
   logic check_q;
   logic [BASE_W-1:0] rest_base_q;
+  logic [NCLS-1:0][TX_W-1:0] head_ns;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rest_release;
+  logic rest_escape;
+  logic [NCLS-1:0] rest_room;
   logic [WIRE_W-1:0] rest_ns;
   logic [WIRE_W-1:0] rest_old_ns;
   logic [WIRE_W-1:0] rest_end;
@@ -502,16 +527,23 @@ module sdr_sched_port
   assign old_diff   = old_end_q - now_q;
   assign tail_diff  = tail_end_q - now_q;
   assign pre_gone   = pre_diff[WIRE_W-1] || (pre_diff == '0);
-  assign old_gone   = old_diff[WIRE_W-1] || (old_diff == '0);
   assign tail_wait  = !tail_diff[WIRE_W-1] && (tail_diff != '0);
   assign pre_live   = (cur_mask_q | old_mask_q) != '0;
   assign rest_end   = start_q[EXP_ONLY] + rest_ns;
   assign rest_diff  = rest_end - wire_end_q[ALL];
 
+  // Ends within the retire limit of now. The limit is taken against the
+  // time of the cycle before, which only retires a part later.
+  assign pre_near_diff = pre_end_q - now_retire_q;
+  assign old_near_diff = old_end_q - now_retire_q;
+  assign pre_near   = pre_near_diff[WIRE_W-1] || (pre_near_diff == '0);
+  assign old_near   = old_near_diff[WIRE_W-1] || (old_near_diff == '0);
+
   // A preemptable frame may be on the wire until its estimated end has
-  // passed, well after the MAC took its last beat. Its uncut tail delays
-  // express frames until a hold has stopped it.
-  assign pre_busy   = pre_live && (!held || tail_wait);
+  // passed, well after the MAC took its last beat, and also after its class
+  // has left the masks. Its uncut tail delays express frames until a hold
+  // has stopped it.
+  assign pre_busy   = (pre_live || !pre_gone) && (!held || tail_wait);
 
   // A frame whose own time is known goes onto the wire ends at once. One
   // dispatched on the longest frame time waits for the result of the time
@@ -534,6 +566,7 @@ module sdr_sched_port
     if (!rst_n) begin
       now_q        <= '0;
       nowlat_q     <= '0;
+      now_retire_q <= '0;
       lat_q        <= '0;
       lat_tail_q   <= '0;
       wire_end_q   <= '0;
@@ -549,6 +582,7 @@ module sdr_sched_port
       lat_q        <= LAT_W'(DISPATCH_NS) + LAT_W'(port_cfg_i.tx_latency_ns);
       lat_tail_q   <= lat_q + LAT_W'(tail_ns_q);
       nowlat_q     <= now_q + WIRE_W'(lat_q);
+      now_retire_q <= now_q + WIRE_W'(retire_ns_q);
       commit_q     <= '0;
       commit_ns_q  <= tx_ns_q[load_class];
       commit_gap_q <= load[EXP] && pre_guard;
@@ -640,19 +674,21 @@ module sdr_sched_port
     end
   end
 
-  // A class leaves the masks once its frames are sent and past their end. A
-  // parked rest keeps its classes, also in the release cycle, in which the
-  // ends still follow now and take the end of the rest only at its close.
+  // A class leaves the masks once every beat of its frames is accepted and
+  // its end is within the retire limit, where no express frame can precede
+  // what is left. A parked rest keeps its classes, also in the release
+  // cycle, in which the ends still follow now and take the end of the rest
+  // only at its close.
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
       cls_busy[c] = cls_cnt_q[c] != '0;
-      cur_keep[c] = cur_mask_q[c] && (overrun_hold || rest_release || !pre_gone || cls_busy[c]);
-      old_keep[c] = old_mask_q[c] && (overrun_hold || rest_release || !old_gone || cls_busy[c]);
+      cur_keep[c] = cur_mask_q[c] && (overrun_hold || rest_release || !pre_near || cls_busy[c]);
+      old_keep[c] = old_mask_q[c] && (overrun_hold || rest_release || !old_near || cls_busy[c]);
     end
   end
 
-  assign pre_alive = !pre_gone || (cur_mask_q & cls_busy) != '0;
-  assign old_alive = !old_gone || (old_mask_q & cls_busy) != '0;
+  assign pre_alive = cur_keep != '0;
+  assign old_alive = old_keep != '0;
 
   // ===========================================================================
   // Fit check and eligibility
@@ -726,7 +762,8 @@ module sdr_sched_port
         fit_fast_q[c] <= fits(ttc_q[c], sum_fast_q[map_q[c]]);
         fit_exact_q[c] <= sum_exact_ok_q[c] && tx_valid_q[c] && fits(ttc_q[c], sum_exact_q[c]);
         elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c] && credit_ok[c]
-            && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c]);
+            && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c])
+            && (!(pmac_active_q && map_q[c]) || rest_room[c]);
       end
     end
   end
@@ -756,37 +793,55 @@ module sdr_sched_port
   // Overrun hold
   // ===========================================================================
 
+  // A head whose own time is not known yet is taken at the longest frame.
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      head_ns[c] = tx_valid_q[c] ? tx_ns_q[c] : max_ns_q;
+    end
+  end
+
   if (HAS_PRE) begin : g_guard
     sdr_sched_guard #(
         .WIRE_W(WIRE_W),
         .BASE_W(BASE_W)
     ) u_guard (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .active_i    (pmac_active_q),
-        .gate_hold_i (gate_hold),
-        .open_i      (gate_i.open),
-        .ttc_i       (gate_i.ttc),
-        .hold_close_i(gate_i.hold_close),
-        .cur_mask_i  (cur_mask_q),
-        .old_mask_i  (old_mask_q),
-        .cur_diff_i  (pre_diff),
-        .old_diff_i  (old_diff),
-        .check_i     (check_q),
-        .busy_i      (load_any || commit_q != '0 || defer_q != '0),
-        .pre_commit_i(pre_commit),
-        .commit_ns_i (commit_ns_q),
-        .base_i      (rest_base_q),
-        .gap_ns_i    (gap_ns_q),
-        .tail_ns_i   (tail_ns_q),
-        .hold_o      (overrun_hold),
-        .release_o   (rest_release),
-        .rest_o      (rest_ns),
-        .rest_old_o  (rest_old_ns)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .active_i     (pmac_active_q),
+        .gate_hold_i  (gate_hold),
+        .open_i       (gate_i.open),
+        .ttc_i        (gate_i.ttc),
+        .hold_close_i (gate_i.hold_close),
+        .takeover_i   (gate_i.takeover),
+        .cycle_start_i(gate_i.cycle_start),
+        .window_i     (gate_i.window),
+        .hold_window_i(gate_i.hold_window),
+        .cur_mask_i   (cur_mask_q),
+        .old_mask_i   (old_mask_q),
+        .cur_diff_i   (pre_diff),
+        .old_diff_i   (old_diff),
+        .check_i      (check_q),
+        .busy_i       (load_any || commit_q != '0 || defer_q != '0),
+        .pre_load_i   (load[PRE]),
+        .pre_commit_i (pre_commit),
+        .commit_ns_i  (commit_ns_q),
+        .base_i       (rest_base_q),
+        .lat_i        (lat_q),
+        .head_ns_i    (head_ns),
+        .gap_ns_i     (gap_ns_q),
+        .tail_ns_i    (tail_ns_q),
+        .hold_o       (overrun_hold),
+        .release_o    (rest_release),
+        .escape_o     (rest_escape),
+        .room_o       (rest_room),
+        .rest_o       (rest_ns),
+        .rest_old_o   (rest_old_ns)
     );
   end else begin : g_no_guard
     assign overrun_hold = 1'b0;
     assign rest_release = 1'b0;
+    assign rest_escape  = 1'b0;
+    assign rest_room    = '1;
     assign rest_ns      = '0;
     assign rest_old_ns  = '0;
   end
@@ -865,7 +920,8 @@ module sdr_sched_port
     load = '0;
     if (pmac_active_q) begin
       load[EXP] = (exp_cand != '0) && side_free[EXP];
-      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && side_free[PRE];
+      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && !rest_escape
+          && side_free[PRE];
     end else if (elig_q != '0) begin
       load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
       load[PRE] = top_pre && side_free[PRE] && side_quiet[EXP];

@@ -20,6 +20,9 @@ module sdr_sched_tb;
   localparam longint SCHED_BASE = 64'h0000_0001_FFFF_0000;
   localparam longint MONO_BASE = 64'h0000_0000_1234_0000;
 
+  // 10 GbE port of the preemption tests
+  localparam int PRE_PORT = 8;
+
   // allowances of the checks, in cycles
   localparam int PRIO_RUN = 8;
   localparam int REACT = 16;
@@ -186,12 +189,23 @@ module sdr_sched_tb;
   bit                         periodic_on;
   longint                     periodic_open    [ NMAC] [8];
 
-  // gate list of the preemptable port, repeated every list_cycle ns
+  // gate list of the preemptable port, repeated every list_cycle ns, with
+  // the cycle start and takeover marks of the gate engine
   bit                         list_on;
   longint                     list_base;
   longint                     list_cycle;
   longint                     list_len         [$];
   logic                 [7:0] list_gates       [$];
+  longint                     list_round;
+  bit                         list_takeover;
+  bit                         cycle_mark;
+  bit                         takeover_mark;
+
+  // Close search of the gate engine: the time to close of a class of the
+  // preemptable port reads 0 for this many cycles after it opens.
+  int                         search_cycles;
+  bit                         open_seen        [8];
+  longint                     opened_cycle     [8];
 
   // set-and-hold closes and the hold level
   bit                         hold_close_in    [ NMAC] [8];
@@ -869,6 +883,8 @@ module sdr_sched_tb;
       sdr_gate_t g;
       g.hold = hold_in[p];
       g.hold_close = '0;
+      g.takeover = (p == PRE_PORT) && takeover_mark;
+      g.cycle_start = (p == PRE_PORT) && cycle_mark;
       for (int c = 0; c < 8; c++) begin
         longint ttc;
         g.open[c] = gate_is_open(p, c);
@@ -877,6 +893,7 @@ module sdr_sched_tb;
         if (ttc < 0) g.ttc[c] = TTC_NONE;
         else if (ttc >= longint'(TTC_NONE)) g.ttc[c] = TTC_NONE - 1;
         else g.ttc[c] = SDR_TTC_W'(ttc);
+        if (p == PRE_PORT && g.open[c] && cycle - opened_cycle[c] < search_cycles) g.ttc[c] = '0;
         g.window[c] = (win_in[p][c] < 0) ? '1 : SDR_WIN_W'(win_in[p][c]);
         g.hold_window[c] = (win_hold_in[p][c] < 0) ? '1 : SDR_WIN_W'(win_hold_in[p][c]);
       end
@@ -947,10 +964,16 @@ module sdr_sched_tb;
     if (gate_cycling) step_windows();
     if (periodic_on) step_periodic();
     if (list_on) step_list();
+    for (int c = 0; c < 8; c++) begin
+      if (gate_is_open(PRE_PORT, c) && !open_seen[c]) opened_cycle[c] = cycle;
+      open_seen[c] = gate_is_open(PRE_PORT, c);
+    end
     update_map();
     if (trial_on && !trial_done && cycle == trial_offer + REACT)
       trial_required = trial_fit <= ttc_of(trial_queue / 8, trial_queue % 8) - MARGIN_NS;
     drive();
+    cycle_mark = 1'b0;
+    takeover_mark = 1'b0;
     for (int p = 0; p < NMAC; p++) begin
       hold_drv1[p] = hold_in[p];
     end
@@ -1079,6 +1102,14 @@ module sdr_sched_tb;
     periodic_on = 1'b0;
     for (int p = 0; p < NMAC; p++) for (int c = 0; c < 8; c++) periodic_open[p][c] = 0;
     list_on = 1'b0;
+    list_takeover = 1'b0;
+    cycle_mark = 1'b0;
+    takeover_mark = 1'b0;
+    search_cycles = 0;
+    for (int c = 0; c < 8; c++) begin
+      open_seen[c] = 1'b0;
+      opened_cycle[c] = 0;
+    end
     cbs_checked = 0;
     cbs_compared = 0;
     cbs_prev_ns = SCHED_BASE;
@@ -1835,7 +1866,6 @@ module sdr_sched_tb;
   // Tests: preemption against closes
   // ===========================================================================
 
-  localparam int PRE_PORT = 8;
 
   task automatic preempt_port(input logic [7:0] map);
     watchdog  = 80_000;
@@ -1997,8 +2027,9 @@ module sdr_sched_tb;
       run_until(start + 8000);
       hold_in[PRE_PORT] = 1'b0;
       if (never_again) begin
-        // The list no longer opens class 2, so the rest stays parked until
-        // preemption is turned off, which drops the overrun hold at once.
+        // The windows of class 2 read 0 with no takeover mark, so the rest
+        // stays parked until preemption is turned off, which drops the
+        // overrun hold at once.
         longint parked;
         win_in[PRE_PORT][2] = 0;
         win_hold_in[PRE_PORT][2] = 0;
@@ -2040,6 +2071,12 @@ module sdr_sched_tb;
   task automatic step_list();
     longint phase, start, run_end;
     int entry;
+    if ((now_ns - list_base) / list_cycle != list_round) begin
+      list_round = (now_ns - list_base) / list_cycle;
+      cycle_mark = 1'b1;
+      takeover_mark = list_takeover;
+      list_takeover = 1'b0;
+    end
     phase = (now_ns - list_base) % list_cycle;
     start = 0;
     entry = 0;
@@ -2087,6 +2124,7 @@ module sdr_sched_tb;
       win_in[PRE_PORT][c] = always_open ? -1 : best;
       win_hold_in[PRE_PORT][c] = 0;
     end
+    list_round = -1;
     list_on = 1'b1;
     step_list();
   endtask
@@ -2097,15 +2135,16 @@ module sdr_sched_tb;
     head_visible[8*PRE_PORT+6] = 1'b1;
   endtask
 
-  // Classes 2 and 1 open together for 1,500 ns, class 1 alone for 1,150 ns
-  // more and again from 10,000 ns. A class 1 frame dispatched behind a class
-  // 2 frame is pushed past its close by an express frame. The rest must wait
-  // for a window of both classes, never go in the class 1 window alone.
+  // Classes 2 and 1 open together for 1,700 ns, class 1 alone for 1,150 ns
+  // more and again from 10,000 ns. Class 1 closes late enough for a class 1
+  // frame to be dispatched behind a class 2 frame, and a 600-byte express
+  // frame pushes it past that close. The rest must wait for a window of
+  // both classes, never go in the class 1 window alone.
   task automatic test_rest_two_class();
     int trials;
     preempt_port(8'h06);
     watchdog   = 700_000;
-    list_len   = '{3000, 1500, 1150, 4350, 6000, 4000};
+    list_len   = '{3000, 1700, 1150, 4150, 6000, 4000};
     list_gates = '{8'h00, 8'h46, 8'h42, 8'h40, 8'h42, 8'h00};
     list_begin(20_000, 0);
     trials = 0;
@@ -2130,7 +2169,7 @@ module sdr_sched_tb;
         if (now_ns >= origin + 4500)
           fail("class 1 frame never dispatched behind the class 2 frame");
         run(4 * trials);
-        express_now(300);
+        express_now(600);
         trials++;
       end
       run_until(origin + 20_000);
@@ -2143,15 +2182,18 @@ module sdr_sched_tb;
              overrun_rises);
   endtask
 
-  // A class 5 frame has left the wire, but its estimated end has not passed,
-  // when an express frame pushes the class 1 frame behind it past its close.
-  // Class 1 then has room alone, later class 5 alone. The rest must wait for
-  // both.
+  // A class 5 frame has left the wire, but its estimated end is still more
+  // than T(51) ahead, when an express frame pushes the class 1 frame behind
+  // it past its close. Class 1 stays open 200 ns after class 5 closes, so
+  // that the class 1 frame may follow at the opening, and is open alone
+  // again later, class 5 alone later still. The rest must wait for both.
   task automatic test_rest_gone_class();
     preempt_port(8'h22);
     watchdog   = 400_000;
-    list_len   = '{1400, 1600, 2000, 3000, 2000, 10_000};
-    list_gates = '{8'h62, 8'h40, 8'h42, 8'h40, 8'h60, 8'h40};
+    pres_low   = 15;
+    pres_high  = 15;
+    list_len   = '{1400, 200, 1400, 2000, 3000, 2000, 10_000};
+    list_gates = '{8'h62, 8'h42, 8'h40, 8'h42, 8'h40, 8'h60, 8'h40};
     list_begin(20_000, 18_000);
     for (int trial = 0; trial < 4; trial++) begin
       longint origin;
@@ -2163,8 +2205,8 @@ module sdr_sched_tb;
                wire_ctx[PRE_PORT] == 2 * PRE_PORT + 1))
       tick();
       if (now_ns >= origin + 1400) fail("class 1 frame never followed the class 5 frame");
-      run(8 * trial);
-      express_now(300);
+      run(4 * trial);
+      express_now(600);
       run_until(origin + 38_000);
       if (in_flight(PRE_PORT) != 0) fail("rest still parked after a window of both classes");
     end
@@ -2230,6 +2272,195 @@ module sdr_sched_tb;
              segments_checked, hold_cuts, resumes);
   endtask
 
+
+  // ===========================================================================
+  // Tests: rests of two classes whose windows overlap briefly
+  // ===========================================================================
+
+  // Fails when a frame of the port is still queued or in flight.
+  task automatic require_port_empty(input string what);
+    if (in_flight(PRE_PORT) != 0 || queued(PRE_PORT) != 0)
+      fail($sformatf("%s: %0d frames queued and %0d in flight", what, queued(PRE_PORT),
+                     in_flight(PRE_PORT)));
+  endtask
+
+  // Class 2 is open from 520 to 2,000 ns of each 20,000 ns cycle and class 1
+  // from 1,500 to 3,000 ns, and the time to close of a class reads 0 for 50
+  // cycles after it opens, as while the close search runs. A 1,500-byte
+  // class 2 frame and a 1,200-byte class 1 frame wait for their windows. An
+  // express frame is queued just after the class 1 frame is dispatched, or
+  // at 1,620 ns if it is not, and reaches the MAC in the last 250 ns of the
+  // class 2 frame. Every rest and every frame behind it must leave while
+  // the list runs, each fragment inside an open span of its class.
+  task automatic test_rest_short_overlap();
+    int trials;
+    preempt_port(8'h06);
+    watchdog = 700_000;
+    mac_lead_bytes = 256;
+    pres_low = 35;
+    pres_high = 35;
+    search_cycles = 50;
+    list_len = '{520, 980, 500, 1000, 17_000};
+    list_gates = '{8'h40, 8'h44, 8'h46, 8'h42, 8'h40};
+    list_begin(20_000, 0);
+    trials = 0;
+    for (int round = 0; round < 24 && trials < 8; round++) begin
+      longint origin;
+      int pre;
+      origin = list_base + longint'(round) * 20_000;
+      pre = 2 * PRE_PORT + 1;
+      run_until(origin + 100);
+
+      // a fresh pair only when the last one has left
+      if (in_flight(PRE_PORT) == 0 && queued(PRE_PORT) == 0) begin
+        push_frame(8 * PRE_PORT + 2, 1500, 1'b0, 1'b0, 1'b0);
+        push_frame(8 * PRE_PORT + 1, 1200, 1'b0, 1'b0, 1'b0);
+        while (now_ns < origin + 1620 && frames[8*PRE_PORT+1].size() != 0) tick();
+        if (flight[pre].size() == 0 || flight[pre][0].cls != 2)
+          fail("class 2 frame not on the wire when the express frame is queued");
+        express_now(300);
+        trials++;
+      end
+      run_until(origin + 20_000);
+    end
+    if (trials < 8) fail($sformatf("only %0d rounds with a fresh pair", trials));
+    run_until(list_base + 26 * 20_000);
+    require_port_empty("frames left while the list runs");
+    list_on = 1'b0;
+    drain(40_000);
+    if (overrun_rises < 8) fail($sformatf("only %0d overrun holds", overrun_rises));
+    if (resumes < 8) fail($sformatf("only %0d preempted frames resumed", resumes));
+    $display("rest_short_overlap: %0d fragments checked, %0d overrun holds, %0d resumed",
+             segments_checked, overrun_rises, resumes);
+  endtask
+
+  // A class 2 frame and a class 1 frame wait for an opening of both. Where
+  // class 2 closes 1,395 ns after the opening, the class 1 frame must wait
+  // until the class 2 frame has left, and then follows it within twice the
+  // dispatch latency. Where both stay open for 10,000 ns, the class 1 frame
+  // follows at once. An express frame then pushes the class 1 frame of the
+  // first case past its close, and that rest must leave in the next cycle.
+  task automatic test_rest_class_switch();
+    longint gap_worst;
+    int near_seen, far_seen;
+    preempt_port(8'h06);
+    watchdog = 500_000;
+    list_len = '{3000, 1395, 1405, 4200, 10_000};
+    list_gates = '{8'h40, 8'h46, 8'h42, 8'h40, 8'h46};
+    list_begin(20_000, 0);
+    gap_worst = 0;
+    near_seen = 0;
+    far_seen = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint origin, opening, close_end;
+      int pre;
+      bit near;
+      origin = list_base + longint'(round) * 20_000;
+      pre = 2 * PRE_PORT + 1;
+      near = round % 2 == 0;
+      opening = origin + (near ? 3000 : 10_000);
+      run_until(opening - 1000);
+      require_port_empty("frames left from the round before");
+      push_frame(8 * PRE_PORT + 2, 1500, 1'b0, 1'b0, 1'b0);
+      push_frame(8 * PRE_PORT + 1, 1500, 1'b0, 1'b0, 1'b0);
+
+      // the class 1 dispatch, against the class 2 frame
+      while (frames[8*PRE_PORT+1].size() != 0 && now_ns < opening + 4000) tick();
+      if (frames[8*PRE_PORT+1].size() != 0) fail("class 1 frame never dispatched");
+      if (near) begin
+        sdr_sched_tb_flight_t rec;
+        longint gap;
+        if (class_flight[PRE_PORT][2][1] != 0)
+          fail("class 1 frame dispatched while the class 2 frame near its close is on the wire");
+        rec = flight[pre][flight[pre].size()-1];
+        gap = (rec.present_ps - wire_free_ps[PRE_PORT]) / 1000;
+        if (gap > gap_worst) gap_worst = gap;
+        if (gap > 2 * DISPATCH_NS)
+          fail($sformatf("class 1 frame starts %0d ns after the class 2 frame", gap));
+        run(8);
+        express_now(300);
+        near_seen++;
+      end else begin
+        if (class_flight[PRE_PORT][2][1] == 0)
+          fail("class 1 frame waited for the class 2 frame with no close near");
+        far_seen++;
+      end
+      close_end = origin + 20_000;
+      run_until(close_end);
+    end
+    run_until(list_base + 9 * 20_000);
+    require_port_empty("frames left while the list runs");
+    list_on = 1'b0;
+    drain(40_000);
+    if (overrun_rises < near_seen) fail($sformatf("only %0d overrun holds", overrun_rises));
+    $display("FIGURE sched rest_class_switch: class 1 first beat at most %0d ns after the class 2 end",
+             gap_worst);
+    $display("rest_class_switch: %0d near and %0d far switches, %0d fragments checked", near_seen,
+             far_seen, segments_checked);
+  endtask
+
+  // A list hold parks a rest, and a new list takes over. With by_window set,
+  // the new list never opens class 2, and the rest of the class 2 frame must
+  // go at once. Otherwise the new list opens classes 2 and 1 apart, never
+  // together, and the rest of a class 2 and a class 1 frame must go at the
+  // first cycle start of the new list after the takeover.
+  task automatic test_rest_takeover(input bit by_window);
+    longint origin, takeover, cycle_ns, parked, let_go;
+    preempt_port(8'h06);
+    watchdog = 200_000;
+    list_len = '{4000, 16_000};
+    list_gates = '{8'h46, 8'h40};
+    list_begin(20_000, 0);
+    origin = list_base + 20_000;
+    run_until(origin - 1000);
+    push_frame(8 * PRE_PORT + 2, 1500, 1'b0, 1'b0, 1'b0);
+    if (!by_window) push_frame(8 * PRE_PORT + 1, 1500, 1'b0, 1'b0, 1'b0);
+
+    // the list hold parks both frames, the class 2 frame in its last bytes
+    run_until(origin + 900);
+    if (class_flight[PRE_PORT][2][1] == 0) fail("class 2 frame not dispatched");
+    while (!by_window && class_flight[PRE_PORT][1][1] == 0 && now_ns < origin + 3000) tick();
+    if (!by_window && class_flight[PRE_PORT][1][1] == 0) fail("class 1 frame not dispatched");
+    hold_in[PRE_PORT] = 1'b1;
+    run(100);
+    if (hold_cuts == 0) fail("class 2 frame not stopped by the list hold");
+
+    // the new list, whose gates may show a class closed when the rest goes
+    check_pre_close = 1'b0;
+    takeover = now_ns;
+    if (by_window) begin
+      cycle_ns = 20_000;
+      list_len = '{20_000};
+      list_gates = '{8'h40};
+    end else begin
+      cycle_ns = 10_000;
+      list_len = '{3000, 2000, 3000, 2000};
+      list_gates = '{8'h44, 8'h40, 8'h42, 8'h40};
+    end
+    list_takeover = 1'b1;
+    list_begin(cycle_ns, 0);
+    hold_in[PRE_PORT] = 1'b0;
+    parked = cycle;
+    while (hold_req[PRE_PORT]) begin
+      tick();
+      if (cycle - parked > 20_000) fail("rest still parked a cycle after the takeover");
+    end
+    let_go = now_ns - takeover;
+    if (by_window && let_go > 200)
+      fail($sformatf("rest without a window let go %0d ns after the takeover", let_go));
+    if (!by_window && (let_go < cycle_ns || let_go > cycle_ns + 200))
+      fail($sformatf("rest let go %0d ns after the takeover, the cycle is %0d ns", let_go,
+                     cycle_ns));
+    while (in_flight(PRE_PORT) != 0) begin
+      tick();
+      if (cycle - parked > 40_000) fail("rest let go but not sent");
+    end
+    list_on = 1'b0;
+    drain(20_000);
+    if (by_window) $display("FIGURE sched rest_takeover_window: rest let go %0d ns after the takeover", let_go);
+    else $display("FIGURE sched rest_takeover_cycle: rest let go %0d ns after the takeover", let_go);
+  endtask
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -2268,6 +2499,10 @@ module sdr_sched_tb;
       "rest_two_class": test_rest_two_class();
       "rest_gone_class": test_rest_gone_class();
       "rest_release_keep": test_rest_release_keep();
+      "rest_short_overlap": test_rest_short_overlap();
+      "rest_class_switch": test_rest_class_switch();
+      "rest_takeover_window": test_rest_takeover(1'b1);
+      "rest_takeover_cycle": test_rest_takeover(1'b0);
       default: fail("unknown test");
     endcase
     pass();
