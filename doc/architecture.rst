@@ -248,12 +248,13 @@ The overrun hold (sdr_sched_guard) keeps the estimated wire end E_p of the
 newest preemptable frame and the end E_o of the frames before it, each with
 the mask of its classes, against the local ns clock of the wire ends. A mask
 bit stays until its class has no frame in flight and its end is less than
-T(51) ahead, so the bytes a MAC merge sublayer holds ahead of its wire stay
-covered, and it stays through the cycle that releases a parked rest. T(51)
-comes from the transmission time unit, which can round 1 ns up, so the
-limit is taken 1 ns lower and against the time of the cycle before. An
-express dispatch pushes only the ends that still have a mask bit, and the
-express check keeps T(124) until E_p has passed. Express frames are never
+T(44) ahead, so the bytes a MAC merge sublayer holds ahead of its wire stay
+covered. It also stays while a rest is parked, through the cycle that
+releases it, and from an express dispatch until that dispatch has pushed
+the ends. T(44) comes from the transmission time unit, which can round 1 ns
+up, so the limit is taken 1 ns lower and against the time of the cycle
+before. An express dispatch pushes only the ends that still have a mask bit,
+and the express check keeps T(124) until E_p has passed. Express frames are never
 held back for a preemptable close. The cycle after an express dispatch has
 moved the ends, eight comparators set the overrun hold when a masked class
 would pass its close.
@@ -266,7 +267,8 @@ pushes make a rest longer than its frames. The release adds each rest to the
 express wire end and compares the whole rest against the close of the newest
 class and the older part against the older classes, in four registered
 stages on values that stay fixed while the rest is parked. A class whose
-close is a set-and-hold entry needs room for T(124) only. hold_req_o is
+close is a set-and-hold entry needs room for T(124) only. A release loads
+the bound sum with R and the older bound with R_o. hold_req_o is
 gate_i.hold ORed with the registered overrun hold, so the pin still changes
 in the cycle of the gate engine's event.
 
@@ -278,18 +280,32 @@ class, and with T(L_e) of each head added, with the close of its own class.
 A head whose time is not known yet counts as the longest frame. The result
 of each class is used only once no dispatch or express push has moved the
 wire ends for 7 cycles, for every preemptable class while a mask bit is set,
-which spaces preemptable dispatches at least 9 cycles apart but lets no
-class overtake a higher one that waits for its check. A flag marks an older
-part that has held a class other than the newest, and keeps the check on
-until the older part leaves, because its bound still holds that time.
+which spaces preemptable dispatches at least 9 cycles apart. The selection
+takes the result of the highest eligible preemptable class alone and starts
+nothing on that side while it fails, so no lower class overtakes a class
+that waits for its check. A flag marks an older part that has held a class
+other than the newest, and keeps the check on until the older part leaves,
+because its bound still holds that time.
+
+The rest check applies whatever pmac_active_i shows, because frames
+recorded one at a time while it is low can be parked once it rises.
 
 The guard marks the parts recorded at a takeover (gate_i.takeover). While
 such a part is recorded and the rest is parked, the window measurement of
 the new list is compared with each part in the way of sdr_sched_window, and
-gate_i.cycle_start after the takeover counts as a cycle of the new list.
-Either one releases the rest through the normal release path with the gate
-condition waived. The guard then blocks preemptable dispatches and parks
-nothing until the masks are empty.
+for a rest of two or more classes gate_i.cycle_start after the takeover
+counts as a cycle of the new list. Either one lets the rest go through the
+normal release path with the room condition waived. The release then waits
+until every recorded class is open, except where a class has a window of 0,
+and at the next cycle start it goes whatever the gates show. The guard then
+blocks preemptable dispatches and parks nothing until the masks are empty.
+
+The close search of sdr_gcl covers 2.4375 x PS_PER_BYTE + 2 x TX_LATENCY +
+384 ns ahead: the longest frame, the dispatch latency and the 64 ns age
+margin, and again the dispatch latency, the 64 ns and T(0) plus the 264
+bytes a MAC merge sublayer holds ahead of its wire for the rest check. A
+class that stays open for that span therefore never holds back a switch to
+it.
 
 One tag editor serves every egress context, because at most one beat is read
 per cycle. It patches the first beat of each frame in place: DA, SA and a kept

@@ -628,9 +628,10 @@ Each MAC port has an express and a preemptable dispatcher. Each serves the
 classes of its side under the class map in operation and starts the head
 frame of the highest eligible class. A class is eligible when its queue holds
 a frame, its gate is open, its credit is not negative where its shaper is
-enabled, and the head frame fits before the gate closes (section 8.5). On
-the preemptable side, while pmac_active_i is high, a rest that holds the
-frame must also have room for its release (section 8.5).
+enabled, and the head frame fits before the gate closes (section 8.5). A
+preemptable frame is started only once a rest that holds it has room for
+its release (section 8.5). Until then no lower class of the preemptable
+side starts, and while pmac_active_i is low no lower class of the port.
 Frames of one queue are sent in queue order. A head frame that is too long
 for every window of its class is discarded instead (section 8.5), and the
 frames behind it move up.
@@ -741,11 +742,13 @@ mCRC, preamble and interframe gap that a preemption adds. The class of the
 newest preemptable frame is judged against E_p and the classes of the frames
 before it against E_o.
 
-A class leaves the record once every beat of its frames has been accepted
-and the end that it is judged against is less than T(51) ahead of the
-schedule time. Fewer than 60 bytes of frame data are then left, which the
-MAC merge sublayer can neither preempt nor stop for a hold (section 3.5), so
-no later express frame can precede them and their end is no longer moved.
+A class leaves the record once every beat of its frames has been accepted,
+the end that it is judged against is less than T(44) ahead of the schedule
+time, every express frame dispatched before has moved the ends, and no rest
+is parked. A started frame has 16 bytes of FCS and interframe gap besides
+its data, so fewer than 52 bytes of frame data are then left, which the MAC
+merge sublayer can neither preempt nor stop for a hold (section 3.5). No
+later express frame can precede them, and their end is no longer moved.
 Their time still counts in W, and the express check still adds T(124) until
 E_p has passed.
 
@@ -778,25 +781,28 @@ the classes before it need W_x + R_o <= close. A class whose next close is
 at the start of a set-and-hold entry needs only W_x + T(124) <= close,
 because the list hold stops the rest before that close. E_p and W then
 restart at W_x + R and E_o at W_x + R_o, and the classes of the rest stay
-recorded through the release.
+recorded through the release. The sum of the whole rest is then R and that
+of the older part R_o, so a frame dispatched behind a released rest is
+bounded as it was fitted.
 
 A preemptable frame is dispatched only where a rest that holds it could be
-released. While pmac_active_i is high and a class other than that of a
-preemptable head frame is recorded, the frame is eligible (section 8.1) only
-if the rest that a park would hold after its dispatch could be released at
-once with 64 ns to spare. With R the whole rest that a park now would hold
+released. While a class other than that of a preemptable head frame is
+recorded, the frame is started (section 8.1) only if the rest that a park
+would hold after its dispatch could be released at once with 64 ns to spare.
+This holds whatever pmac_active_i shows, because it can rise while such
+frames are on the wire. With R the whole rest that a park now would hold
 (the lower of E_p - now + T(0) and the sum over the recorded frames, as
 above) and V = now + 128 ns + TX_LATENCY + R + 64 ns, every recorded class
 must be open with V <= close, and the class of the frame must have V +
 T(L_e) <= close. A class whose next close is at the start of a set-and-hold
 entry needs only now + 128 ns + TX_LATENCY + T(124) + 64 ns <= close. The
 check also applies, with no other class recorded, while the frames before
-the newest one include a frame of another class than the newest and have
-not all left the record, because their bound still counts at a release. A
-frame that fails the check waits until those frames leave the record. As
-their end is a late bound, this can leave a wire gap ahead of it of up to
-about 2 x (128 ns + TX_LATENCY) - T(51). Where no close is near, the check
-passes and no gap is left.
+the newest one include a frame of another class than the newest and have not
+all left the record, because their bound still counts at a release. A frame
+that fails the check waits until those frames leave the record. As their end
+is a late bound, this can leave a wire gap ahead of it of up to about 2 x
+(128 ns + TX_LATENCY) - T(44). Where no close is near, the check passes and
+no gap is left.
 
 On a list that runs unchanged, a parked rest is therefore released within
 one cycle time of its park. At the point of the list cycle where the last
@@ -832,28 +838,34 @@ A list or class map change that shortens the windows applies to the frames
 already queued.
 
 A takeover of a new list (section 8.7) can leave a recorded class without
-room for its part in any window. A parked rest that holds a frame dispatched
-before the takeover is therefore released whatever its gates show, in the
-first cycle in which the list hold is low, no dispatch has changed the wire
-ends for 7 cycles and one of these has happened:
+room for its part in any window, or leave the classes of a rest no window
+in common. A parked rest that holds a frame dispatched before the takeover
+is therefore let go when one of these has happened:
 
 * the window measurement of the new list shows a recorded class whose part
   is too long by the rule for head frames above, with R in place of T(L_e)
   for the class of the newest frame and R_o for the other classes;
-* a cycle of the new list has started after the takeover while the rest was
-  parked.
+* for a rest of two or more classes, a cycle of the new list has started
+  after the takeover while the rest was parked.
 
-The port therefore sends again at most one cycle time of the new list after
-the later of the takeover and the park, plus the wait for a list hold. Until
-every class of such a rest has left the record, the port raises no overrun
-hold, a rise of the list hold parks nothing, and the preemptable dispatcher
-starts no frame.
+A rest of one class whose window has room is released as above. A rest let
+go is released in the first cycle in which the list hold is low, no
+dispatch has changed the wire ends for 7 cycles and every recorded class is
+open, at once where a recorded class never opens in the new list, and
+otherwise at the next cycle start of the new list whatever its gates show.
+The port therefore sends again at most two cycle times of the new list in
+schedule time after the later of the takeover and the park, or one cycle
+time after the end of the window measurement, plus the wait for a list
+hold. The part of such a rest that does not fit its window can be on the
+wire after its class closes. Until every class of the rest has left the
+record, the port raises no overrun hold, a rise of the list hold parks
+nothing, and the preemptable dispatcher starts no frame.
 
 The result seen at the ports is as follows. When the MAC starts each frame on
 the wire within TX_LATENCY of its first beat and sends it at PS_PER_BYTE, and
 the MAC merge sublayer follows section 3.5, no byte of a frame is on the wire
 after its class gate closes or while it is closed, apart from a rest sent
-after pmac_active_i fell or released after a takeover as above, and no first
+after pmac_active_i fell or let go after a takeover as above, and no first
 beat of a frame is presented before its class gate opened. An express frame
 waits on the wire only for the preemptable fragment in progress to reach its
 next legal point (section 3.5).

@@ -216,14 +216,15 @@ unit.
        unit. The run before it, on an earlier tree with two hold events in
        flight, gave 53,984 cells, 4 macros and 59.7 ps.
    * - sdr_sched_port
-     - 38,165
+     - 44,950
      - 0
-     - 220.7
+     - 273.7
      - elapsed_ns_i to the quiet count of a shaper, with the shapers at
-       11,592 cells, the overrun hold unit (sdr_sched_guard) at 6,044 and
-       the window check at 3,679. The worst path of the overrun hold runs
-       from the list hold to the parked rest (254.7 ps), and the path from
-       the list hold to hold_o has 631.5 ps of slack.
+       12,004 cells, the overrun hold unit (sdr_sched_guard) at 11,018 with
+       the rest check and the takeover release (6,044 before them) and the
+       window check at 3,755. The worst path of the overrun hold runs from
+       the list hold to the parked rest (285.1 ps), and the path from the
+       list hold to hold_o has 628.7 ps of slack.
    * - sdr_egress
      - 93,330
      - 1
@@ -783,47 +784,50 @@ or by reasoning. None of them fails a test today.
        waits for the settled rest check, at least 9 cycles after the last
        dispatch or express push. The overrun hold works from estimated wire
        ends, which can lie up to 128 ns + TX_LATENCY after the true end. A
-       class leaves the record only once that end is less than T(51)
+       class leaves the record only once that end is less than T(44)
        ahead, so the class of a frame that has gone can stay recorded for
-       up to 128 ns + TX_LATENCY - T(51) after it. An express frame
+       up to 128 ns + TX_LATENCY - T(44) after it. An express frame
        dispatched meanwhile still pushes that end, and a rest parked then
        also waits for a window of that class (sched rest_gone_class). At a
        switch to another preemptable class near a close, the rest check
        holds the next frame back until the frames before it have left the
-       record, which costs up to about 2 x (128 ns + TX_LATENCY) - T(51) of
-       wire time (sched rest_class_switch measured a first beat up to 103
-       ns after the end of the frame before at 10 GbE, seeds 1 and 2). A rest
-       released in a later cycle at the point of the last rest check gets
-       no more room there than that check had. Where its first frame was
-       dispatched at the fit limit with no other class recorded, the
-       release needs exactly the room of that dispatch, so a time to close
-       of a different age at the release can keep it waiting for another
-       cycle (found by reasoning, not simulated). Express frames dispatched
-       just ahead of that point in every cycle keep a rest parked. The
-       liveness of 8.5 also needs the TX_LATENCY and pmac_active_i of the
-       dispatches: a TX_LATENCY raised while a rest is parked, or a rest of
-       frames dispatched while pmac_active_i was low and parked after it
-       rose, can be left without room on a list that does not change, and
-       then waits until a takeover or until pmac_active_i falls (found by
+       record, which costs up to about 2 x (128 ns + TX_LATENCY) - T(44) of
+       wire time (sched rest_class_switch measured a first beat up to 129
+       ns after the end of the frame before at 10 GbE, seeds 1 and 2). A
+       rest released in a later cycle at the point
+       of the last rest check gets no more room there than that check had.
+       Where its first frame was dispatched at the fit limit with no other
+       class recorded, the release needs exactly the room of that dispatch,
+       so a time to close of a different age at the release can keep it
+       waiting for another cycle (found by reasoning, not simulated).
+       Express frames dispatched just ahead of that point in every cycle
+       keep a rest parked. A TX_LATENCY raised while a rest is parked can
+       leave it without room on a list that does not change, and it then
+       waits until a takeover or until pmac_active_i falls (found by
        reasoning, not simulated). A rest that holds frames dispatched
-       before a takeover is sent whatever its gates show once the new list
-       shows a class too long for its part or one of its cycles starts, so
-       its bytes can then be on the wire while their class is closed (sched
-       rest_takeover_window and rest_takeover_cycle). The top-level gate
-       checks do not know this exception, so a run that parks a rest
-       across a takeover, as make reconfig can, may report it as an
-       overrun. The cycle start mark is taken from a gate event of entry 0,
-       so a realignment that restarts the walkers there can give one that
-       is not at a cycle boundary (found by reasoning, not simulated). The
-       rest is released whole. Releasing the older part alone and raising
-       the hold before the newest frame starts was not built, because the
-       MAC merge sublayer would also stop the older part at its next legal
-       point. Each rest is bounded by the transmission times of its frames,
-       which exceed what a cut frame still has to send by the part already
-       sent. After pmac_active_i falls, a parked rest may go on the wire
-       with its class closed. sched hold_no_window leaves a rest without a
-       window with no takeover, and there it waits until pmac_active_i
-       falls. A
+       before a takeover is let go once the new list shows a class too long
+       for its part or, for a rest of two or more classes, once one of its
+       cycles starts. It then waits until every recorded class is open,
+       but where the new list never opens them together it goes at the next
+       cycle start whatever its gates show, and a part too long for its
+       window runs past its close (sched rest_takeover_short and
+       rest_takeover_apart). No release keeps every byte inside its window
+       there, because the core does not know where the older part ends, and
+       discarding the rest would need an abort that section 3.5 does not
+       give. The top-level gate checks do not know this exception, so a run
+       that parks a rest across a takeover, as make reconfig can, may
+       report it as an overrun. The cycle start mark is taken from a gate
+       event of entry 0, so a realignment that restarts the walkers there
+       can give one that is not at a cycle boundary (found by reasoning,
+       not simulated). The rest is released whole. Releasing the older part
+       alone and raising the hold before the newest frame starts was not
+       built, because the MAC merge sublayer would also stop the older part
+       at its next legal point. Each rest is bounded by the transmission
+       times of its frames, which exceed what a cut frame still has to send
+       by the part already sent. After pmac_active_i falls, a parked rest
+       may go on the wire with its class closed. sched hold_no_window
+       leaves a rest without a window with no takeover, and there it waits
+       until pmac_active_i falls. A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands

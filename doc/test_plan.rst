@@ -191,15 +191,19 @@ The tests that exist are listed below. Each runs in both builds unless noted.
        open for 10,000 ns, it is dispatched while the class 2 frame is on
        the wire. The class 1 rest that an express frame then parks leaves
        in the next cycle
-   * - sched rest_takeover_window
+   * - sched rest_takeover_shut
      - a class 2 rest parked by the list hold, then a takeover of a list
        that never opens class 2: the overrun hold falls within 200 ns of
        the takeover and the rest is sent
-   * - sched rest_takeover_cycle
+   * - sched rest_takeover_short
+     - the same rest, then a takeover of a 10,000-ns list that opens class
+       2 for 250 ns from 5,000 ns on: the overrun hold falls within 100 ns
+       of that opening, with class 2 open
+   * - sched rest_takeover_apart
      - a rest of a class 2 and a class 1 frame parked by the list hold,
        then a takeover of a 10,000-ns list that opens the two classes for
        3,000 ns each, never together: the overrun hold falls within 200 ns
-       after the first cycle start of the new list that follows the
+       after the second cycle start of the new list that follows the
        takeover, and the rest is sent
    * - egress edits
      - every VLAN and R-TAG edit combination, byte for byte

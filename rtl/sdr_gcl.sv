@@ -162,14 +162,20 @@ module sdr_gcl
 
   for (genvar p = 0; p < NMAC; p++) begin : g_port
 
-    // search span: the longest frame (2,072 wire bytes, taken as 2.125 x
-    // PS_PER_BYTE ns) plus the dispatch latency and 64 ns for the age of
-    // the time to close
+    // Search span: the longest frame (2,072 wire bytes, taken as 2.125 x
+    // PS_PER_BYTE ns), the dispatch latency and 64 ns for the age of the
+    // time to close, and as much again for the room that the rest check of
+    // a preemptable frame adds, with 288 bytes (taken as 0.3125 x
+    // PS_PER_BYTE ns) for its T(0) and the bytes the MAC merge holds ahead
+    // of its wire. A class that stays open that far never holds back a
+    // class switch.
     logic [31:0] limit_q;
 
     always_ff @(posedge clk) begin
       limit_q <= (32'(rcfg_i.port[p].ps_per_byte) << 1) +
-          (32'(rcfg_i.port[p].ps_per_byte) >> 3) + 32'(rcfg_i.port[p].tx_latency_ns) + 32'd192;
+          (32'(rcfg_i.port[p].ps_per_byte) >> 2) + (32'(rcfg_i.port[p].ps_per_byte) >> 3) +
+          (32'(rcfg_i.port[p].ps_per_byte) >> 4) + (32'(rcfg_i.port[p].tx_latency_ns) << 1) +
+          32'd384;
     end
 
     sdr_gcl_port u_port (

@@ -139,11 +139,18 @@ module sdr_sched_guard
   // Wire time bound of the preemptable frames
   // ===========================================================================
 
+  left_t bounded_cur_q;
+  left_t bounded_old_q;
+  logic  release_now;
+
   // Each part is bounded by the transmission times of its frames as well as
   // by its end. A frame cut at a legal point has sent at least 60 bytes, more
   // than the 24 bytes that its next fragment adds, so T(L_e) covers what is
   // left of it after a resume. The older part is capped by its end when the
-  // newest frame joins, so it cannot grow across a long run of frames.
+  // newest frame joins, so it cannot grow across a long run of frames. A
+  // release loads the rests it let go, because their ends then restart a
+  // dispatch latency late and still hold the pushes of the express frames
+  // that the rests absorbed.
   left_t bound_cur_q;
   left_t bound_old_q;
   sum_t  bound_sum_q;
@@ -161,6 +168,9 @@ module sdr_sched_guard
       if (pre_commit_i) begin
         bound_cur_q <= WIRE_W'(commit_ns_i);
         bound_old_q <= (old_mask_i == '0) ? '0 : least(bound_sum_q, bound_cap_q);
+      end else if (release_now) begin
+        bound_cur_q <= (bounded_cur_q > bounded_old_q) ? bounded_cur_q - bounded_old_q : '0;
+        bound_old_q <= bounded_old_q;
       end else begin
         if (cur_mask_i == '0) begin
           bound_cur_q <= '0;
@@ -190,8 +200,6 @@ module sdr_sched_guard
   left_t rest_old_q;
   sum_t padded_cur_q;
   sum_t padded_old_q;
-  left_t bounded_cur_q;
-  left_t bounded_old_q;
   logic [NEED_W-1:0] need_cur_q;
   logic [NEED_W-1:0] need_old_q;
   logic [NEED_W-1:0] need_part_q;
@@ -199,9 +207,10 @@ module sdr_sched_guard
   logic [NCLS-1:0] fit_old_q;
   logic [NCLS-1:0] fit_part_q;
   logic [NCLS-1:0] ready;
-  logic release_now;
 
   logic escape_req_q;
+  logic escape_force_q;
+  logic escape_go;
   logic escape_q;
 
   assign mask = cur_mask_i | old_mask_i;
@@ -220,7 +229,7 @@ module sdr_sched_guard
   end
 
   assign release_now = hold_o && !gate_hold_i && !busy_i && (settle_q == SETTLED)
-      && (escape_req_q || (&(~mask | ready)));
+      && (escape_go || (&(~mask | ready)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,9 +343,9 @@ module sdr_sched_guard
     end
   end
 
-  // Every class waits for the settled result while a class is recorded, so
-  // that a class with no check never overtakes a higher one that waits for
-  // its own.
+  // The masks and bounds of a dispatch reach the result over several
+  // cycles, so every class waits for it to settle while a class is
+  // recorded.
   logic settled;
 
   assign settled = (settle_q == SETTLED) && !busy_i;
@@ -355,10 +364,15 @@ module sdr_sched_guard
   // ===========================================================================
 
   // The parts recorded at a takeover were dispatched under the old list, so
-  // the new one need not give them room. Such a rest is let go whatever its
-  // gates show once the window measurement shows a class too long for its
-  // part, or once a cycle of the new list has started while it was parked.
-  // It then goes alone and is not parked again until its classes leave.
+  // the new one need not give them room. Such a rest is let go once the
+  // window measurement shows a class too long for its part, or, for a rest
+  // of two or more classes, once a cycle of the new list has started while
+  // it was parked. A rest of one class with room in its window is left to
+  // the normal release. A rest let go goes while every recorded class is
+  // open, at once where a class never opens, and at the next cycle start
+  // whatever its gates show, because the new list need not open its classes
+  // together. It then goes alone and is not parked again until its classes
+  // leave.
   logic armed_cur_q;
   logic armed_old_q;
   logic armed_cur;
@@ -369,7 +383,10 @@ module sdr_sched_guard
   logic [NEED_W-1:0] part_old_tail_q;
   logic [NCLS-1:0] short_cur_q;
   logic [NCLS-1:0] short_old_q;
+  logic [NCLS-1:0] shut;
   logic hopeless;
+  logic several;
+  logic new_cycle;
 
   function automatic logic in_window(input logic [SDR_WIN_W-1:0] window,
                                      input logic [NEED_W-1:0] need_ns);
@@ -399,7 +416,18 @@ module sdr_sched_guard
     end
   end
 
-  assign hopeless = ((cur_mask_i & short_cur_q) != '0) || ((old_mask_i & short_old_q) != '0);
+  assign hopeless  = ((cur_mask_i & short_cur_q) != '0) || ((old_mask_i & short_old_q) != '0);
+  assign several   = (mask & (mask - NCLS'(1))) != '0;
+  assign new_cycle = cycle_start_i && !takeover_i;
+
+  always_comb begin
+    for (int c = 0; c < NCLS; c++) begin
+      shut[c] = window_i[c] == '0;
+    end
+  end
+
+  assign escape_go = escape_req_q && (escape_force_q || ((mask & ~open_i) == '0)
+      || ((mask & shut) != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,10 +440,11 @@ module sdr_sched_guard
       short_cur_q     <= '0;
       short_old_q     <= '0;
       escape_req_q    <= 1'b0;
+      escape_force_q  <= 1'b0;
       escape_q        <= 1'b0;
     end else begin
-      armed_cur_q <= active_i && armed_cur;
-      armed_old_q <= active_i && armed_old;
+      armed_cur_q <= armed_cur;
+      armed_old_q <= armed_old;
 
       // the head frame rule of the window check, applied to each part
       part_cur_q <= NEED_W'(lat_margin_q) + NEED_W'(bounded_cur_q);
@@ -428,15 +457,18 @@ module sdr_sched_guard
       end
 
       if (!active_i || release_now) begin
-        escape_req_q <= 1'b0;
+        escape_req_q   <= 1'b0;
+        escape_force_q <= 1'b0;
+      end else if (escape_req_q) begin
+        escape_force_q <= escape_force_q || new_cycle;
       end else if (hold_o && (armed_cur_q || armed_old_q)
-          && ((hopeless && settle_q == SETTLED) || (cycle_start_i && !takeover_i))) begin
+          && ((hopeless && settle_q == SETTLED) || (new_cycle && several))) begin
         escape_req_q <= 1'b1;
       end
 
       if (!active_i || (mask == '0 && !hold_o)) begin
         escape_q <= 1'b0;
-      end else if (release_now && escape_req_q) begin
+      end else if (release_now && escape_go) begin
         escape_q <= 1'b1;
       end
     end
@@ -465,7 +497,7 @@ module sdr_sched_guard
   else $error("sdr_sched_guard: rest released under the list hold");
   a_release_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_now && !escape_req_q |-> (mask & ~open_i) == '0)
+      release_now && !escape_force_q && (mask & shut) == '0 |-> (mask & ~open_i) == '0)
   else $error("sdr_sched_guard: rest released with a recorded class closed");
   a_escape_armed :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

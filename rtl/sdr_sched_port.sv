@@ -62,9 +62,10 @@ module sdr_sched_port
   // (124 bytes), plus FCS, preamble and gap.
   localparam int unsigned TAIL_BYTES = 124 + SDR_WIRE_OVERHEAD;
 
-  // A preemptable part less than T(51) from its end has fewer than 60 bytes
-  // of frame data left, which the MAC merge can no longer cut.
-  localparam int unsigned RETIRE_BYTES = 51 + SDR_WIRE_OVERHEAD;
+  // A started preemptable part less than T(44) from its end has fewer than
+  // 52 bytes of frame data left besides FCS and gap, which the MAC merge can
+  // no longer cut.
+  localparam int unsigned RETIRE_BYTES = 44 + SDR_WIRE_OVERHEAD;
 
   // A dispatch reaches the fit checks of the next one through the wire
   // update, wire end, time left, base, sum or slack, fit and eligibility
@@ -500,6 +501,7 @@ module sdr_sched_port
   logic [WIRE_W-1:0] old_near_diff;
   logic pre_near;
   logic old_near;
+  logic exp_pending;
   logic [NCLS-1:0] cls_busy;
   logic pre_alive;
   logic old_alive;
@@ -678,12 +680,17 @@ module sdr_sched_port
   // its end is within the retire limit, where no express frame can precede
   // what is left. A parked rest keeps its classes, also in the release
   // cycle, in which the ends still follow now and take the end of the rest
-  // only at its close.
+  // only at its close. No class leaves while an express frame has not yet
+  // pushed the ends, because it may already have cut the frame.
+  assign exp_pending = load[EXP] || commit_q[EXP_ONLY] || defer_q[EXP_ONLY];
+
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
       cls_busy[c] = cls_cnt_q[c] != '0;
-      cur_keep[c] = cur_mask_q[c] && (overrun_hold || rest_release || !pre_near || cls_busy[c]);
-      old_keep[c] = old_mask_q[c] && (overrun_hold || rest_release || !old_near || cls_busy[c]);
+      cur_keep[c] = cur_mask_q[c] && (overrun_hold || rest_release || exp_pending || !pre_near
+          || cls_busy[c]);
+      old_keep[c] = old_mask_q[c] && (overrun_hold || rest_release || exp_pending || !old_near
+          || cls_busy[c]);
     end
   end
 
@@ -707,6 +714,7 @@ module sdr_sched_port
   logic [NCLS-1:0] part_on_q;
   logic [NCLS-1:0] fit_part_q;
   logic [NCLS-1:0] elig_q;
+  logic [NCLS-1:0] room_q;
   logic [NCLS-1:0] credit_ok;
 
   // Partial fit at a set-and-hold close: a preemptable frame needs only
@@ -746,6 +754,7 @@ module sdr_sched_port
       fit_fast_q     <= '0;
       fit_exact_q    <= '0;
       elig_q         <= '0;
+      room_q         <= '0;
     end else begin
       base_q[PRE] <= BASE_W'(lat_q) + BASE_W'(left_q[ALL]);
       if (pmac_active_q) begin
@@ -762,8 +771,8 @@ module sdr_sched_port
         fit_fast_q[c] <= fits(ttc_q[c], sum_fast_q[map_q[c]]);
         fit_exact_q[c] <= sum_exact_ok_q[c] && tx_valid_q[c] && fits(ttc_q[c], sum_exact_q[c]);
         elig_q[c] <= hoq_valid_i[c] && !pending[c] && open_q[c] && open_fit_q[c] && credit_ok[c]
-            && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c])
-            && (!(pmac_active_q && map_q[c]) || rest_room[c]);
+            && (fit_fast_q[c] || fit_exact_q[c] || fit_part_q[c]);
+        room_q[c] <= !map_q[c] || rest_room[c];
       end
     end
   end
@@ -900,11 +909,19 @@ module sdr_sched_port
   logic [1:0] side_quiet;
   logic exp_fetching;
   logic top_pre;
+  logic top_room;
+  logic pre_room;
 
   assign exp_cand = elig_q & ~map_q;
   assign pre_cand = elig_q & map_q;
   assign exp_fetching = slot_valid_q[EXP] || !ctx_idle[EXP];
   assign top_pre = map_q[top_class(elig_q)];
+
+  // A preemptable class that waits for room for its rest holds back the
+  // classes below it, so the rest check never turns into a priority
+  // inversion.
+  assign top_room = room_q[top_class(elig_q)];
+  assign pre_room = room_q[top_class(pre_cand)];
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -920,11 +937,11 @@ module sdr_sched_port
     load = '0;
     if (pmac_active_q) begin
       load[EXP] = (exp_cand != '0) && side_free[EXP];
-      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && !exp_fetching && !held && !rest_escape
-          && side_free[PRE];
+      load[PRE] = (exp_cand == '0) && (pre_cand != '0) && pre_room && !exp_fetching && !held
+          && !rest_escape && side_free[PRE];
     end else if (elig_q != '0) begin
       load[EXP] = !top_pre && side_free[EXP] && side_quiet[PRE];
-      load[PRE] = top_pre && side_free[PRE] && side_quiet[EXP];
+      load[PRE] = top_pre && top_room && side_free[PRE] && side_quiet[EXP];
     end
     load_class = load[PRE] ? top_class(pre_cand) : top_class(exp_cand);
   end

@@ -2399,13 +2399,22 @@ module sdr_sched_tb;
              far_seen, segments_checked);
   endtask
 
-  // A list hold parks a rest, and a new list takes over. With by_window set,
-  // the new list never opens class 2, and the rest of the class 2 frame must
-  // go at once. Otherwise the new list opens classes 2 and 1 apart, never
-  // together, and the rest of a class 2 and a class 1 frame must go at the
-  // first cycle start of the new list after the takeover.
-  task automatic test_rest_takeover(input bit by_window);
-    longint origin, takeover, cycle_ns, parked, let_go;
+  // A list hold parks a rest, and a new list takes over. Where the new list
+  // never opens class 2 (TAKE_SHUT), the rest of a class 2 frame must go at
+  // once. Where it opens class 2 for 250 ns only (TAKE_SHORT), the rest must
+  // go when class 2 opens. Where it opens classes 2 and 1 for 3,000 ns each
+  // but never together (TAKE_APART), the rest of a class 2 and a class 1
+  // frame must go at the second cycle start of the new list after the
+  // takeover.
+  typedef enum int {
+    TAKE_SHUT,
+    TAKE_SHORT,
+    TAKE_APART
+  } take_e;
+
+  task automatic test_rest_takeover(input take_e mode);
+    longint origin, takeover, cycle_ns, parked, let_go, low, high;
+    string name;
     preempt_port(8'h06);
     watchdog = 200_000;
     list_len = '{4000, 16_000};
@@ -2414,13 +2423,15 @@ module sdr_sched_tb;
     origin = list_base + 20_000;
     run_until(origin - 1000);
     push_frame(8 * PRE_PORT + 2, 1500, 1'b0, 1'b0, 1'b0);
-    if (!by_window) push_frame(8 * PRE_PORT + 1, 1500, 1'b0, 1'b0, 1'b0);
+    if (mode == TAKE_APART) push_frame(8 * PRE_PORT + 1, 1500, 1'b0, 1'b0, 1'b0);
 
     // the list hold parks both frames, the class 2 frame in its last bytes
     run_until(origin + 900);
     if (class_flight[PRE_PORT][2][1] == 0) fail("class 2 frame not dispatched");
-    while (!by_window && class_flight[PRE_PORT][1][1] == 0 && now_ns < origin + 3000) tick();
-    if (!by_window && class_flight[PRE_PORT][1][1] == 0) fail("class 1 frame not dispatched");
+    while (mode == TAKE_APART && class_flight[PRE_PORT][1][1] == 0 && now_ns < origin + 3000)
+      tick();
+    if (mode == TAKE_APART && class_flight[PRE_PORT][1][1] == 0)
+      fail("class 1 frame not dispatched");
     hold_in[PRE_PORT] = 1'b1;
     run(100);
     if (hold_cuts == 0) fail("class 2 frame not stopped by the list hold");
@@ -2428,37 +2439,51 @@ module sdr_sched_tb;
     // the new list, whose gates may show a class closed when the rest goes
     check_pre_close = 1'b0;
     takeover = now_ns;
-    if (by_window) begin
-      cycle_ns = 20_000;
-      list_len = '{20_000};
-      list_gates = '{8'h40};
-    end else begin
-      cycle_ns = 10_000;
-      list_len = '{3000, 2000, 3000, 2000};
-      list_gates = '{8'h44, 8'h40, 8'h42, 8'h40};
-    end
+    cycle_ns = 10_000;
+    case (mode)
+      TAKE_SHUT: begin
+        name = "rest_takeover_shut";
+        list_len = '{10_000};
+        list_gates = '{8'h40};
+        low = 0;
+        high = 200;
+      end
+      TAKE_SHORT: begin
+        name = "rest_takeover_short";
+        list_len = '{5000, 250, 4750};
+        list_gates = '{8'h40, 8'h44, 8'h40};
+        low = 5000;
+        high = 5100;
+      end
+      default: begin
+        name = "rest_takeover_apart";
+        list_len = '{3000, 2000, 3000, 2000};
+        list_gates = '{8'h44, 8'h40, 8'h42, 8'h40};
+        low = 2 * cycle_ns;
+        high = 2 * cycle_ns + 200;
+      end
+    endcase
     list_takeover = 1'b1;
     list_begin(cycle_ns, 0);
     hold_in[PRE_PORT] = 1'b0;
     parked = cycle;
     while (hold_req[PRE_PORT]) begin
       tick();
-      if (cycle - parked > 20_000) fail("rest still parked a cycle after the takeover");
+      if (cycle - parked > 40_000) fail("rest still parked two cycles after the takeover");
     end
     let_go = now_ns - takeover;
-    if (by_window && let_go > 200)
-      fail($sformatf("rest without a window let go %0d ns after the takeover", let_go));
-    if (!by_window && (let_go < cycle_ns || let_go > cycle_ns + 200))
-      fail($sformatf("rest let go %0d ns after the takeover, the cycle is %0d ns", let_go,
-                     cycle_ns));
+    if (let_go < low || let_go > high)
+      fail($sformatf("rest let go %0d ns after the takeover, expected %0d to %0d ns", let_go, low,
+                     high));
+    if (mode == TAKE_SHORT && !gate_is_open(PRE_PORT, 2))
+      fail("rest let go with class 2 closed although the new list opens it");
     while (in_flight(PRE_PORT) != 0) begin
       tick();
-      if (cycle - parked > 40_000) fail("rest let go but not sent");
+      if (cycle - parked > 60_000) fail("rest let go but not sent");
     end
     list_on = 1'b0;
     drain(20_000);
-    if (by_window) $display("FIGURE sched rest_takeover_window: rest let go %0d ns after the takeover", let_go);
-    else $display("FIGURE sched rest_takeover_cycle: rest let go %0d ns after the takeover", let_go);
+    $display("FIGURE sched %s: rest let go %0d ns after the takeover", name, let_go);
   endtask
 
   // ===========================================================================
@@ -2501,8 +2526,9 @@ module sdr_sched_tb;
       "rest_release_keep": test_rest_release_keep();
       "rest_short_overlap": test_rest_short_overlap();
       "rest_class_switch": test_rest_class_switch();
-      "rest_takeover_window": test_rest_takeover(1'b1);
-      "rest_takeover_cycle": test_rest_takeover(1'b0);
+      "rest_takeover_shut": test_rest_takeover(TAKE_SHUT);
+      "rest_takeover_short": test_rest_takeover(TAKE_SHORT);
+      "rest_takeover_apart": test_rest_takeover(TAKE_APART);
       default: fail("unknown test");
     endcase
     pass();
