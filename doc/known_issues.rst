@@ -39,6 +39,18 @@ table says.
        because they change the gate model of every gate test and there was
        no time left for another whole run. The untraced zone seed 3 sample
        of section 4 has the same increment cause.
+   * - gate_rest_two_classes (zone and backbone, 1 and 2)
+     - The test fails its own reach check, "no rest of a class 2 frame was
+       parked", with no gate overrun (zone and backbone, seed 1; seed 2
+       not run). Its class 1 window closes 950 ns after class 2, so the
+       rest check of 8.5 no longer lets the class 1 frame follow the class
+       2 frame. The class 1 frame goes in its window from 10,000 ns, and
+       the class 2 frame, preempted by the express frame, ends inside its
+       window (4,547 to 4,549 ns into the cycle on port 8 of the zone run,
+       against a close at 4,700). The mixed rest that the test was written
+       for no longer forms. A class 1 window of 1,150 ns after class 2 (close at 5,850
+       ns) and a 600-byte express frame give it back, as sched
+       rest_two_class does. The stimulus was not changed here.
    * - gate_express_window (zone, 1 and 2)
      - Port 9 takes up to 66 cycles to the first express beat, against 55
        (the minimum fragment plus 16 cycles). Seed 1 fails on two openings
@@ -827,7 +839,13 @@ or by reasoning. None of them fails a test today.
        by the part already sent. After pmac_active_i falls, a parked rest
        may go on the wire with its class closed. sched hold_no_window
        leaves a rest without a window with no takeover, and there it waits
-       until pmac_active_i falls. A
+       until pmac_active_i falls. sched rest_short_overlap also passes on
+       the tree before the rest check, because the egress context of the
+       unit testbench frees only once 4 beats of the class 2 frame are
+       left, so the class 1 frame is not dispatched before the express
+       frame and the rest holds class 2 alone. The hang of the fault case
+       is therefore not reproduced by a unit test (rest_class_switch and
+       the three rest_takeover tests do fail on that tree). A
        shaped class can see its credit turn non-negative up to about 12
        cycles late, because one multiplier per port folds the growth of
        the eight classes in turn. Growth stays blocked until a charge lands
