@@ -88,6 +88,8 @@ module sdr_sched
               ttc_final: '1,
               hold_close: '0,
               hold: 1'b0,
+              takeover: 1'b0,
+              cycle_start: 1'b0,
               window: '1,
               hold_window: '1
           };
