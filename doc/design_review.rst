@@ -613,3 +613,47 @@ wait of cases 10 and 11.
        assertion.
      - Top-level tests commit_gate_burst and commit_hold_worst (both
        builds); psfp ref_commits.
+   * - 12
+     - A class 2 frame and a class 1 frame were parked together when an
+       express frame pushed the class 2 frame past its close. Class 2 is
+       open from 520 to 2,000 ns of the cycle and class 1 from 1,500 to
+       3,000 ns, and the release needed both open with room for their
+       parts from the release point, which no point of any later cycle
+       gave, so the rest and every later preemptable frame of the port
+       stayed behind for ever. A one-class rest released once and then
+       joined by another frame of its class was bounded from the release
+       latency and could park for good as well.
+     - high
+     - A preemptable frame is dispatched while another class is recorded
+       only where the rest that a park would then hold could be released
+       at once with 64 ns to spare, so the same point of a later cycle of
+       an unchanged list gives the room again. A part that can no longer
+       be preempted leaves the record, a release reloads the rest bounds,
+       and a rest parked across a takeover is let go within two cycles of
+       the new list (interface 8.5).
+     - Top-level test gate_rest_overlap (both builds); sched
+       rest_short_overlap, rest_class_switch, rest_takeover_shut,
+       rest_takeover_short, rest_takeover_apart.
+   * - 13
+     - Classes 1 and 2 opened together with a 1,500-byte frame each, and
+       in about half the openings the close search gave class 1 its time
+       to close a cycle before class 2, so the class 1 frame went first
+       and the class 2 frame waited behind it.
+     - medium
+     - The gate engine marks a time to close as final, and a dispatcher
+       loads nothing while a higher class that it serves is open, waiting
+       and not final, for up to 128 cycles after that class opened.
+     - Top-level test gate_open_priority (both builds); sched
+       open_together; gcl close_final.
+   * - 14
+     - A time step landed in the cycle in which a queued hold event fell
+       due, the event fired on a compare of the stepped time with the one
+       before it, and hold_req_o took the other level for the whole
+       realignment. A port gate list based 2^63 ns or more after the
+       reference time took over at once, because the event compare took
+       the sign of a modular difference.
+     - medium
+     - The hold event fire is masked at the start of a realignment, and
+       every schedule time compare of the port gate engine is unsigned.
+     - Top-level tests gate_hold_step and gate_base_far (both builds);
+       gcl hold_step, far_base.

@@ -143,8 +143,11 @@ architecture. Each names the make target that measured it.
        distribution excluded, the zone build misses it by 2,170.8 ps in
        sdr_gcl_host (section 2.1) and the backbone build by 111.5 ps in
        sdr_gcl (section 2.2), both synthesized before the change to
-       sdr_gcl_host. Every unit synthesized alone meets it (table below),
-       sdr_gcl_port since its outputs are registered.
+       sdr_gcl_host. Every unit synthesized alone on its last tree meets
+       it (table below) except sdr_gcl_port, which missed it by 20.4 ps on
+       a tree with the final time to close and met it by 24.3 ps on one
+       with the unsigned time compares. The merge of both was not
+       synthesized.
        sdr_psfp missed it by 615.7 ps in its last unit synthesis; that
        path was cut by registers afterwards and the unit was not
        synthesized again, so its clock is not shown on this tree.
@@ -223,7 +226,12 @@ unit.
      - 24.3
      - sched_i (the schedule time of the next cycle) through the gate
        event compare and the entry in force to the cycle start check of a
-       hold slot in the keep check of a truncation. An earlier tree with
+       hold slot in the keep check of a truncation, on a tree with the
+       unsigned time compares but without the final time to close. A tree
+       with the final time to close but without the unsigned compares gave
+       81,129 cells and -20.4 ps (TNS -142.2 ps) on the same kind of path,
+       through modules that it did not change. The merge of both, which is
+       this tree, was not synthesized. An earlier tree with
        signed time compares gave 80,285 cells and 37.1 ps on the same
        path. The hold event queue
        added nine register file macros and about 17,000 cells to the hold
@@ -1022,3 +1030,29 @@ or by reasoning. None of them fails a test today.
        (sdr_fdb and sdr_streamid in their token terms, sdr_psfp and
        sdr_frer through their input ready), which a_token_in_run now checks
        in simulation. Found by reasoning.
+   * - sdr_sched (class map)
+     - A class changes side once none of its frames is in flight, which
+       is when the MAC has taken its last beat. That can be up to 264
+       bytes before the frame leaves the wire, or while its rest is
+       parked, so the next frame of the class, sent on the other side, can
+       be preempted into or go ahead of it and a stream is reordered at a
+       class map change. Waiting until the class has left the record of
+       the overrun hold would mend it (found by reasoning, not simulated).
+   * - sdr_sched (wire ends)
+     - The estimated wire ends drift later on a busy port. Every express
+       frame dispatched while a preemptable frame is recorded adds T(0),
+       also when it goes between preemptable frames or behind a frame of
+       fewer than 120 bytes, and every T(L_e) is rounded up, and nothing
+       brings the ends back while the wire stays busy. The drift lengthens
+       waits and can leave wire gaps at a class switch of long frames
+       once it passes about 370 ns at 10 GbE (worked by reasoning for
+       120-byte and 1,522-byte frames with one express frame per
+       microsecond, not simulated). It never lets a byte pass a close.
+   * - Gate model
+     - cycle_of_sched can settle on the wrong pass of a schedule time that
+       a backward step makes occur twice when its hint lies far from the
+       answer. gate_hold_step uses a search of its own for that reason.
+       The model keeps times as signed 64-bit values, so gate_base_far
+       keeps its far lists out of the model and does not check the
+       takeover at B. Section 8.8 does not say which level hold_req_o
+       takes when a realignment ends, and gate_hold_step accepts either.
