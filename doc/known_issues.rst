@@ -143,11 +143,8 @@ architecture. Each names the make target that measured it.
        distribution excluded, the zone build misses it by 2,170.8 ps in
        sdr_gcl_host (section 2.1) and the backbone build by 111.5 ps in
        sdr_gcl (section 2.2), both synthesized before the change to
-       sdr_gcl_host. Every unit synthesized alone on its last tree meets
-       it (table below) except sdr_gcl_port, which missed it by 20.4 ps on
-       a tree with the final time to close and met it by 24.3 ps on one
-       with the unsigned time compares. The merge of both was not
-       synthesized.
+       sdr_gcl_host. Every unit synthesized alone meets it (table below),
+       sdr_gcl_port since its outputs are registered.
        sdr_psfp missed it by 615.7 ps in its last unit synthesis; that
        path was cut by registers afterwards and the unit was not
        synthesized again, so its clock is not shown on this tree.
@@ -221,17 +218,15 @@ unit.
      - 157.3
      - queue manager metadata valid to the metadata macro enables
    * - sdr_gcl_port
-     - 81,162
+     - 80,884
      - 13
-     - 24.3
-     - sched_i (the schedule time of the next cycle) through the gate
-       event compare and the entry in force to the cycle start check of a
-       hold slot in the keep check of a truncation, on a tree with the
-       unsigned time compares but without the final time to close. A tree
-       with the final time to close but without the unsigned compares gave
-       81,129 cells and -20.4 ps (TNS -142.2 ps) on the same kind of path,
-       through modules that it did not change. The merge of both, which is
-       this tree, was not synthesized. An earlier tree with
+     - 96.2
+     - sched_i (the schedule time of the next cycle) to the start check of
+       a hold slot in the keep check of a truncation. The hold unit takes
+       22,316 cells, the window measurement 14,971 and the close search
+       8,988. Trees with only the unsigned time compares or only the final
+       time to close gave 81,162 cells and 24.3 ps, and 81,129 cells and
+       -20.4 ps, on paths of the same kind. An earlier tree with
        signed time compares gave 80,285 cells and 37.1 ps on the same
        path. The hold event queue
        added nine register file macros and about 17,000 cells to the hold
