@@ -113,9 +113,9 @@ architecture. Each names the make target that measured it.
        (``make synth SYN_TOP=<unit>``, before placement, slow corner). The
        results are listed in the table below.
    * - Area: the unit budgets of the architecture (zone configuration)
-     - Missed by sdr_gcl (81,162 cells and 13 macros per engine against
-       15,000 cells, ten engines), sdr_sched (38,165 per port against 15,000, 11,592 of it
-       the shapers), sdr_ingress (168,310 against 120,000), sdr_psfp
+     - Missed by sdr_gcl (80,884 cells and 13 macros per engine against
+       15,000 cells, ten engines), sdr_sched (44,950 per port against
+       15,000, 12,004 of it the shapers and 11,018 the overrun hold), sdr_ingress (168,310 against 120,000), sdr_psfp
        (170,285 against 160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
        sdr_regs (69,469 against 60,000). The

@@ -65,9 +65,9 @@ feature has failing tests or missed figures, the known issues name them.
   frames never wait for a preemptable close, and an overrun hold keeps a
   preemptable rest in the MAC until its classes are open with room for it.
   A frame of a second preemptable class is dispatched only where such a rest
-  could be released, so a rest on an unchanged list goes within one cycle
-  of the list, and a rest parked across a list change goes within two
-  cycles of the new one. Classes of one side that open together are served
+  could be released, so on an unchanged list a rest goes within one cycle
+  of the list unless express frames take its room, and a rest parked
+  across a list change goes within two cycles of the new list. Classes of one side that open together are served
   by priority. A head frame that fits no window of its class is discarded
   and counted.
 - The AXI4-Lite register file, versioned commits of every table and admin
