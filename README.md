@@ -176,14 +176,16 @@ same way, and fails on any other miss.
 ### CI time
 
 One run of `.ci/run` on a clean clone of this tree with an empty HOME took
-67 minutes 6 seconds of wall time on the 8-core development host and
-20,016 s of CPU time (19,045 s user, 972 s system). `make test` gave 505
-passed, 0 failed and 3 listed known failures, `make coverage` 96.78% of
-the line and 98.65% of the branch points of rtl/ with 0 errors, and `make
-mutants` 44 killed, 4 proved equivalent, 2 waived, 0 not killed. lint, elab
-and all 13 formal proofs passed. On 2 cores the same CPU time needs at
-least 10,008 s, about 167 minutes, so both targets are missed: 30 minutes
-on 8 cores and a finish well within 120 minutes on 2 (known issues).
+126 minutes 37 seconds of wall time on the 8-core development host, with a
+unit synthesis running beside it for its first part, and 41,790 s of CPU
+time (40,626 s user, 1,166 s system). `make test` gave 531 passed, 0
+failed and 7 listed known failures, `make coverage` 96.83% of the line and
+98.59% of the branch points of rtl/, and `make mutants` 44 killed, 4
+proved equivalent, 2 waived, 0 not killed. The run passed. It misses both
+targets, 30 minutes on 8 cores and a finish well within 120 minutes on 2,
+and on this host it came within minutes of the 120-minute limit of the
+landing run (known issues). Why its CPU time doubled against the 20,016 s
+of the tree before was not traced.
 
 The CPU time of each stage was also measured one piece at a time on a tree
 earlier than this one, under the load of other jobs:
