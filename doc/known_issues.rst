@@ -115,8 +115,9 @@ architecture. Each names the make target that measured it.
    * - Area: the unit budgets of the architecture (zone configuration)
      - Missed by sdr_gcl (80,884 cells and 13 macros per engine against
        15,000 cells, ten engines), sdr_sched (44,950 per port against
-       15,000, 12,004 of it the shapers and 11,018 the overrun hold), sdr_ingress (168,310 against 120,000), sdr_psfp
-       (170,285 against 160,000 in its last unit synthesis, before the
+       15,000, 12,004 of it the shapers and 11,018 the overrun hold),
+       sdr_ingress (168,310 against 120,000), sdr_psfp (170,285 against
+       160,000 in its last unit synthesis, before the
        stream gate walk lanes added 93,900 cells to sdr_psfp_gate) and
        sdr_regs (69,469 against 60,000). The
        whole zone build of an earlier tree has 1,808,012 cells

@@ -67,9 +67,9 @@ feature has failing tests or missed figures, the known issues name them.
   A frame of a second preemptable class is dispatched only where such a rest
   could be released, so on an unchanged list a rest goes within one cycle
   of the list unless express frames take its room, and a rest parked
-  across a list change goes within two cycles of the new list. Classes of one side that open together are served
-  by priority. A head frame that fits no window of its class is discarded
-  and counted.
+  across a list change goes within two cycles of the new list. Classes of
+  one side that open together are served by priority. A head frame that
+  fits no window of its class is discarded and counted.
 - The AXI4-Lite register file, versioned commits of every table and admin
   bank, 64-bit counters in RAM banks (port, stream filter and recovery
   function counters), egress timestamp FIFOs, interrupts and the PTP time
