@@ -13,7 +13,8 @@ export BUILD              ?= zone
 export DESIGN_NAME        ?= sdr_switch_$(BUILD)
 export PLATFORM            = asap7
 
-export VERILOG_FILES      := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/sdr_$(BUILD).f))
+export VERILOG_FILES      := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/sdr_$(BUILD).f)) \
+                             $(SYN_DIR)/sdr_layout_pkg.sv
 export VERILOG_DEFINES     = -DSYNTHESIS
 export SDC_FILE            = $(SYN_DIR)/constraint.sdc
 
