@@ -208,28 +208,73 @@ formal:
 	  tail -n 1 $$dir/logfile.txt'
 
 # ============================================================================
-# Synthesis and pre-placement timing (not part of CI)
+# Synthesis, layout and sign-off timing (not part of CI)
 # ============================================================================
 
 SYN_BUILD ?= zone
 SYN_TOP   ?= sdr_switch_$(SYN_BUILD)
 SYN_WORK  ?= $(abspath $(BUILD))/syn
 SYN_CORES ?= $(JOBS)
-ORFS      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
+ORFS      := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYN_ORFS  := $(ORFS) BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
              NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth-timing
+.PHONY: synth-one synth-timing $(addprefix synth-,$(BUILDS))
 
-synth:
-	$(ORFS) synth
+# Plain "make synth" runs both builds at full size, one after the other.
+# Either SYN_BUILD or SYN_TOP on the command line selects a single run.
+ifneq ($(filter command line environment,$(origin SYN_BUILD) $(origin SYN_TOP)),)
+synth: synth-one
+else
+synth: $(addprefix synth-,$(BUILDS))
+endif
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	+$(MAKE) synth SYN_BUILD=$*
+
+synth-one:
+	$(SYN_ORFS) synth
 	+$(MAKE) synth-timing
 
 # The timing report alone, on the 1_synth.odb of an earlier synth run with
 # the same SYN_BUILD, SYN_TOP and BUILD
 synth-timing:
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
+	$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	scripts/syn_report $(SYN_WORK) $(SYN_TOP)
+
+PNR_WORK  ?= $(abspath $(BUILD))/pnr
+PNR_JOBS  ?= 2
+PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
+LAYOUTS   := $(shell awk '!/^\#/ && NF {print $$1}' syn/layouts.txt)
+layout_field = $(shell awk '!/^\#/ && $$1 == "$(1)" {print $$$(2)}' syn/layouts.txt)
+layout_params = $(if $(filter-out -,$(1)),CFG sdr_layout_pkg::$(1))
+PNR_ORFS   = $(ORFS) BUILD=zone WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+             DESIGN_NICKNAME=$* DESIGN_NAME=$(call layout_field,$*,2) \
+             VERILOG_TOP_PARAMS="$(call layout_params,$(call layout_field,$*,3))"
+
+.PHONY: pnr pnr-layouts $(addprefix pnr-,$(LAYOUTS))
+
+# Every layout runs even when another fails, and the report at the end
+# fails the target if any of them missed.
+pnr: pnr-layouts gate-reset gate-test
+	scripts/pnr_report $(PNR_WORK) syn/layouts.txt
+
+pnr-layouts:
+	-+$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(LAYOUTS))
+
+# A layout always starts from synthesis. The flow does not track changes of
+# config.mk, and a stage that fails leaves the results of an earlier run in
+# place, so the old work folders are removed first. The check runs in
+# "run", which returns the status of tee, so pnr_report reads the end of
+# the check log rather than trusting the status.
+$(addprefix pnr-,$(LAYOUTS)): pnr-%:
+	rm -rf $(foreach dir,logs reports results objects,$(PNR_WORK)/$(dir)/asap7/$*) \
+	  $(PNR_WORK)/$*.done
+	mkdir -p $(PNR_WORK)
+	$(PNR_ORFS) finish > $(PNR_WORK)/$*.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*.log; exit 1; }
+	touch $(PNR_WORK)/$*.done
+	$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=6_check >/dev/null 2>&1
+	scripts/pnr_report $(PNR_WORK) syn/layouts.txt $*
 
 clean:
 	rm -rf $(BUILD)
