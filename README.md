@@ -163,8 +163,10 @@ of cores. The targets are listed below.
 | `make coverage` | merges the coverage files of the test runs, and reports line and branch coverage of the RTL per file and in total against 90%, and the hits of the cover points of `doc/test_plan.rst` |
 | `make reconfig` | outside CI: 1,000 random commits under full traffic on seeds 1 to 3 in each build, JOBS runs at a time |
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
-| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement, given in full and by unit without the paths from the reset distribution, whose nets are unbuffered before placement |
+| `make synth` | outside CI: OpenROAD-flow-scripts synthesis of both builds at full size, or of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) when either is given, and a timing report before placement, given in full and by unit without the paths from the reset distribution, whose nets are unbuffered before placement |
 | `make synth-timing` | outside CI: the timing report alone, on the netlist of an earlier `make synth` with the same settings |
+| `make pnr` | outside CI: every layout of `syn/layouts.txt` through the flow to `finish`, PNR_JOBS at a time, the sign-off check of each, the gate-level targets `gate-reset` and `gate-test`, and the table of all layouts; fails if any layout misses or lacks a figure |
+| `make pnr-<name>` | outside CI: one layout of `syn/layouts.txt`, its check and its table row |
 
 A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
 and each seed is one run. A line marked `known` is a listed known issue: it
@@ -172,6 +174,42 @@ runs and is reported, but does not fail the run, and a run of it that passes
 is reported as `KNOWN PASSED` and counted in the summary. `make coverage`
 treats a coverage figure or a cover point listed in the known issues in the
 same way, and fails on any other miss.
+
+### Synthesis and layout
+
+Plain `make synth` synthesizes the zone build and then the backbone build at
+full size in `$(BUILD)/syn`, where the flow keeps one folder per top module,
+and prints the unit table and the slow-corner timing before placement of
+each. `SYN_BUILD` or `SYN_TOP` on the command line selects one run instead.
+
+Both builds are far past 40,000 cells, so `make pnr` lays the design out unit
+by unit. `syn/layouts.txt` lists the layouts, one a line, as a name, the top
+module and the build configuration constant (`-` for a unit without one).
+Units that take the configuration struct are laid out at the reduced size of
+`SDR_CFG_LAYOUT` in `syn/sdr_layout_pkg.sv`, which has one 1 GbE port, one
+10 GbE port and the CPU port, 1,024 buffer cells and smaller tables, while
+hash sets, handles, sequence generators and recovery functions keep their
+full counts. sdr_time and sdr_rst_ctrl have no configuration and are laid
+out whole. Every layout uses the one `syn/config.mk` and
+`syn/constraint.sdc`, at 1.739 ns with the minimum and maximum port delays
+of the SDC. The logic of the top module itself, outside its units, is not
+laid out.
+
+Each layout starts from synthesis in `$(BUILD)/pnr`, with the earlier run of
+the same name removed, and runs to `finish`. `syn/pnr_check.tcl` then loads
+the final database with the OpenRCX parasitics (`6_final.spef`) and
+propagated clocks, and prints the worst setup and hold slack, the TNS and the
+violating endpoints at the WC and BC corners, the signal nets left without
+wire, the unconstrained endpoints and unclocked registers, and every port
+that lacks a minimum or a maximum delay. `scripts/pnr_report` prints one row
+per layout, with the router DRC count from the detailed route metrics
+(`5_2_route.json`) and the cell counts and core area from the final report
+(`6_report.json`). It fails on negative slack at either corner, a DRC
+violation, an unrouted net, an unconstrained endpoint or port, a flow stage
+that failed, or a figure that is missing. PNR_JOBS layouts (default 2) run
+at once, with JOBS / PNR_JOBS cores each, and every layout runs even when
+another one fails. The flow logs are in `$(BUILD)/pnr/<name>.log` and under
+`$(BUILD)/pnr/logs/asap7/<name>/base`, where `6_check.log` holds the check.
 
 ### CI time
 
