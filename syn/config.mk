@@ -58,3 +58,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ============================================================================
 
 export CORE_UTILIZATION    = 40
+
+# ============================================================================
+# Pin placement
+# ============================================================================
+
+# A unit laid out alone brings its whole interface to the die edge, and
+# several units have about 6,000 port bits on a die sized for their cells.
+# Pins may sit on every routing track instead of every second one, which
+# doubles the positions on the edge.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
