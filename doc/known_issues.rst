@@ -589,7 +589,13 @@ The items below are specified or required but not complete.
        seen there. gate_hold_order judges single events at the reset
        increment.
    * - Layout and gate-level test from X
-     - Not run. ``make pnr`` is not written.
+     - ``make pnr`` lays the design out unit by unit, at the sizes given in
+       the README (Synthesis and layout), and depends on the gate-level
+       targets ``gate-reset`` and ``gate-test``. On this tree only the
+       sdr_rst_ctrl layout was run with it (``make pnr-rst_ctrl``), and it
+       passes. The other layouts were not run with ``make pnr`` on this
+       tree, so whether they pass is not known. The logic of the top module
+       outside its units is not laid out.
    * - Top-level stream tests
      - A frame whose meter colour or gate state changes within 16 ns of its
        last beat is allowed either gate state, but only the nominal colour,
