@@ -221,12 +221,14 @@ SYN_ORFS  := $(ORFS) BUILD=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_W
 
 .PHONY: synth-one synth-timing $(addprefix synth-,$(BUILDS))
 
-# Plain "make synth" runs both builds at full size, one after the other.
-# Either SYN_BUILD or SYN_TOP on the command line selects a single run.
+# Plain "make synth" runs both builds at full size, one after the other,
+# and the second runs even when the first fails. Either SYN_BUILD or
+# SYN_TOP on the command line selects a single run.
 ifneq ($(filter command line environment,$(origin SYN_BUILD) $(origin SYN_TOP)),)
 synth: synth-one
 else
-synth: $(addprefix synth-,$(BUILDS))
+synth:
+	+$(MAKE) -k $(addprefix synth-,$(BUILDS))
 endif
 
 $(addprefix synth-,$(BUILDS)): synth-%:

@@ -180,7 +180,12 @@ same way, and fails on any other miss.
 Plain `make synth` synthesizes the zone build and then the backbone build at
 full size in `$(BUILD)/syn`, where the flow keeps one folder per top module,
 and prints the unit table and the slow-corner timing before placement of
-each. `SYN_BUILD` or `SYN_TOP` on the command line selects one run instead.
+each. A run fails when a figure cannot be read or when the slow-corner
+setup slack of the data paths is negative. Paths from the reset
+distribution are reported but do not fail it, because their nets are
+unbuffered before placement, and the layouts time them. The second build
+runs even when the first fails. `SYN_BUILD` or `SYN_TOP` on the command line
+selects one run instead.
 
 Both builds are far past 40,000 cells, so `make pnr` lays the design out unit
 by unit. `syn/layouts.txt` lists the layouts, one a line, as a name, the top
