@@ -137,7 +137,8 @@ architecture. Each names the make target that measured it.
        most of the engine is 64-bit times that could be offsets within
        the cycle.
    * - Clock of 575 MHz
-     - Missed before placement. The first zone synthesis (section 2.1)
+     - Missed before placement, where ``make synth`` fails on negative
+       slack of the data paths. The first zone synthesis (section 2.1)
        was dominated by the unbuffered net from the core reset
        synchronizer, which also reached data pins of sdr_gcl_host, so its
        worst slack said nothing about the clock. With the reset
