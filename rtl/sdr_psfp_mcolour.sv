@@ -173,8 +173,6 @@ module sdr_psfp_mcolour
   logic yellow6;
   logic red6;
   logic red_state6;
-  logic signed [SUM_W-1:0] fill_c6;
-  logic signed [SUM_W-1:0] fill_e6;
   logic signed [SUM_W-1:0] keep_c6;
   logic signed [SUM_W-1:0] take_c6;
   logic signed [SUM_W-1:0] keep_e6;
@@ -207,22 +205,59 @@ module sdr_psfp_mcolour
   assign keep_ce6 = base6_q + prod_ce6;
   assign take_ce6 = base_left6_q + prod_ce6;
 
+  // The buckets are worked out for each outcome of the committed-bucket
+  // overflow and picked by it last, so that compare does not sit in series
+  // with the colour ahead of the bucket registers.
+  logic green_under6;
+  logic yellow_under6;
+  logic over_e_under6;
+  logic green_over6;
+  logic yellow_over6;
+  logic over_e_over6;
+  logic signed [SUM_W-1:0] fill_c6;
+  logic signed [SUM_W-1:0] fill_e_under6;
+  logic signed [SUM_W-1:0] fill_e_over6;
+  logic signed [SUM_W-1:0] fill_e6;
+  logic [BUCKET_W-1:0] te_under6;
+  logic [BUCKET_W-1:0] te_over6;
+
+  assign green_under6 = !red6_q && (prod_c6 >= green6_q);
+  assign over_e_under6 = prod_e6 > over_e6_q;
+  assign yellow_under6 = !red6_q && !green_under6 &&
+      (over_e_under6 ? fit_cap_e6_q : (prod_e6 >= fit_e6_q));
+
+  assign green_over6 = !red6_q && fit_cap_c6_q;
+  assign over_e_over6 = coupling6_q ? (prod_ce6 > over_ce6_q) : over_e_under6;
+  assign yellow_over6 = !red6_q && !green_over6 && (over_e_over6 ? fit_cap_e6_q :
+      (coupling6_q ? (prod_ce6 >= fit_ce6_q) : (prod_e6 >= fit_e6_q)));
+
   always_comb begin
-    fill_c6 = green6 ? take_c6 : keep_c6;
-    if (coupled6) begin
-      fill_e6 = yellow6 ? take_ce6 : keep_ce6;
+    fill_c6 = green_under6 ? take_c6 : keep_c6;
+    fill_e_under6 = yellow_under6 ? take_e6 : keep_e6;
+    if (coupling6_q) begin
+      fill_e_over6 = yellow_over6 ? take_ce6 : keep_ce6;
     end else begin
-      fill_e6 = yellow6 ? take_e6 : keep_e6;
+      fill_e_over6 = yellow_over6 ? take_e6 : keep_e6;
     end
+    fill_e6 = over6 ? fill_e_over6 : fill_e_under6;
+
+    if (over_e_under6) begin
+      te_under6 = yellow_under6 ? cap_e_left6_q : cap_e6_q;
+    end else begin
+      te_under6 = BUCKET_W'(fill_e_under6);
+    end
+    if (over_e_over6) begin
+      te_over6 = yellow_over6 ? cap_e_left6_q : cap_e6_q;
+    end else begin
+      te_over6 = BUCKET_W'(fill_e_over6);
+    end
+
     if (over6) begin
-      tc_new6 = green6 ? cap_c_left6_q : cap_c6_q;
+      tc_new6 = green_over6 ? cap_c_left6_q : cap_c6_q;
+      te_new6 = te_over6;
     end else begin
       tc_new6 = BUCKET_W'(fill_c6);
-    end
-    if (over_e6) begin
-      te_new6 = yellow6 ? cap_e_left6_q : cap_e6_q;
-    end else begin
-      te_new6 = BUCKET_W'(fill_e6);
+      te_new6 = te_under6;
     end
   end
 
