@@ -12,4 +12,6 @@ rtl/sdr_frer_scan.sv
 rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv
 rtl/sdr_frer_host.sv
+rtl/sdr_frer_gen.sv
+rtl/sdr_frer_out.sv
 rtl/sdr_frer.sv

@@ -49,10 +49,8 @@ module sdr_frer
   localparam int unsigned HANDLE_W = $clog2(HANDLES);
   localparam int unsigned FUNC_W = $clog2(FUNCS);
   localparam int unsigned GEN_W = $clog2(GENS);
-  localparam int unsigned MAP_W = $bits(frer_map_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
   localparam int unsigned STAT_DEPTH = 16;
 
   if (FUNC_W != FRER_FUNC_W || GEN_W != FRER_FUNC_W) begin : g_bad_size
@@ -138,8 +136,9 @@ module sdr_frer
   cdesc_t a_desc_q;
   frer_map_t a_map_q;
   logic [SDR_SEQ_W-1:0] a_gen_q;
-  logic [MAP_W-1:0] map_rdata;
+  frer_map_t map_rdata;
   logic [SDR_SEQ_W-1:0] gen_rdata;
+  logic [SDR_SEQ_W-1:0] gen_number;
   frer_func_t bank_a;
   frer_func_t bank_b;
 
@@ -174,7 +173,6 @@ module sdr_frer
   logic read_gen;
 
   assign map_cycle = a_valid_q && a_active_q && (a_stage_q == AT_MAP);
-  assign map_word = map_cycle ? frer_map_t'(map_rdata) : '0;
 
   // A tagged frame whose two steps name one function runs as one operation.
   // A tagless frame changes no state, so both lanes run and count it.
@@ -198,30 +196,6 @@ module sdr_frer
       a_desc_q.desc.rtag;
   assign a_ind = a_active_q && a_map_q.ind_en;
   assign a_rcvy = a_active_q && a_map_q.rcvy_en && !a_merged;
-
-  // ===========================================================================
-  // Staging FIFO
-  // ===========================================================================
-
-  logic   stage_head_valid;
-  stage_t stage_head;
-  logic   stage_pop;
-
-  sdr_stage_fifo #(
-      .T    (stage_t),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (stage_valid_i && init_done_o),
-      .in_ready_o (stage_ready_o),
-      .in_i       (stage_i),
-      .drop_i     (stage_drop_i),
-      .out_valid_o(stage_head_valid),
-      .out_ready_i(stage_pop),
-      .out_o      (stage_head),
-      .count_o    ()
-  );
 
   // ===========================================================================
   // Host reads
@@ -261,7 +235,7 @@ module sdr_frer
       .gen_o          (hrd_gen),
       .func_o         (hrd_func),
       .index_o        (hrd_index),
-      .map_rdata_i    (frer_map_t'(map_rdata)),
+      .map_rdata_i    (map_rdata),
       .gen_rdata_i    (gen_rdata),
       .func_rdata_i   (bank_b),
       .func_index_o   (hrd_func_index),
@@ -281,6 +255,9 @@ module sdr_frer
   logic cm_gen_write;
   frer_func_t cm_word;
   frer_scan_t cm_scan;
+  logic stage_pop;
+  logic [HANDLE_W-1:0] stage_index;
+  logic [SDR_SEQ_W-1:0] stage_seq;
 
   sdr_frer_commit #(
       .CFG    (CFG),
@@ -292,8 +269,12 @@ module sdr_frer
       .init_index_i (init_index[FUNC_W-1:0]),
       .start_i      (mode_drain && !pipe_busy),
       .active_i     (mode_commit),
-      .stage_valid_i(stage_head_valid),
-      .stage_i      (stage_head),
+      .stage_valid_i(stage_valid_i && init_done_o),
+      .stage_ready_o(stage_ready_o),
+      .stage_i      (stage_i),
+      .stage_drop_i (stage_drop_i),
+      .index_o      (stage_index),
+      .seq_o        (stage_seq),
       .stage_pop_o  (stage_pop),
       .end_o        (commit_end),
       .fresh_o      (cm_fresh),
@@ -301,7 +282,7 @@ module sdr_frer
       .map_read_o   (cm_map_read),
       .map_write_o  (cm_map_write),
       .map_o        (cm_map),
-      .map_rdata_i  (frer_map_t'(map_rdata)),
+      .map_rdata_i  (map_rdata),
       .gen_write_o  (cm_gen_write),
       .func_read_o  (cm_func_read),
       .func_write_o (cm_func_write),
@@ -312,62 +293,9 @@ module sdr_frer
   );
 
   // ===========================================================================
-  // FRER map
+  // Map and sequence generators
   // ===========================================================================
 
-  logic map_req;
-  logic map_we;
-  logic [HANDLE_W-1:0] map_addr;
-  logic [MAP_W-1:0] map_wdata;
-
-  always_comb begin
-    map_req   = 1'b0;
-    map_we    = 1'b0;
-    map_addr  = in_i.stream.handle[HANDLE_W-1:0];
-    map_wdata = '0;
-    if (sweep) begin
-      map_req  = 1'b1;
-      map_we   = 1'b1;
-      map_addr = init_index;
-    end else if (map_take) begin
-      map_req = 1'b1;
-    end else if (hrd_map) begin
-      map_req  = 1'b1;
-      map_addr = hrd_index;
-    end else if (cm_map_read || cm_map_write) begin
-      map_req   = 1'b1;
-      map_we    = cm_map_write;
-      map_addr  = stage_head.index[HANDLE_W-1:0];
-      map_wdata = cm_map;
-    end
-  end
-
-  sdr_ram_sp #(
-      .WIDTH       (MAP_W),
-      .DEPTH       (HANDLES),
-      .READ_LATENCY(1)
-  ) u_map (
-      .clk    (clk),
-      .req_i  (map_req),
-      .we_i   (map_we),
-      .addr_i (map_addr),
-      .wdata_i(map_wdata),
-      .rdata_o(map_rdata)
-  );
-
-  // ===========================================================================
-  // Sequence generators
-  // ===========================================================================
-
-  // A number given in the cycle of the next descriptor's read is forwarded
-  // from the write.
-  logic gen_re;
-  logic [GEN_W-1:0] gen_raddr;
-  logic gen_we;
-  logic [GEN_W-1:0] gen_waddr;
-  logic [SDR_SEQ_W-1:0] gen_wdata;
-  logic gen_fwd_q;
-  logic [SDR_SEQ_W-1:0] gen_fwd_data_q;
   logic b_active_q;
   // the enables of stage b are carried in b_ind_q and b_rcvy_q
   /* verilator lint_off UNUSEDSIGNAL */
@@ -376,51 +304,37 @@ module sdr_frer
   logic [SDR_SEQ_W-1:0] b_gen_q;
   logic b_discard;
 
-  assign gen_re = read_gen || hrd_gen;
-  assign gen_raddr = read_gen ? map_word.gen : hrd_index[GEN_W-1:0];
-
-  always_comb begin
-    gen_we    = 1'b0;
-    gen_waddr = b_map_q.gen;
-    gen_wdata = b_gen_q + SDR_SEQ_W'(1);
-    if (sweep) begin
-      gen_we    = 1'b1;
-      gen_waddr = init_index[GEN_W-1:0];
-      gen_wdata = '0;
-    end else if (cm_gen_write) begin
-      gen_we    = 1'b1;
-      gen_waddr = stage_head.index[GEN_W-1:0];
-      gen_wdata = stage_head.data[SDR_SEQ_W-1:0];
-    end else if (b_valid_q && b_active_q && b_map_q.gen_en && !b_discard) begin
-      gen_we = 1'b1;
-    end
-  end
-
-  sdr_ram_1r1w #(
-      .WIDTH(SDR_SEQ_W),
-      .DEPTH(GENS)
+  sdr_frer_gen #(
+      .CFG(CFG)
   ) u_gen (
-      .clk    (clk),
-      .we_i   (gen_we),
-      .waddr_i(gen_waddr),
-      .wdata_i(gen_wdata),
-      .re_i   (gen_re),
-      .raddr_i(gen_raddr),
-      .rdata_o(gen_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep_i       (sweep),
+      .init_index_i  (init_index),
+      .take_i        (map_take),
+      .handle_i      (in_i.stream.handle[HANDLE_W-1:0]),
+      .map_cycle_i   (map_cycle),
+      .map_word_o    (map_word),
+      .host_map_i    (hrd_map),
+      .host_gen_i    (hrd_gen),
+      .host_index_i  (hrd_index),
+      .cm_map_read_i (cm_map_read),
+      .cm_map_write_i(cm_map_write),
+      .cm_map_i      (cm_map),
+      .cm_gen_write_i(cm_gen_write),
+      .cm_index_i    (stage_index),
+      .cm_seq_i      (stage_seq),
+      .map_rdata_o   (map_rdata),
+      .gen_rdata_o   (gen_rdata),
+      .number_o      (gen_number),
+      .step_i        (b_valid_q && b_active_q && b_map_q.gen_en && !b_discard),
+      .step_gen_i    (b_map_q.gen),
+      .step_seq_i    (b_gen_q)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_fwd_q <= 1'b0;
-    end else begin
-      gen_fwd_q <= read_gen && gen_we && (gen_waddr == gen_raddr);
-    end
-  end
-
   always_ff @(posedge clk) begin
-    gen_fwd_data_q <= gen_wdata;
     if (a_valid_q && (a_stage_q == AT_USE)) begin
-      a_gen_q <= gen_fwd_q ? gen_fwd_data_q : gen_rdata;
+      a_gen_q <= gen_number;
     end
   end
 
@@ -484,7 +398,7 @@ module sdr_frer
       .init_index_i    (init_index[FUNC_W-1:0]),
       .cm_read_i       (cm_func_read),
       .cm_write_i      (cm_func_write),
-      .cm_index_i      (stage_head.index[FUNC_W-1:0]),
+      .cm_index_i      (stage_index[FUNC_W-1:0]),
       .cm_word_i       (cm_word),
       .cm_fresh_i      (cm_fresh),
       .mapped_i        (mapped),
@@ -554,7 +468,7 @@ module sdr_frer
       .init_i       (sweep && !init_index[HANDLE_W-1]),
       .init_index_i (init_index[FUNC_W-1:0]),
       .cm_write_i   (cm_func_write),
-      .cm_index_i   (stage_head.index[FUNC_W-1:0]),
+      .cm_index_i   (stage_index[FUNC_W-1:0]),
       .cm_scan_i    (cm_scan),
       .free_i       (bank_free),
       .room_i       (scan_room),
@@ -573,97 +487,44 @@ module sdr_frer
   );
 
   // ===========================================================================
-  // Output
+  // Output and events
   // ===========================================================================
 
-  logic   out_push;
-  logic   out_ready;
-  cdesc_t out_data;
-
-  always_comb begin
-    out_data = b_desc_q;
-    if (commit_end) begin
-      out_data = token_q;
-    end else if (b_active_q) begin
-      if (b_discard) begin
-        out_data.stream.drop = 1'b1;
-        out_data.stream.drop_reason = b_reason;
-      end else begin
-        if (b_map_q.gen_en) begin
-          out_data.stream.seq = b_gen_q;
-          out_data.stream.rtag_push = !b_desc_q.desc.rtag;
-          out_data.stream.rtag_rewrite = b_desc_q.desc.rtag;
-        end else if (b_map_q.pop && b_desc_q.desc.rtag) begin
-          out_data.stream.rtag_pop = 1'b1;
-        end
-        if (b_map_q.split_en) begin
-          out_data.stream.split_valid = 1'b1;
-          out_data.stream.split_mask  = b_map_q.split_mask;
-        end
-      end
-    end
-  end
-
-  assign out_push = b_valid_q || commit_end;
-
-  sdr_fifo #(
-      .T    (cdesc_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_data),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o),
-      .count_o    (out_count)
+  sdr_frer_out #(
+      .cdesc_t   (cdesc_t),
+      .DEPTH     (OUT_DEPTH),
+      .STAT_DEPTH(STAT_DEPTH)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .b_valid_i   (b_valid_q),
+      .b_active_i  (b_active_q),
+      .b_desc_i    (b_desc_q),
+      .b_map_i     (b_map_q),
+      .b_seq_i     (b_gen_q),
+      .discard_i   (b_discard),
+      .reason_i    (b_reason),
+      .token_i     (commit_end),
+      .token_desc_i(token_q),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .out_o       (out_o),
+      .count_o     (out_count),
+      .ind_stat_i  (ind_stat),
+      .rcvy_stat_i (rcvy_stat),
+      .scan_stat_i (scan_stat),
+      .scan_room_o (scan_room),
+      .rf_stat_o   (rf_stat_o),
+      .cnt_o       (cnt_o)
   );
-
-  // drop count at the ingress port
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_o <= '0;
-    end else begin
-      cnt_o <= '{
-          valid: b_valid_q && b_active_q && b_discard,
-          kind: SDR_EVT_DROP,
-          drop: b_reason,
-          port: b_desc_q.desc.src_port,
-          bytes: b_desc_q.desc.len
-      };
-    end
-  end
 
   assign pipe_busy = a_valid_q || b_valid_q || ind_owed || rcvy_owed || scan_read || scan_busy;
-
-  // ===========================================================================
-  // Recovery statistics
-  // ===========================================================================
-
-  sdr_frer_stat #(
-      .DEPTH(STAT_DEPTH)
-  ) u_stat (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ind_i      (ind_stat),
-      .rcvy_i     (rcvy_stat),
-      .scan_i     (scan_stat),
-      .scan_room_o(scan_room),
-      .stat_o     (rf_stat_o)
-  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
-  else $error("sdr_frer: output FIFO overflow");
-
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> ##5 b_valid_q)
   else $error("sdr_frer: descriptor not at the output five cycles after it was taken");
@@ -683,10 +544,6 @@ module sdr_frer
   assert property (@(posedge clk) disable iff (!rst_n) (mode_commit) |-> !pipe_busy)
   else $error("sdr_frer: frame or scan in flight during a commit");
 
-  a_token_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_end |-> !b_valid_q)
-  else $error("sdr_frer: token and frame at the output together");
-
   a_no_stage_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (mode_commit))
   else $error("sdr_frer: staged entry applied outside a commit");
@@ -702,13 +559,6 @@ module sdr_frer
       b_valid_q && b_active_q && b_discard
   ))
   else $error("sdr_frer: discarded frame and drop event disagree");
-
-  a_discard_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid_q && b_active_q && b_discard |-> out_push && out_data.stream.drop &&
-      ((out_data.stream.drop_reason == SDR_DROP_FRER_DUP) ||
-      (out_data.stream.drop_reason == SDR_DROP_FRER_ROGUE)))
-  else $error("sdr_frer: discarded frame leaves without its drop flag");
 
   a_known_ctl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

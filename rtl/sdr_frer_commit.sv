@@ -9,7 +9,8 @@ module sdr_frer_commit
     parameter sdr_cfg_t CFG = SDR_CFG_ZONE,
     parameter type stage_t = sdr_stage_t,
     localparam int unsigned FUNCS = CFG.num_recovery,
-    localparam int unsigned FUNC_W = $clog2(FUNCS)
+    localparam int unsigned FUNC_W = $clog2(FUNCS),
+    localparam int unsigned HANDLE_W = $clog2(CFG.num_handles)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -18,8 +19,14 @@ module sdr_frer_commit
     // pipeline drained, then the commit runs until the marker
     input  logic                       start_i,
     input  logic                       active_i,
+    // staged host writes
     input  logic                       stage_valid_i,
+    output logic                       stage_ready_o,
     input  stage_t                     stage_i,
+    input  logic                       stage_drop_i,
+    // index and value of the entry at the head
+    output logic       [ HANDLE_W-1:0] index_o,
+    output logic       [SDR_SEQ_W-1:0] seq_o,
     output logic                       stage_pop_o,
     output logic                       end_o,
     // functions with no mapped handle take any number from here on
@@ -43,6 +50,37 @@ module sdr_frer_commit
 
   localparam int unsigned HANDLES = CFG.num_handles;
   localparam int unsigned GENS = CFG.num_seqgen;
+  localparam int unsigned STAGE_DEPTH = CFG.stage_frer + 1;
+
+  // ===========================================================================
+  // Staging FIFO
+  // ===========================================================================
+
+  logic   head_valid;
+  stage_t head;
+
+  sdr_stage_fifo #(
+      .T    (stage_t),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (stage_valid_i),
+      .in_ready_o (stage_ready_o),
+      .in_i       (stage_i),
+      .drop_i     (stage_drop_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(stage_pop_o),
+      .out_o      (head),
+      .count_o    ()
+  );
+
+  assign index_o = head.index[HANDLE_W-1:0];
+  assign seq_o   = head.data[SDR_SEQ_W-1:0];
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
 
   typedef enum logic [2:0] {
     CM_HEAD,
@@ -53,10 +91,6 @@ module sdr_frer_commit
     CM_FUNC_MERGE,
     CM_FUNC_WRITE
   } commit_e;
-
-  // ===========================================================================
-  // Sequencer
-  // ===========================================================================
 
   commit_e cm_q;
   logic cm_fresh_q;
@@ -78,22 +112,22 @@ module sdr_frer_commit
   logic cm_index_ok;
 
   assign cm_new = frer_map_t'({
-    stage_i.data[0],
-    stage_i.data[15:8],
-    stage_i.data[16],
-    stage_i.data[32],
-    stage_i.data[47:40],
-    stage_i.data[48],
-    stage_i.data[63:56],
-    stage_i.data[95],
-    stage_i.data[64+:SDR_MAX_PORTS]
+    head.data[0],
+    head.data[15:8],
+    head.data[16],
+    head.data[32],
+    head.data[47:40],
+    head.data[48],
+    head.data[63:56],
+    head.data[95],
+    head.data[64+:SDR_MAX_PORTS]
   });
 
   always_comb begin
-    unique case (stage_i.tbl)
-      SDR_TBL_FRER_MAP: cm_index_ok = 32'(stage_i.index) < HANDLES;
-      SDR_TBL_SEQGEN:   cm_index_ok = 32'(stage_i.index) < GENS;
-      SDR_TBL_RECOVERY: cm_index_ok = 32'(stage_i.index) < FUNCS;
+    unique case (head.tbl)
+      SDR_TBL_FRER_MAP: cm_index_ok = 32'(head.index) < HANDLES;
+      SDR_TBL_SEQGEN:   cm_index_ok = 32'(head.index) < GENS;
+      SDR_TBL_RECOVERY: cm_index_ok = 32'(head.index) < FUNCS;
       default:          cm_index_ok = 1'b0;
     endcase
   end
@@ -125,7 +159,7 @@ module sdr_frer_commit
   end
 
   assign refs_next = refs_up_q ? refs_rdata + FRER_REFS_W'(1) : refs_rdata - FRER_REFS_W'(1);
-  assign end_o = active_i && !cm_fresh_q && (cm_q == CM_HEAD) && stage_valid_i && stage_i.marker;
+  assign end_o = active_i && !cm_fresh_q && (cm_q == CM_HEAD) && head_valid && head.marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,10 +172,10 @@ module sdr_frer_commit
       if (active_i && !cm_fresh_q) begin
         unique case (cm_q)
           CM_HEAD: begin
-            if (stage_valid_i && !stage_i.marker && cm_index_ok) begin
-              if (stage_i.tbl == SDR_TBL_FRER_MAP) begin
+            if (head_valid && !head.marker && cm_index_ok) begin
+              if (head.tbl == SDR_TBL_FRER_MAP) begin
                 cm_q <= CM_MAP_READ;
-              end else if (stage_i.tbl == SDR_TBL_RECOVERY) begin
+              end else if (head.tbl == SDR_TBL_RECOVERY) begin
                 cm_q <= CM_FUNC_READ;
               end
             end
@@ -183,10 +217,10 @@ module sdr_frer_commit
   end
 
   // one entry leaves the FIFO when its last write is made
-  assign stage_pop_o = active_i && !cm_fresh_q && stage_valid_i && (
+  assign stage_pop_o = active_i && !cm_fresh_q && head_valid && (
       end_o ||
       ((cm_q == CM_HEAD) && !(cm_index_ok &&
-        (stage_i.tbl == SDR_TBL_FRER_MAP || stage_i.tbl == SDR_TBL_RECOVERY))) ||
+        (head.tbl == SDR_TBL_FRER_MAP || head.tbl == SDR_TBL_RECOVERY))) ||
       ((cm_q == CM_REFS) && (refs_step_q == 2'd3) && (refs_wait_q || !refs_en)) ||
       (cm_q == CM_FUNC_WRITE));
 
@@ -229,16 +263,16 @@ module sdr_frer_commit
 
   always_comb begin
     cm_word = cm_old_word;
-    cm_word.valid = stage_i.data[0];
-    cm_word.match = stage_i.data[1];
-    cm_word.latent_en = stage_i.data[2];
-    cm_word.history = stage_i.data[13:8];
-    cm_word.paths = stage_i.data[19:16];
-    cm_word.reset_timeout = stage_i.data[32+:FRER_TIMEOUT_W];
-    cm_word.latent_diff = stage_i.data[79:64];
-    cm_word.latent_period = stage_i.data[95:80];
-    cm_word.seen = cm_old_word.seen | frer_above(stage_i.data[13:8]);
-    if (cm_old_word.match && !stage_i.data[1]) begin
+    cm_word.valid = head.data[0];
+    cm_word.match = head.data[1];
+    cm_word.latent_en = head.data[2];
+    cm_word.history = head.data[13:8];
+    cm_word.paths = head.data[19:16];
+    cm_word.reset_timeout = head.data[32+:FRER_TIMEOUT_W];
+    cm_word.latent_diff = head.data[79:64];
+    cm_word.latent_period = head.data[95:80];
+    cm_word.seen = cm_old_word.seen | frer_above(head.data[13:8]);
+    if (cm_old_word.match && !head.data[1]) begin
       cm_word.seen = '1;
     end
     cm_word.passed = '0;
@@ -260,15 +294,15 @@ module sdr_frer_commit
   assign map_read_o = active_i && (cm_q == CM_MAP_READ);
   assign map_write_o = active_i && (cm_q == CM_MAP_WRITE);
   assign map_o = cm_new;
-  assign gen_write_o = active_i && !cm_fresh_q && (cm_q == CM_HEAD) && stage_valid_i &&
-      !stage_i.marker && cm_index_ok && (stage_i.tbl == SDR_TBL_SEQGEN);
+  assign gen_write_o = active_i && !cm_fresh_q && (cm_q == CM_HEAD) && head_valid &&
+      !head.marker && cm_index_ok && (head.tbl == SDR_TBL_SEQGEN);
   assign func_read_o = active_i && (cm_q == CM_FUNC_READ);
   assign func_write_o = active_i && (cm_q == CM_FUNC_WRITE);
   assign func_o = cm_word_q;
   assign scan_o = '{
           passed_base: '0,
           discarded_base: '0,
-          due: ms_i + FRER_MS_W'(stage_i.data[95:80])
+          due: ms_i + FRER_MS_W'(head.data[95:80])
       };
 
   // ===========================================================================

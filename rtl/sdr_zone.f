@@ -50,6 +50,8 @@ rtl/sdr_frer_scan.sv
 rtl/sdr_frer_stat.sv
 rtl/sdr_frer_commit.sv
 rtl/sdr_frer_host.sv
+rtl/sdr_frer_gen.sv
+rtl/sdr_frer_out.sv
 rtl/sdr_frer.sv
 rtl/sdr_join.sv
 rtl/sdr_buf_adm.sv
