@@ -1174,7 +1174,7 @@ assertions on the unit's own state.
      - a reference count never goes below zero, the count read or bypassed
        is the one left by the events before it, and cells are freed only at
        zero
-   * - sdr_frer a_discard_counted, a_discard_marked
+   * - sdr_frer a_discard_counted, sdr_frer_out a_discard_marked
      - each frame discarded by recovery carries its drop flag and raises
        exactly one drop event
    * - sdr_frer_lane a_vector_behind, a_vector_ahead, a_vector_window,
