@@ -189,16 +189,23 @@ selects one run instead.
 
 Both builds are far past 40,000 cells, so `make pnr` lays the design out unit
 by unit. `syn/layouts.txt` lists the layouts, one a line, as a name, the top
-module and the build configuration constant (`-` for a unit without one).
-Units that take the configuration struct are laid out at the reduced size of
-`SDR_CFG_LAYOUT` in `syn/sdr_layout_pkg.sv`, which has one 1 GbE port, one
-10 GbE port and the CPU port, 1,024 buffer cells and smaller tables, while
-hash sets, handles, sequence generators and recovery functions keep their
-full counts. sdr_time and sdr_rst_ctrl have no configuration and are laid
-out whole. Every layout uses the one `syn/config.mk` and
-`syn/constraint.sdc`, at 1.739 ns with the minimum and maximum port delays
-of the SDC. The logic of the top module itself, outside its units, is not
-laid out.
+module and the build configuration constant (`-` for a module without one).
+Units that take the configuration struct are laid out at the reduced sizes of
+`syn/sdr_layout_pkg.sv`: `SDR_CFG_LAYOUT` has one 1 GbE port, one 10 GbE port
+and the CPU port, 1,024 buffer cells and smaller tables, and
+`SDR_CFG_LAYOUT_ONE` has the 10 GbE port and the CPU port only. Hash sets,
+handles, sequence generators and recovery functions keep their full counts,
+which their units require. A unit that stays past about 40,000 cells at that
+size (sdr_buf, sdr_psfp, sdr_frer, sdr_gcl, sdr_sched, sdr_regs) is laid out
+by sub-module, each at the reduced size where it takes the configuration and
+at full size where it does not. One gate engine and one scheduler port with
+preemption stand for their copies, and walk lane 0 of the stream gates for
+its seven copies. The glue logic local to a parent that is split, and the
+logic of the top module outside its units, is not laid out on its own. Every
+layout uses the one `syn/config.mk` and `syn/constraint.sdc`, at 1.739 ns
+with the minimum and maximum port delays of the SDC. The port delays are
+taken from the clock as it reaches the block's registers, because the
+registers on the other side of a port sit on the same balanced tree.
 
 Each layout starts from synthesis in `$(BUILD)/pnr`, with the earlier run of
 the same name removed, and runs to `finish`. `syn/pnr_check.tcl` then loads
