@@ -231,5 +231,67 @@ synth-timing:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	scripts/syn_report $(SYN_WORK) $(SYN_TOP)
 
+# ============================================================================
+# Gate-level checks on the synthesized netlists (not part of CI)
+# ============================================================================
+
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NMAC_zone     := 10
+NMAC_backbone := 4
+gate_netlist  = $(SYN_WORK)/results/asap7/$(TOP_$(1))/base/1_2_yosys.v
+
+# The top-level test runs on one build only, as a Verilator build of the
+# zone netlist does not fit the memory of the machine beside other jobs.
+GATE_BUILD := backbone
+GATE_TEST  := smoke
+GATE_SEED  := 1
+GATE_DIR    = $(BUILD)/gate
+GATE_TB     = $(GATE_DIR)/tb_$(GATE_BUILD)/Vsdr_tb_top
+
+.PHONY: gate-reset gate-test
+
+gate-reset: $(addprefix gate-reset-,$(BUILDS))
+
+# Flops and RAM models start at X. The compile fails on a port width that
+# does not match the flat port layout of the bench.
+gate-reset-%:
+	@test -f $(call gate_netlist,$*) || { echo "gate-reset: no netlist $(call gate_netlist,$*) (make synth SYN_BUILD=$*)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -gsupported-assertions -s sdr_gate_reset_tb -o $(GATE_DIR)/reset_$*.vvp \
+	  -DSDR_GATE_TOP=$(TOP_$*) -DSDR_GATE_NMAC=$(NMAC_$*) -DSDR_GATE_BUILD='"$*"' \
+	  dv/gate/sdr_gate_reset_tb.sv $(call gate_netlist,$*) dv/models/*.sv $(GATE_CELLS) \
+	  >$(GATE_DIR)/reset_$*_compile.log 2>&1 || { tail -n 20 $(GATE_DIR)/reset_$*_compile.log; exit 1; }
+	! grep -E 'Port .* expects|(Unknown|missing) module' $(GATE_DIR)/reset_$*_compile.log
+	$(VVP) -n $(GATE_DIR)/reset_$*.vvp >$(GATE_DIR)/reset_$*.log 2>&1; true
+	grep -v '^VCD\|finish called' $(GATE_DIR)/reset_$*.log
+	grep -q '^$*: PASS' $(GATE_DIR)/reset_$*.log
+
+# The bench is the top-level testbench with the netlist in place of rtl/.
+# Its probes reach into RTL hierarchy that synthesis removes, so they are
+# left out, and the test run here reads none of them.
+GATE_TB_FILES := $(filter-out %_probe.sv,$(TB_FILES))
+
+$(GATE_TB).mk: $(call gate_netlist,$(GATE_BUILD)) dv/tb/*.sv dv/tb/*.svh dv/models/*.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) -Wno-SPECIFYIGN --timescale 1ps/1ps \
+	  $(if $(filter backbone,$(GATE_BUILD)),+define+SDR_TB_BACKBONE) \
+	  --Mdir $(dir $@) --top-module sdr_tb_top \
+	  $(filter %_pkg.sv,$(shell cat rtl/sdr_$(GATE_BUILD).f)) \
+	  $(call gate_netlist,$(GATE_BUILD)) dv/models/*.sv $(GATE_CELLS) $(GATE_TB_FILES) -o Vsdr_tb_top
+
+$(GATE_TB): %: %.mk
+	+$(MAKE) -C $(dir $@) -f $(notdir $@).mk $(CXXFLAGS_MAKE) $(notdir $@)
+
+gate-test:
+	@test -f $(call gate_netlist,$(GATE_BUILD)) || { echo "gate-test: no netlist $(call gate_netlist,$(GATE_BUILD)) (make synth SYN_BUILD=$(GATE_BUILD))"; exit 1; }
+	+$(MAKE) $(GATE_TB)
+	$(GATE_TB) +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 >$(GATE_DIR)/test_$(GATE_TEST).log 2>&1; true
+	grep -E '^(TEST|ERROR)' $(GATE_DIR)/test_$(GATE_TEST).log | head -n 20
+	grep -q '^TEST PASSED' $(GATE_DIR)/test_$(GATE_TEST).log
+
 clean:
 	rm -rf $(BUILD)

@@ -76,22 +76,6 @@ module sdr_tb_top;
   end
 
   // ===========================================================================
-  // Commit hold of the lookup stages
-  // ===========================================================================
-
-  always @(negedge clk) begin
-    sdr_tb_commit_hold_log::sample (
-        u_dut.u_switch.u_streamid.hash_valid_q && u_dut.u_switch.u_streamid.hash_q.token,
-        u_dut.u_switch.u_fdb.init_done && (!u_dut.u_switch.u_fdb.mode_run ||
-        (u_dut.u_switch.u_fdb.hs_valid_q && u_dut.u_switch.u_fdb.hs_q.token)),
-        u_dut.u_switch.desc_valid && !u_dut.u_switch.desc_ready,
-        int'(u_dut.u_switch.u_ingress.u_descq.stored_q) +
-        int'(u_dut.u_switch.u_ingress.u_descq.rd_pend_q) +
-        int'(u_dut.u_switch.u_ingress.u_descq.out_valid_q),
-        u_dut.u_switch.u_regs.commit_busy && u_dut.u_switch.sg_stat.ref_wait);
-  end
-
-  // ===========================================================================
   // Test selection
   // ===========================================================================
 

@@ -165,6 +165,30 @@ of cores. The targets are listed below.
 | `make model` | outside CI: the Murphi models of FRER recovery and of the sdr_frer pipeline (Debian package rumur) |
 | `make synth` | outside CI: OpenROAD-flow-scripts synthesis of one build (`SYN_BUILD=zone` or `backbone`) or one unit (`SYN_TOP=<module>`) and a timing report before placement, given in full and by unit without the paths from the reset distribution, whose nets are unbuffered before placement |
 | `make synth-timing` | outside CI: the timing report alone, on the netlist of an earlier `make synth` with the same settings |
+| `make gate-reset` | outside CI: Icarus Verilog simulates the netlist of each build from X through a reset and fails on any control output that is X or Z |
+| `make gate-test` | outside CI: the top-level test smoke, seed 1, on the backbone netlist in the top-level testbench built by Verilator |
+
+### Gate-level checks
+
+Both targets read the netlist that `make synth` writes for each build
+(`results/asap7/<top>/base/1_2_yosys.v` under the synthesis work folder) and
+fail when it is missing. `make gate-reset` simulates it in Icarus Verilog with
+the ASAP7 RVT cell models and `empty.v` of the platform and the RAM models of
+`dv/models`, with every flop and RAM at X. The bench `dv/gate/sdr_gate_reset_tb.sv`
+holds both resets low for 16 cycles with every input idle, releases them
+together on a falling edge and runs 4,400 more cycles. From the fifth cycle
+on it checks every receive tready, transmit tvalid, hold_req_o, irq_o and
+the AXI4-Lite ready and valid outputs in every cycle, and tkeep, tlast,
+tuser and the responses in cycles where their valid is 1. It also fails when
+receive tready has not risen by the end. `make gate-test` builds the
+top-level testbench with Verilator on the backbone netlist and the
+platform's cell models in place of `rtl/`, and runs smoke on seed 1. The
+probes bound into sdr_gcl, sdr_buf and sdr_switch read RTL signals that
+synthesis removes, so that build leaves them out. Smoke reads none of them.
+
+Neither target has been run yet. The backbone netlist of this tree was
+synthesized (`make synth SYN_BUILD=backbone`, 57 minutes), and the zone one
+was not. Build time, memory and run time of both targets are not measured.
 
 A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
 and each seed is one run. A line marked `known` is a listed known issue: it
