@@ -168,6 +168,13 @@ of cores. The targets are listed below.
 | `make gate-reset` | outside CI: Icarus Verilog simulates the netlist of each build from X through a reset and fails on any control output that is X or Z |
 | `make gate-test` | outside CI: the top-level test smoke, seed 1, on the backbone netlist in the top-level testbench built by Verilator |
 
+A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
+and each seed is one run. A line marked `known` is a listed known issue: it
+runs and is reported, but does not fail the run, and a run of it that passes
+is reported as `KNOWN PASSED` and counted in the summary. `make coverage`
+treats a coverage figure or a cover point listed in the known issues in the
+same way, and fails on any other miss.
+
 ### Gate-level checks
 
 Both targets read the netlist that `make synth` writes for each build
@@ -189,13 +196,6 @@ synthesis removes, so that build leaves them out. Smoke reads none of them.
 Neither target has been run yet. The backbone netlist of this tree was
 synthesized (`make synth SYN_BUILD=backbone`, 57 minutes), and the zone one
 was not. Build time, memory and run time of both targets are not measured.
-
-A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
-and each seed is one run. A line marked `known` is a listed known issue: it
-runs and is reported, but does not fail the run, and a run of it that passes
-is reported as `KNOWN PASSED` and counted in the summary. `make coverage`
-treats a coverage figure or a cover point listed in the known issues in the
-same way, and fails on any other miss.
 
 ### CI time
 
