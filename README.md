@@ -167,6 +167,8 @@ of cores. The targets are listed below.
 | `make synth-timing` | outside CI: the timing report alone, on the netlist of an earlier `make synth` with the same settings |
 | `make pnr` | outside CI: every layout of `syn/layouts.txt` through the flow to `finish`, PNR_JOBS at a time, the sign-off check of each, the gate-level targets `gate-reset` and `gate-test`, and the table of all layouts; fails if any layout misses or lacks a figure |
 | `make pnr-<name>` | outside CI: one layout of `syn/layouts.txt`, its check and its table row |
+| `make gate-reset` | outside CI: Icarus Verilog simulates the netlist of each build from X through a reset and fails on any control output that is X or Z |
+| `make gate-test` | outside CI: the top-level test smoke, seed 1, on the backbone netlist in the top-level testbench built by Verilator |
 
 A line of `dv/tests/list.txt` names a bench, a test and one or more seeds,
 and each seed is one run. A line marked `known` is a listed known issue: it
@@ -222,6 +224,28 @@ that failed, or a figure that is missing. PNR_JOBS layouts (default 2) run
 at once, with JOBS / PNR_JOBS cores each, and every layout runs even when
 another one fails. The flow logs are in `$(BUILD)/pnr/<name>.log` and under
 `$(BUILD)/pnr/logs/asap7/<name>/base`, where `6_check.log` holds the check.
+
+### Gate-level checks
+
+Both targets read the netlist that `make synth` writes for each build
+(`results/asap7/<top>/base/1_2_yosys.v` under the synthesis work folder) and
+fail when it is missing. `make gate-reset` simulates it in Icarus Verilog with
+the ASAP7 RVT cell models and `empty.v` of the platform and the RAM models of
+`dv/models`, with every flop and RAM at X. The bench `dv/gate/sdr_gate_reset_tb.sv`
+holds both resets low for 16 cycles with every input idle, releases them
+together on a falling edge and runs 4,400 more cycles. From the fifth cycle
+on it checks every receive tready, transmit tvalid, hold_req_o, irq_o and
+the AXI4-Lite ready and valid outputs in every cycle, and tkeep, tlast,
+tuser and the responses in cycles where their valid is 1. It also fails when
+receive tready has not risen by the end. `make gate-test` builds the
+top-level testbench with Verilator on the backbone netlist and the
+platform's cell models in place of `rtl/`, and runs smoke on seed 1. The
+probes bound into sdr_gcl, sdr_buf and sdr_switch read RTL signals that
+synthesis removes, so that build leaves them out. Smoke reads none of them.
+
+Neither target has been run yet. The backbone netlist of this tree was
+synthesized (`make synth SYN_BUILD=backbone`, 57 minutes), and the zone one
+was not. Build time, memory and run time of both targets are not measured.
 
 ### CI time
 
