@@ -522,6 +522,171 @@ pessimistic. The worst slack of each unit is listed below.
      - 1,104.7
      - -
 
+2.3 Layouts
+-----------
+
+``make pnr`` was written on this tree and run for one layout only
+(``make pnr-rst_ctrl``), which passes. Its other layouts were run one at a
+time through the same flow settings before the full target existed, several
+at once on one host with 24 GiB, and most were stopped at the end of the
+session or ended by the memory limit before the sign-off check. Runs marked
+with the earlier constraints took the port delays from the ideal clock edge,
+before the SDC gave them against the clock at the block's registers. The
+table below lists the furthest stage and figure of each, so every layout
+other than rst_ctrl counts as not run to sign-off and ``make pnr`` is
+expected to fail until they are. Slack figures name their corner where one
+was read alone, and are otherwise the worst over both corners from the flow
+report of that stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Layout
+     - Cells
+     - Furthest stage and figure
+   * - rst_ctrl
+     - 111
+     - Passes (make pnr-rst_ctrl): setup WC +993.4 ps, BC +1,113.2 ps, hold
+       WC +24.4 ps, BC +30.5 ps, 0 DRC, 0 unrouted nets
+   * - buf_ref
+     - 7,144
+     - Finished, earlier constraints: setup WC +397.0 ps, BC +779.0 ps,
+       hold WC +68.7 ps, BC +6.0 ps, 0 DRC, 0 unrouted nets, 50 minutes
+   * - gcl_change
+     - 8,533
+     - Finished, earlier constraints: setup +197.9 ps, hold +20.6 ps, 0
+       DRC. Not read by the sign-off check
+   * - buf_alloc
+     - 12,083
+     - Earlier constraints. Clock tree synthesis stopped at the buffer
+       limit of hold repair (RSZ-0060) with input-to-register hold at -297
+       ps at WC. A run with a 10 um macro halo and smaller clock clusters
+       finished with setup +219.2 ps and hold -5.9 ps, 0 DRC
+   * - time
+     - 9,101
+     - Earlier constraints. Global route: setup +409.7 ps, hold +10.9 ps.
+       Detailed route ended by the memory limit (6.4 GB, 6 violations left)
+   * - egress
+     - 31,590
+     - Constraints of the run not recorded. Global route: setup WC +287.1
+       ps, hold BC +18.5 ps, no overflow.
+       Detailed route ended by the memory limit at 10.4 GB after 31 minutes
+   * - join
+     - small
+     - Pin placement fails: 5,274 pins against 1,888 positions on a 96 um
+       die edge with pins on every track, where about 253 um is needed. The
+       die is sized from the cells, and no setting sizes it from the pins
+   * - psfp_meter
+     - 42,890
+     - Earlier constraints and the meter before its colour change. Setup
+       -51.6 ps after clock tree synthesis (res_drop_o) and -5.7 ps after
+       global route (res_q), hold +0.1 ps. Stopped in detailed route at
+       10.6 GB. The colour change of this tree raised the slack of that
+       path before placement from +31.3 ps to +137.1 ps, and the meter was
+       not laid out again
+   * - sched_port
+     - 44,636
+     - Earlier constraints. Global route: setup WC +16.4 ps (list hold to
+       the parked rest), hold +24.4 ps, no overflow. Stopped in detailed
+       route
+   * - frer_state
+     - 19,928
+     - Earlier constraints. Clock tree synthesis: setup +93.6 ps, 1,411
+       hold endpoints repaired with 4,562 buffers. Stopped in global route
+   * - frer_scan
+     - 7,149
+     - Earlier constraints. Clock tree synthesis: setup +6.8 ps. Stopped
+       in detailed route at 374 violations
+   * - fdb
+     - 18,012
+     - Earlier constraints. Clock tree synthesis: setup +95.3 ps, hold
+       repaired with 3,124 buffers. Stopped before routing
+   * - streamid
+     - 35,835
+     - Earlier constraints. Clock tree synthesis stopped at the buffer limit
+       of hold repair: 5,029 input-to-register endpoints at -328 ps. This
+       run led to the change of the port delay reference, and it was not
+       run again
+   * - ingress
+     - about 39,400
+     - Earlier constraints. Global placement: setup +85.5 ps. Stopped in
+       placement
+   * - buf_port
+     - 34,476
+     - Earlier constraints. The power grid fails (PDN-0179) with the 2 um
+       macro halo of the config, where the 64 macros leave 1.1 um channels
+       with no strap. With a 10 um halo it passed the power grid and was
+       stopped in clock tree synthesis
+   * - buf_queue
+     - 37,436
+     - Macro placement fails with a 10 um halo (MPL-0003, no tiling of its
+       24 macros). Not run with the halo of the config
+   * - buf_adm
+     - 22,405
+     - Earlier constraints, 10 um halo. Stopped in detailed route
+   * - gcl_window
+     - 14,971
+     - Constraints of the run not recorded. Stopped in detailed route
+   * - every other row
+     -
+     - Not run: buf_rd, psfp_gengine, psfp_gchange, psfp_grealign,
+       psfp_gflags, psfp_gtime, psfp_ghost, psfp_grec, psfp_gtake,
+       frer_commit, frer_gen, frer_out, frer_host, frer_mode, gcl_hold,
+       gcl_close, gcl_gate, gcl_walk, gcl_list, gcl_seek, gcl_host,
+       regs_axil, regs_file, regs_commit, regs_ts, regs_cnt
+
+Some sub-modules miss the clock before placement when they are synthesized
+alone with the port delays of the SDC (``make synth SYN_TOP=<module>``, slow
+corner), on paths that run from an input port to an output port and so get
+40% of the period. Their layouts are expected to miss the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Module
+     - WNS (ps)
+     - Path
+   * - sdr_gcl_hold
+     - -452.1
+     - oper_cycle_i to resume_pos_o
+   * - sdr_gcl_gate
+     - -291.7
+     - sched_i through the due compare to open_o, current_o and
+       resume_pos_o
+   * - sdr_gcl_close
+     - -54.4
+     - limit_i to ttc_final_o
+   * - sdr_psfp_mcolour
+     - -565.2
+     - inputs from registers of the meter to its outputs. It has no layout
+       of its own and lies inside psfp_meter
+
+Further points found while running them:
+
+- Detailed route of a layout of 30,000 to 43,000 cells took over 10 GB, so
+  two layouts at once (PNR_JOBS = 2) can reach the memory of a 24 GiB host.
+- The macro halo of the config (2 um) is too narrow for the power grid of
+  buf_port and a 10 um halo too wide for the macro placement of buf_queue.
+  One halo for both was not found.
+- The glue logic of a split parent is not laid out: 1,154 cells in sdr_buf
+  with sdr_buf_qm, 22,918 cells and 3 macros in sdr_psfp (its own logic,
+  descriptor FIFO and filter RAM), 18,036 in sdr_psfp_gate (its own logic
+  and two RAMs), about 3,200 in sdr_psfp_gwalk, 5,515 in sdr_frer, 3,967 in
+  each sdr_gcl_port and 2,378 in sdr_gcl, 306 in sdr_sched and about 3,400
+  in sdr_regs (cells at SDR_CFG_LAYOUT or full size, from the syntheses of
+  the layout runs).
+- The full backbone build of the tree before the split of sdr_frer
+  (``make synth SYN_BUILD=backbone``, 57 minutes on 3 cores, 2.7 GB) has
+  1,441,230 standard cells and 228 macros, and misses the clock before
+  placement by 346.8 ps (TNS -686.9 ns) from now_o of sdr_time, unbuffered
+  before placement, to the keep check of the hold unit of gate engine 0.
+  Plain ``make synth`` therefore fails on this tree. The zone build was not
+  synthesized on this tree.
+- The gate-level targets were written on this tree. gate-test was not run,
+  and gate-reset only as stated in the README.
+
 3 Features and checks not complete
 ==================================
 
@@ -594,9 +759,9 @@ The items below are specified or required but not complete.
        the README (Synthesis and layout), and depends on the gate-level
        targets ``gate-reset`` and ``gate-test``. On this tree only the
        sdr_rst_ctrl layout was run with it (``make pnr-rst_ctrl``), and it
-       passes. The other layouts were not run with ``make pnr`` on this
-       tree, so whether they pass is not known. The logic of the top module
-       outside its units is not laid out.
+       passes. The state of the other layouts is given in section 2.3, and
+       make pnr is expected to fail. The logic of the top module outside
+       its units and the glue of split units are not laid out.
    * - Top-level stream tests
      - A frame whose meter colour or gate state changes within 16 ns of its
        last beat is allowed either gate state, but only the nominal colour,
