@@ -684,8 +684,10 @@ Further points found while running them:
   before placement, to the keep check of the hold unit of gate engine 0.
   Plain ``make synth`` therefore fails on this tree. The zone build was not
   synthesized on this tree.
-- The gate-level targets were written on this tree. gate-test was not run,
-  and gate-reset only as stated in the README.
+- The gate-level targets were written on this tree. gate-reset passes on
+  the backbone netlist of the tree before the split of sdr_frer
+  (``make gate-reset-backbone``, 0 unknown control outputs in 4,412 cycles).
+  gate-reset on the zone netlist and gate-test were not run.
 
 3 Features and checks not complete
 ==================================

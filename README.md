@@ -243,9 +243,14 @@ platform's cell models in place of `rtl/`, and runs smoke on seed 1. The
 probes bound into sdr_gcl, sdr_buf and sdr_switch read RTL signals that
 synthesis removes, so that build leaves them out. Smoke reads none of them.
 
-Neither target has been run yet. The backbone netlist of this tree was
-synthesized (`make synth SYN_BUILD=backbone`, 57 minutes), and the zone one
-was not. Build time, memory and run time of both targets are not measured.
+`make gate-reset-backbone` was run once, on the backbone netlist of the
+tree before the split of sdr_frer and the change to the meter colour logic
+(`make synth SYN_BUILD=backbone`, 57 minutes on 3 cores): it passes, with
+4,412 cycles checked, 0 unknown control outputs and receive tready high 2,053
+cycles after the release, at the end of the table initialization sweep. The
+compile took 7 minutes and the simulation 93 minutes at 6 GB, at low
+priority beside a CI run. The zone build was not synthesized on this tree, so
+`gate-reset-zone` was not run, and `make gate-test` was not run.
 
 ### CI time
 
