@@ -857,13 +857,14 @@ The items below concern the time and the completeness of the CI run itself.
    * - Item
      - State
    * - CI within 30 minutes on 8 cores and well within 120 on 2
-     - Missed. One run of .ci/run on a clean clone of this tree took 126
-       minutes 37 seconds on 8 cores, against 30, with a unit synthesis
-       beside it for its first part, and 41,790 s of CPU, so a 2-core
-       machine needs at least about 350 minutes, far above the limit of
-       120, and the 8-core host itself came close to it (README, CI time).
-       The run of the tree before took 67 minutes and 20,016 s, and why
-       the CPU time doubled was not traced. Which unit costs the most was not
+     - Missed. One run of .ci/run on a clean clone of this tree took 110
+       minutes 18 seconds on 8 cores, against 30, with a gate-level
+       simulation beside it at low priority, and 30,467 s of CPU, so a
+       2-core machine needs at least about 250 minutes, far above the limit
+       of 120 (README, CI time). The run of the tree before took 126
+       minutes 37 seconds and 41,790 s beside a unit synthesis, and one two
+       trees earlier 67 minutes and 20,016 s. Where the differences come
+       from was not traced. Which unit costs the most was not
        measured. On an earlier tree the mutants took 4,308 s
        of CPU, where about 2,000 had been estimated: the seven zone rows rebuild the zone bench
        one after another in one copy and form the tail of the target, and

@@ -254,17 +254,18 @@ priority beside a CI run. The zone build was not synthesized on this tree, so
 
 ### CI time
 
-One run of `.ci/run` on a clean clone of this tree with an empty HOME took
-126 minutes 37 seconds of wall time on the 8-core development host, with a
-unit synthesis running beside it for its first part, and 41,790 s of CPU
-time (40,626 s user, 1,166 s system). `make test` gave 531 passed, 0
-failed and 7 listed known failures, `make coverage` 96.83% of the line and
-98.59% of the branch points of rtl/, and `make mutants` 44 killed, 4
+One run of `.ci/run` on a clean clone of this tree (before its last
+documentation changes) with an empty HOME took 110 minutes 18 seconds of
+wall time on the 8-core development host and 30,467 s of CPU time (28,169 s
+user, 1,298 s system), with the Icarus run of `make gate-reset-backbone`
+beside it at low priority for most of it. `make test` gave 531 passed, 0
+failed and 7 listed known failures, `make coverage` 96.84% of the line and
+98.60% of the branch points of rtl/, and `make mutants` 44 killed, 4
 proved equivalent, 2 waived, 0 not killed. The run passed. It misses both
-targets, 30 minutes on 8 cores and a finish well within 120 minutes on 2,
-and on this host it came within minutes of the 120-minute limit of the
-landing run (known issues). Why its CPU time doubled against the 20,016 s
-of the tree before was not traced.
+targets, 30 minutes on 8 cores and a finish well within 120 minutes on 2
+(known issues). The run of the tree before took 126 minutes 37 seconds and
+41,790 s of CPU time beside a unit synthesis, and the landing run of that
+tree 8,027 s. Where the difference between them comes from was not traced.
 
 The CPU time of each stage was also measured one piece at a time on a tree
 earlier than this one, under the load of other jobs:
