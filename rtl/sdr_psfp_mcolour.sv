@@ -166,9 +166,6 @@ module sdr_psfp_mcolour
   logic signed [SUM_W-1:0] prod_e6;
   logic signed [SUM_W-1:0] prod_ce6;
   logic over6;
-  logic coupled6;
-  logic over_e6;
-  logic fit_e6;
   logic green6;
   logic yellow6;
   logic red6;
@@ -187,13 +184,6 @@ module sdr_psfp_mcolour
   assign prod_ce6 = wide(prod_ce_i);
 
   assign over6 = prod_c6 > over_c6_q;
-  assign coupled6 = coupling6_q && over6;
-  assign over_e6 = coupled6 ? (prod_ce6 > over_ce6_q) : (prod_e6 > over_e6_q);
-  assign fit_e6 = coupled6 ? (prod_ce6 >= fit_ce6_q) : (prod_e6 >= fit_e6_q);
-  assign green6 = !red6_q && (over6 ? fit_cap_c6_q : (prod_c6 >= green6_q));
-  assign yellow6 = !red6_q && !green6 && (over_e6 ? fit_cap_e6_q : fit_e6);
-  assign red6 = !green6 && !yellow6;
-  assign red_state6 = red6_q || (red6 && mark_red_en6_q);
 
   // Every sum is formed beside the colour tests and picked after them, so no
   // add waits for a compare. A sum is used only where the bucket stays below
@@ -205,9 +195,9 @@ module sdr_psfp_mcolour
   assign keep_ce6 = base6_q + prod_ce6;
   assign take_ce6 = base_left6_q + prod_ce6;
 
-  // The buckets are worked out for each outcome of the committed-bucket
-  // overflow and picked by it last, so that compare does not sit in series
-  // with the colour ahead of the bucket registers.
+  // The colour and the buckets are worked out for each outcome of the
+  // committed-bucket overflow and picked by it last, so that compare does not
+  // sit in series with the colour ahead of the bucket registers.
   logic green_under6;
   logic yellow_under6;
   logic over_e_under6;
@@ -230,6 +220,11 @@ module sdr_psfp_mcolour
   assign over_e_over6 = coupling6_q ? (prod_ce6 > over_ce6_q) : over_e_under6;
   assign yellow_over6 = !red6_q && !green_over6 && (over_e_over6 ? fit_cap_e6_q :
       (coupling6_q ? (prod_ce6 >= fit_ce6_q) : (prod_e6 >= fit_e6_q)));
+
+  assign green6 = over6 ? green_over6 : green_under6;
+  assign yellow6 = over6 ? yellow_over6 : yellow_under6;
+  assign red6 = !green6 && !yellow6;
+  assign red_state6 = red6_q || (red6 && mark_red_en6_q);
 
   always_comb begin
     fill_c6 = green_under6 ? take_c6 : keep_c6;
@@ -278,7 +273,8 @@ module sdr_psfp_mcolour
   a_buckets_capped :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && used6_q |-> (tc_new6 <= cap_c6_q) && (te_new6 <= cap_e6_q) &&
-      (over6 || fill_c6 >= 0) && (over_e6 || fill_e6 >= 0))
+      (over6 || fill_c6 >= 0) &&
+      ((over6 ? over_e_over6 : over_e_under6) || fill_e6 >= 0))
   else $error("sdr_psfp_mcolour: bucket above its burst size or below zero");
 
   a_one_colour :
