@@ -255,7 +255,8 @@ priority beside a CI run. The zone build was not synthesized on this tree, so
 ### CI time
 
 One run of `.ci/run` on a clean clone of this tree (before its last
-documentation changes) with an empty HOME took 110 minutes 18 seconds of
+documentation changes and a rewrite of the meter colour logic that Yosys
+proved equal at every output) with an empty HOME took 110 minutes 18 seconds of
 wall time on the 8-core development host and 30,467 s of CPU time (28,169 s
 user, 1,298 s system), with the Icarus run of `make gate-reset-backbone`
 beside it at low priority for most of it. `make test` gave 531 passed, 0
