@@ -205,9 +205,8 @@ preemption stand for their copies, and walk lane 0 of the stream gates for
 its seven copies. The glue logic local to a parent that is split, and the
 logic of the top module outside its units, is not laid out on its own. Every
 layout uses the one `syn/config.mk` and `syn/constraint.sdc`, at 1.739 ns
-with the minimum and maximum port delays of the SDC. The port delays are
-taken from the clock as it reaches the block's registers, because the
-registers on the other side of a port sit on the same balanced tree.
+with the minimum and maximum port delays of the SDC, which are given against
+the clock edge at the block's clock port.
 
 Each layout starts from synthesis in `$(BUILD)/pnr`, with the earlier run of
 the same name removed, and runs to `finish`. `syn/pnr_check.tcl` then loads
